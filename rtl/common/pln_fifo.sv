@@ -1,0 +1,56 @@
+// Flop FIFO with first-word fall-through output.
+module pln_fifo #(
+    parameter  int unsigned Width = 8,
+    parameter  int unsigned Depth = 4,
+    localparam int unsigned CntW  = $clog2(Depth + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clr,        // synchronous flush
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [Width-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [Width-1:0] out_data,
+    output logic [ CntW-1:0] count
+);
+
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+
+  logic [Width-1:0] mem    [Depth];
+  logic [ PtrW-1:0] rd_ptr;
+  logic [ PtrW-1:0] wr_ptr;
+  logic             push;
+  logic             pop;
+
+  assign in_ready  = (count != CntW'(Depth));
+  assign out_valid = (count != '0);
+  assign push      = in_valid && in_ready;
+  assign pop       = out_valid && out_ready;
+  assign out_data  = mem[rd_ptr];
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // POINTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      rd_ptr <= '0;
+      wr_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (push) wr_ptr <= next_ptr(wr_ptr);
+      if (pop) rd_ptr <= next_ptr(rd_ptr);
+      if (push && !pop) count <= count + 1'b1;
+      else if (pop && !push) count <= count - 1'b1;
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    if (push) mem[wr_ptr] <= in_data;
+  end
+
+endmodule

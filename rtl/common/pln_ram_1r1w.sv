@@ -1,0 +1,28 @@
+// One-read, one-write RAM with a one-cycle read and a bit write mask.
+// A read of the address written in the same cycle returns the old word.
+module pln_ram_1r1w #(
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk,
+    input  logic             rd_en,
+    input  logic [AddrW-1:0] rd_addr,
+    output logic [Width-1:0] rd_data,
+    input  logic             wr_en,
+    input  logic [AddrW-1:0] wr_addr,
+    input  logic [Width-1:0] wr_mask,
+    input  logic [Width-1:0] wr_data
+);
+
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge clk) begin
+    if (rd_en) rd_data <= mem[rd_addr];
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_en) mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+  end
+
+endmodule

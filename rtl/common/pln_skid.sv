@@ -1,0 +1,50 @@
+// Two-entry register slice that breaks the ready path at full throughput.
+module pln_skid #(
+    parameter int unsigned Width = 8
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clr,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [Width-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [Width-1:0] out_data
+);
+
+  logic [Width-1:0] main_data;
+  logic [Width-1:0] spare_data;
+  logic             main_valid;
+  logic             spare_valid;
+
+  assign in_ready  = !spare_valid;
+  assign out_valid = main_valid;
+  assign out_data  = main_data;
+
+  // CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      main_valid  <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      if (!main_valid || out_ready) begin
+        main_valid  <= spare_valid || in_valid;
+        spare_valid <= 1'b0;
+      end else if (in_valid && in_ready) begin
+        spare_valid <= 1'b1;
+      end
+    end
+  end
+
+  // DATA
+  always_ff @(posedge clk) begin
+    if (!main_valid || out_ready) begin
+      main_data <= spare_valid ? spare_data : in_data;
+    end
+    if (in_valid && in_ready && main_valid && !out_ready) begin
+      spare_data <= in_data;
+    end
+  end
+
+endmodule

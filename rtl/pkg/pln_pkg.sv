@@ -1,0 +1,436 @@
+// Shared widths, opcodes, status codes and the records that cross unit boundaries.
+package pln_pkg;
+
+  // BUILD LIMITS
+  // Identifier fields are sized for the large build in both builds, so the
+  // records below are the same everywhere. Counts are parameters of pln_top.
+  localparam int unsigned MaxIoq = 64;
+  localparam int unsigned MaxQ = MaxIoq + 1;
+  localparam int unsigned QidW = 7;
+  localparam int unsigned CtxW = 9;
+  localparam int unsigned VecW = 7;
+  localparam int unsigned MaxNs = 16;
+  localparam int unsigned NsW = 4;
+  localparam int unsigned NumChan = 8;
+  localparam int unsigned ChanW = 3;
+  localparam int unsigned AdmCtx = 8;
+
+  // QUEUES
+  localparam int unsigned QIdxW = 12;  // entry index, CAP.MQES = 0FFFh
+  localparam int unsigned Mqes = 4095;
+  localparam int unsigned MaxBatch = 4;
+  localparam int unsigned SqeBits = 512;
+  localparam int unsigned CqeBits = 128;
+
+  // DATA PATH
+  localparam int unsigned DataW = 128;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned AddrW = 64;
+  localparam int unsigned BlkW = 16;  // block index within a command (NLB is 16 bits)
+  localparam int unsigned Mdts = 5;  // 2^5 x 4 KiB = 128 KiB
+  localparam int unsigned MaxXferBytes = 131072;
+  localparam int unsigned MaxBlocks = 256;  // 128 KiB of 512-byte blocks
+
+  // STAGING
+  localparam int unsigned StageBanks = 4;
+  localparam int unsigned StageBankDepth = 512;
+  localparam int unsigned StageBeats = StageBanks * StageBankDepth;
+  localparam int unsigned StageBeatW = 11;
+  localparam int unsigned PageBeats = 16;  // 256 bytes
+  localparam int unsigned NumPages = StageBeats / PageBeats;
+  localparam int unsigned PageW = 7;
+  localparam int unsigned MboxPages = 16;
+  localparam int unsigned BlkPagesW = 5;  // up to 17 pages per block
+
+  // AXI
+  localparam int unsigned AxiIdxW = CtxW;
+  localparam int unsigned AxiIdW = 2 + AxiIdxW;
+  localparam int unsigned LenW = 13;  // bytes of one request, 1 to 4096
+
+  typedef enum logic [1:0] {
+    AXI_CLS_DATA  = 2'd0,  // index: context
+    AXI_CLS_FETCH = 2'd1,  // index: SQ
+    AXI_CLS_LIST  = 2'd2,  // index: DMA channel
+    AXI_CLS_CQE   = 2'd3   // index: CQ
+  } axi_cls_e;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // OPCODES
+  localparam logic [7:0] OPC_ADM_DELETE_SQ = 8'h00;
+  localparam logic [7:0] OPC_ADM_CREATE_SQ = 8'h01;
+  localparam logic [7:0] OPC_ADM_GET_LOG = 8'h02;
+  localparam logic [7:0] OPC_ADM_DELETE_CQ = 8'h04;
+  localparam logic [7:0] OPC_ADM_CREATE_CQ = 8'h05;
+  localparam logic [7:0] OPC_ADM_IDENTIFY = 8'h06;
+  localparam logic [7:0] OPC_ADM_ABORT = 8'h08;
+  localparam logic [7:0] OPC_ADM_SET_FEAT = 8'h09;
+  localparam logic [7:0] OPC_ADM_GET_FEAT = 8'h0A;
+  localparam logic [7:0] OPC_ADM_ASYNC_EV = 8'h0C;
+
+  localparam logic [7:0] OPC_NVM_FLUSH = 8'h00;
+  localparam logic [7:0] OPC_NVM_WRITE = 8'h01;
+  localparam logic [7:0] OPC_NVM_READ = 8'h02;
+  localparam logic [7:0] OPC_NVM_COMPARE = 8'h05;
+  localparam logic [7:0] OPC_NVM_WRITE_ZEROES = 8'h08;
+
+  localparam logic [7:0] FID_ARBITRATION = 8'h01;
+  localparam logic [7:0] FID_NUM_QUEUES = 8'h07;
+  localparam logic [7:0] FID_INT_COALESCING = 8'h08;
+  localparam logic [7:0] FID_INT_VEC_CONFIG = 8'h09;
+
+  // STATUS
+  typedef struct packed {
+    logic       dnr;
+    logic       more;
+    logic [2:0] sct;
+    logic [7:0] sc;
+  } status_t;
+
+  localparam logic [2:0] SCT_GENERIC = 3'h0;
+  localparam logic [2:0] SCT_CMD_SPECIFIC = 3'h1;
+  localparam logic [2:0] SCT_MEDIA = 3'h2;
+
+  localparam status_t ST_SUCCESS = '{dnr: 1'b0, more: 1'b0, sct: SCT_GENERIC, sc: 8'h00};
+  localparam status_t ST_INVALID_OPCODE = '{dnr: 1'b1, more: 1'b0, sct: SCT_GENERIC, sc: 8'h01};
+  localparam status_t ST_INVALID_FIELD = '{dnr: 1'b1, more: 1'b0, sct: SCT_GENERIC, sc: 8'h02};
+  localparam status_t ST_DATA_XFER_ERROR = '{
+      dnr: 1'b0,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h04
+  };
+  localparam status_t ST_INTERNAL_ERROR = '{dnr: 1'b0, more: 1'b0, sct: SCT_GENERIC, sc: 8'h06};
+  localparam status_t ST_ABORT_REQUESTED = '{
+      dnr: 1'b0,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h07
+  };
+  localparam status_t ST_ABORT_SQ_DELETED = '{
+      dnr: 1'b0,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h08
+  };
+  localparam status_t ST_INVALID_NAMESPACE = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h0B
+  };
+  localparam status_t ST_SGL_SEG_INVALID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h0D
+  };
+  localparam status_t ST_SGL_DATA_LEN_INVALID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h0F
+  };
+  localparam status_t ST_SGL_META_LEN_INVALID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h10
+  };
+  localparam status_t ST_SGL_TYPE_INVALID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h11
+  };
+  localparam status_t ST_PRP_OFFSET_INVALID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h13
+  };
+  localparam status_t ST_LBA_OUT_OF_RANGE = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_GENERIC,
+      sc: 8'h80
+  };
+
+  localparam status_t ST_CQ_INVALID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h00
+  };
+  localparam status_t ST_INVALID_QID = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h01
+  };
+  localparam status_t ST_INVALID_QSIZE = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h02
+  };
+  localparam status_t ST_ABORT_LIMIT = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h03
+  };
+  localparam status_t ST_AER_LIMIT = '{dnr: 1'b1, more: 1'b0, sct: SCT_CMD_SPECIFIC, sc: 8'h05};
+  localparam status_t ST_INVALID_VECTOR = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h08
+  };
+  localparam status_t ST_INVALID_QDELETE = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h0C
+  };
+  localparam status_t ST_FEAT_NOT_CHANGEABLE = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h0E
+  };
+  localparam status_t ST_INVALID_PI = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h81
+  };
+
+  localparam status_t ST_WRITE_FAULT = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h80};
+  localparam status_t ST_UNRECOVERED_READ = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h81};
+  localparam status_t ST_GUARD_CHECK = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h82};
+  localparam status_t ST_APPTAG_CHECK = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h83};
+  localparam status_t ST_REFTAG_CHECK = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h84};
+  localparam status_t ST_COMPARE_FAILURE = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h85};
+
+  // CONTROLLER REGISTERS
+  typedef struct packed {
+    logic [3:0] iocqes;
+    logic [3:0] iosqes;
+    logic [1:0] shn;
+    logic [2:0] ams;
+    logic [3:0] mps;
+    logic [2:0] css;
+    logic       en;
+  } cc_t;
+
+  typedef struct packed {
+    logic shst_complete;  // SHST 10b
+    logic shst_busy;      // SHST 01b
+    logic cfs;
+    logic rdy;
+  } csts_t;
+
+  // NAMESPACE FORMAT
+  typedef struct packed {
+    logic        active;
+    logic [63:0] nsze;      // blocks
+    logic        lba4k;     // 0: 512-byte data, 1: 4096-byte data
+    logic [6:0]  ms;        // metadata bytes: 0, or 8 to 64 in steps of 4
+    logic        ext;       // metadata extends the LBA in the host buffer
+    logic [1:0]  pit;       // 0: none, 1 to 3: PI type
+    logic        pi_first;  // PI in the first 8 bytes of the metadata
+  } ns_fmt_t;
+
+  // PROTECTION OPERATION OF A COMMAND
+  typedef enum logic [2:0] {
+    PI_OP_NONE   = 3'd0,  // plain pass, no PI handling
+    PI_OP_CHECK  = 3'd1,  // check and pass
+    PI_OP_INSERT = 3'd2,  // write, PRACT 1, ms 8: append generated PI
+    PI_OP_OVWR   = 3'd3,  // write, PRACT 1, ms > 8: overwrite the PI field
+    PI_OP_STRIP  = 3'd4   // read, PRACT 1, ms 8: check and remove PI
+  } pi_op_e;
+
+  typedef struct packed {
+    logic [2:0]  prchk;  // bit 2 guard, bit 1 application tag, bit 0 reference tag
+    logic [31:0] ilbrt;
+    logic [15:0] lbat;
+    logic [15:0] lbatm;
+  } pi_tags_t;
+
+  // BACKEND
+  typedef enum logic [2:0] {
+    BE_OP_READ         = 3'd0,
+    BE_OP_WRITE        = 3'd1,
+    BE_OP_COMPARE      = 3'd2,
+    BE_OP_WRITE_ZEROES = 3'd3,
+    BE_OP_FLUSH        = 3'd4,
+    BE_OP_FLUSH_ALL    = 3'd5,
+    BE_OP_CANCEL       = 3'd6
+  } be_op_e;
+
+  typedef enum logic [2:0] {
+    BE_ST_SUCCESS      = 3'd0,
+    BE_ST_WRITE_FAULT  = 3'd1,
+    BE_ST_UNREC_READ   = 3'd2,
+    BE_ST_COMPARE_FAIL = 3'd3,
+    BE_ST_ABORTED      = 3'd4
+  } be_status_e;
+
+  localparam logic [CtxW-1:0] BeTagFlushAll = '1;
+
+  typedef struct packed {
+    be_op_e          op;
+    logic [CtxW-1:0] tag;
+    logic [NsW-1:0]  ns;
+    logic [63:0]     slba;
+    logic [15:0]     nlb;    // zero based
+    logic            fua;
+    logic            pract;
+    pi_tags_t        tags;
+  } be_desc_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0] tag;
+    be_status_e      code;
+    logic [BlkW-1:0] blk;   // first failing block, zero when successful
+  } be_status_t;
+
+  // COMMAND RECORDS
+  // An I/O command on its way from decode to a DMA channel.
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+    logic            write;    // host to media (Write, Compare)
+    logic            compare;
+    logic [NsW-1:0]  ns;
+    ns_fmt_t         fmt;
+    logic [63:0]     slba;
+    logic [BlkW-1:0] nblk;     // number of blocks minus one
+    logic [1:0]      psdt;
+    logic [63:0]     dptr1;    // PRP1 or SGL descriptor bytes 0 to 7
+    logic [63:0]     dptr2;    // PRP2 or SGL descriptor bytes 8 to 15
+    logic [63:0]     mptr;
+    pi_op_e          pi_op;
+    pi_tags_t        tags;
+  } io_cmd_t;
+
+  // A completion request, from any unit that ends a command.
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+    status_t         status;
+    logic [31:0]     dw0;
+  } cpl_req_t;
+
+  // A context state event, merged by pln_ctx.
+  typedef enum logic [1:0] {
+    CTX_EV_ARM   = 2'd0,  // decode: command dispatched, sets the expected parts
+    CTX_EV_XFER  = 2'd1,  // pln_xfer: data part finished
+    CTX_EV_MEDIA = 2'd2   // pln_be: media status returned
+  } ctx_ev_e;
+
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    ctx_ev_e         kind;
+    logic            need_xfer;   // ARM only
+    logic            need_media;  // ARM only
+    logic [QidW-1:0] sqid;        // ARM only
+    logic [15:0]     cid;         // ARM only
+    status_t         status;      // XFER and MEDIA
+    logic [BlkW-1:0] blk;         // first failing block, XFER and MEDIA
+  } ctx_ev_t;
+
+  // QUEUE ADMINISTRATION
+  typedef enum logic [1:0] {
+    QOP_CREATE_CQ = 2'd0,
+    QOP_CREATE_SQ = 2'd1,
+    QOP_DELETE_CQ = 2'd2,
+    QOP_DELETE_SQ = 2'd3
+  } qop_e;
+
+  typedef struct packed {
+    qop_e        op;
+    logic [15:0] qid;    // as written in CDW10, checked by pln_queue
+    logic [15:0] qsize;  // zero based
+    logic [63:0] base;   // PRP1
+    logic        pc;
+    logic        ien;    // CQ: interrupts enabled
+    logic [15:0] iv;     // CQ: interrupt vector
+    logic [15:0] cqid;   // SQ: its CQ
+    logic [1:0]  qprio;  // SQ: WRR class
+  } qop_req_t;
+
+  // QUEUE ENTRIES
+  // Bit 0 is byte 0, bit 0 of the entry in host memory.
+  typedef struct packed {
+    logic [31:0] cdw15;
+    logic [31:0] cdw14;
+    logic [31:0] cdw13;
+    logic [31:0] cdw12;
+    logic [31:0] cdw11;
+    logic [31:0] cdw10;
+    logic [63:0] dptr2;
+    logic [63:0] dptr1;
+    logic [63:0] mptr;
+    logic [63:0] rsvd2;
+    logic [31:0] nsid;
+    logic [15:0] cid;
+    logic [1:0]  psdt;
+    logic [3:0]  rsvd0;
+    logic [1:0]  fuse;
+    logic [7:0]  opc;
+  } sqe_t;
+
+  typedef struct packed {
+    logic        dnr;
+    logic        more;
+    logic [1:0]  crd;
+    logic [2:0]  sct;
+    logic [7:0]  sc;
+    logic        phase;
+    logic [15:0] cid;
+    logic [15:0] sqid;
+    logic [15:0] sqhd;
+    logic [31:0] dw1;
+    logic [31:0] dw0;
+  } cqe_t;
+
+  // BLOCK PIPE
+  typedef struct packed {
+    logic [ChanW-1:0] chan;
+    logic [CtxW-1:0]  ctx;
+    logic             to_media;  // 1: staging to be_wr, 0: staging to host writes
+    logic             first;     // first block of the command
+    logic             last;      // last block of the command
+    logic             nodata;    // flagged one-beat frame, nothing read from staging
+    logic             flag;      // send the block to the backend with its error flag
+    logic [BlkW-1:0]  blk;       // block index within the command
+    logic             lba4k;
+    logic [6:0]       ms;
+    logic [1:0]       pit;
+    logic             pi_first;
+    pi_op_e           op;
+    logic [2:0]       prchk;
+    logic [31:0]      reftag;    // expected or generated reference tag of this block
+    logic [15:0]      lbat;
+    logic [15:0]      lbatm;
+  } pi_job_t;
+
+  typedef struct packed {
+    logic [ChanW-1:0] chan;
+    logic [BlkW-1:0]  blk;
+    logic             dropped;  // a write block after a failed one, read and discarded
+    status_t          status;   // success, or a guard, application tag or reference tag error
+  } pi_res_t;
+
+  // Data bytes of a block, from the namespace format.
+  function automatic logic [12:0] blk_data_bytes(input logic lba4k);
+    return lba4k ? 13'd4096 : 13'd512;
+  endfunction
+
+endpackage
