@@ -61,6 +61,8 @@ module pln_top
     input  logic [ DataW-1:0] m_axi_rdata,
     input  logic [       1:0] m_axi_rresp,
     input  logic              m_axi_rlast,
+    output logic              m_axi_flush_req,
+    input  logic              m_axi_flush_ack,
 
     // MSI-X MESSAGES, AXI4 write channels
     output logic             m_msix_awvalid,
@@ -73,6 +75,8 @@ module pln_top
     input  logic             m_msix_bvalid,
     output logic             m_msix_bready,
     input  logic [      1:0] m_msix_bresp,
+    output logic             m_msix_flush_req,
+    input  logic             m_msix_flush_ack,
 
     // PCIE CONFIGURATION
     input logic [2:0] cfg_mps,
@@ -181,11 +185,15 @@ module pln_top
   );
 
   pln_ctrl u_ctrl (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .bar_if (bar_if),
-      .ctrl_if(ctrl_if),
-      .be_if  (be_if)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_axi_flush_req (m_axi_flush_req),
+      .m_axi_flush_ack (m_axi_flush_ack),
+      .m_msix_flush_req(m_msix_flush_req),
+      .m_msix_flush_ack(m_msix_flush_ack),
+      .bar_if          (bar_if),
+      .ctrl_if         (ctrl_if),
+      .be_if           (be_if)
   );
 
   // QUEUES AND COMMANDS

@@ -1,4 +1,4 @@
-// One-read, one-write RAM with a one-cycle read and a bit write mask.
+// One-read, one-write RAM with a one-cycle read and a bit write mask; large arrays use register file macros.
 // A read of the address written in the same cycle returns the old word.
 module pln_ram_1r1w #(
     parameter  int unsigned Depth = 64,
@@ -15,14 +15,32 @@ module pln_ram_1r1w #(
     input  logic [Width-1:0] wr_data
 );
 
-  logic [Width-1:0] mem[Depth];
+  localparam int unsigned FlopBits = 4096;
 
-  always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem[rd_addr];
-  end
+  if (Depth * Width > FlopBits) begin : g_macro
+    pln_ram_1r1w_tiles #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_tiles (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_mask(wr_mask),
+        .wr_data(wr_data)
+    );
+  end else begin : g_flop
+    logic [Width-1:0] mem[Depth];
 
-  always_ff @(posedge clk) begin
-    if (wr_en) mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_data <= mem[rd_addr];
+    end
+
+    always_ff @(posedge clk) begin
+      if (wr_en) mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+    end
   end
 
 endmodule

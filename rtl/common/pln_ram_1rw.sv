@@ -1,4 +1,4 @@
-// Single-port RAM with a one-cycle read; write and read never share a cycle.
+// Single-port RAM with a one-cycle read; arrays over 4,096 bits are built from SRAM macros.
 module pln_ram_1rw #(
     parameter  int unsigned Depth = 64,
     parameter  int unsigned Width = 32,
@@ -12,12 +12,28 @@ module pln_ram_1rw #(
     output logic [Width-1:0] rdata
 );
 
-  logic [Width-1:0] mem[Depth];
+  localparam int unsigned FlopBits = 4096;
 
-  always_ff @(posedge clk) begin
-    if (ce) begin
-      if (we) mem[addr] <= wdata;
-      else rdata <= mem[addr];
+  if (Depth * Width > FlopBits) begin : g_macro
+    pln_ram_1rw_tiles #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_tiles (
+        .clk  (clk),
+        .ce   (ce),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flop
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (ce) begin
+        if (we) mem[addr] <= wdata;
+        else rdata <= mem[addr];
+      end
     end
   end
 
