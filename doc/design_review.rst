@@ -1,0 +1,129 @@
+Plan review
+===========
+
+The plan was reviewed before design work by engineers who had no part in it,
+working from the requirements and the plan alone. Each finding below was shown
+with a concrete failing case. The plan was fixed before the RTL was written,
+and each row names the test or run that covers the case. A second reading of
+the plan added the rows marked C.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - An SQ of 8 holds 7 entries. A fetch of slots 4 to 6 moves the head to 7
+       at issue, a command completes inside the read latency and its CQE
+       reports head 7, so the host refills slots 4 and 5 before they are read.
+     - high
+     - Separate fetch pointer (moves at issue) and head (moves when the
+       fetch's last beat returns). CQEs report the head.
+     - ``sq_full_head``
+   * - R2
+     - A Write is aborted while waiting for a channel, or a Read loses its PRP
+       list to SLVERR after some blocks were delivered. The backend waits for
+       data or credits forever, or its late status lands on a reused context.
+     - high
+     - Cancel descriptor and exactly one status per descriptor. A failing
+       write sends its failing block flagged and nothing after it. The
+       context and its pages are held until the backend's status.
+     - ``list_err_read``, ``list_err_write``; the Abort case waits for the
+       error unit
+   * - R3
+     - A 4 KiB read described by sixteen 256-byte SGL data blocks: the pipe
+       waits for the walker to hold all 16 descriptors, which do not fit its
+       prefetch buffer.
+     - high
+     - A read block starts once its first host segment is known. The pipe
+       stalls on a walker refill, and list reads never wait on the pipe.
+     - not yet written (SGL not built)
+   * - R4
+     - The host keeps an AER outstanding and writes CC.SHN. The drain waits
+       for the AER forever, and SHST never reaches 10b. An armed Abort
+       blocks it the same way.
+     - high
+     - The shutdown drain waits for I/O and hardware admin commands only.
+       Armed Aborts complete as not aborted when fetching stops.
+     - not yet written (Abort and AER not built)
+   * - R5
+     - Identify goes to firmware, the host clears CC.EN, re-enables and reuses
+       the context. Firmware then completes the old Identify into the new
+       command.
+     - high
+     - Reset cause to firmware with an acknowledgement before CSTS.RDY
+       falls. Forwarded commands carry the enable epoch, and stale
+       completions are dropped.
+     - not yet written (mailbox forwarding not built)
+   * - R6
+     - The host stops reaping CQ 1. SQ 1 keeps being fetched, its finished
+       commands park on the full CQ and take every I/O context, so the other
+       SQs stall with empty CQs.
+     - medium
+     - An SQ is fetched only while its CQ has room for every command in
+       flight to it plus the batch. The admin pool is separate.
+     - ``cq_unreaped``
+   * - R7
+     - Per-context state in small register files becomes flops and pushes the
+       large build's cell area to 1.65 to 1.75 times the small build's.
+     - high
+     - Per-context state in RAM. B-response counts per channel.
+     - synthesis of both builds (not yet run)
+   * - R8
+     - With 8 of 32 contexts reserved for admin, only 24 I/O commands fit,
+       below the 32 of the throughput conditions.
+     - medium
+     - 32 I/O contexts plus a separate admin pool of 8.
+     - ``perf_read_short``, ``perf_write_short`` on the small build
+   * - R9
+     - Small arrays become flops, so the protection engine's share of the
+       small build's cell area comes close to its 10% budget.
+     - medium
+     - Prefetch entries of 128 bits in a macro. The engine is kept apart from
+       the scheduler and the staging reader.
+     - synthesis share of the engine (not yet run)
+   * - C1
+     - A 4-entry admin CQ has 3 usable entries. Three AERs are outstanding.
+       Eligibility needs 3 + 1 entries, so the admin SQ is never fetched
+       again.
+     - high
+     - Outstanding AERs do not count against the admin CQ. An event
+       completion takes its CQ entry when it is written and waits on the
+       admin CQ's pending list if the CQ is full.
+     - not yet written (AER not built)
+   * - C2
+     - ``rst_n`` alone in mid-traffic. The bridge still expects the rest of
+       a write burst, and old read data returns with an ID that the new
+       session uses.
+     - high
+     - After ``rst_n`` the block raises a flush request to the bridge and the
+       MSI-X path and an abort to the backend, and issues no traffic until
+       each has acknowledged.
+     - ``rst_mid_traffic``
+   * - C3
+     - SQ 1 has 10 unfetched entries and a full CQ. The host sends Delete I/O
+       SQ, then CC.SHN. Shutdown waits for the Delete, the Delete waits for
+       fetches that no longer happen.
+     - high
+     - When shutdown stops fetching, a Delete I/O SQ that is still draining
+       completes with Command Sequence Error and the SQ stays.
+     - ``shutdown_delete_sq``
+   * - C4
+     - Four AERs hold 4 of 8 admin contexts. Four Aborts aimed at them take
+       the other 4, and each waits for the admin SQ to drain, which needs a
+       free context.
+     - high
+     - An Abort whose SQID is 0 completes at once as not aborted.
+     - not yet written (Abort not built)
+   * - C5
+     - Seven channels write 512 + 8 byte blocks at 3 pages each and keep the
+       buffer full. The eighth needs 17 pages for a 4,096 + 8 byte block and
+       never sees them free together.
+     - high
+     - Page reservations are granted in the order they arose. A waiting
+       request blocks younger ones until it has all its pages.
+     - ``stage_starvation``
