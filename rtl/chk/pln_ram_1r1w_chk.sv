@@ -20,9 +20,9 @@ module pln_ram_1r1w_chk #(
   a_en_known :
   assert property (!$isunknown({rd_en, wr_en}));
   a_rd_addr_known :
-  assert property (rd_en |-> !$isunknown(rd_addr) && rd_32'(addr) < Depth);
+  assert property (rd_en |-> !$isunknown(rd_addr) && 32'(rd_addr) < Depth);
   a_wr_addr_known :
-  assert property (wr_en |-> !$isunknown(wr_addr) && wr_32'(addr) < Depth);
+  assert property (wr_en |-> !$isunknown(wr_addr) && 32'(wr_addr) < Depth);
 
 endmodule
 
