@@ -14,10 +14,15 @@ module pln_ram_1r1w_chk #(
     input logic [Width-1:0] wr_data
 );
 
+  // The wrapper sees no reset, so checks start once the first two edges have
+  // loaded the synchronously reset control of the RAM's owner.
+  bit [1:0] settle = '0;
+
+  always @(posedge clk) settle <= {settle[0], 1'b1};
+
   default clocking cb @(posedge clk);
   endclocking
-
-  a_en_known :
+  default disable iff (settle != 2'b11); a_en_known :
   assert property (!$isunknown({rd_en, wr_en}));
   a_rd_addr_known :
   assert property (rd_en |-> !$isunknown(rd_addr) && 32'(rd_addr) < Depth);

@@ -12,10 +12,15 @@ module pln_ram_1rw_chk #(
     input logic [Width-1:0] rdata
 );
 
+  // The wrapper sees no reset, so checks start once the first two edges have
+  // loaded the synchronously reset control of the RAM's owner.
+  bit [1:0] settle = '0;
+
+  always @(posedge clk) settle <= {settle[0], 1'b1};
+
   default clocking cb @(posedge clk);
   endclocking
-
-  a_ce_known :
+  default disable iff (settle != 2'b11); a_ce_known :
   assert property (!$isunknown(ce));
   a_addr_known :
   assert property (ce |-> !$isunknown({we, addr}));
