@@ -23,7 +23,7 @@ module pln_fifo_chk #(
   a_no_push_full :
   assert property (count == CntW'(Depth) |-> !in_ready);
   a_out_stable :
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  assert property (out_valid && !out_ready && !clr |=> out_valid && $stable(out_data));
   a_in_known :
   assert property (in_valid |-> !$isunknown(in_data));
 

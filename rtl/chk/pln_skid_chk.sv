@@ -16,7 +16,7 @@ module pln_skid_chk #(
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || clr); a_out_stable :
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  assert property (out_valid && !out_ready && !clr |=> out_valid && $stable(out_data));
   a_in_known :
   assert property (in_valid |-> !$isunknown(in_data));
 
