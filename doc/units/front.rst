@@ -1,0 +1,215 @@
+Front units: pln_bar, pln_ctrl, pln_queue
+==========================================
+
+These three units turn host register writes into controller state. pln_bar
+terminates the BAR0 AXI4-Lite slave and holds the controller registers,
+pln_ctrl sequences enable, reset, shutdown and fatal status, and pln_queue
+keeps the state of every SQ and CQ.
+
+pln_bar
+-------
+
+The write and read channels are independent, and each holds one transaction.
+AW and W are captured into their own registers in any order, and the write is
+decoded once both are held. AWREADY and WREADY stay low until the B handshake,
+so a second write waits on the bus. ARREADY stays low until the R handshake in
+the same way. Every response is OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Write
+     - Read, cycles from the AR handshake to RVALID
+   * - 0x0000 to 0x0FFF
+     - registers, with byte enables, B on the next cycle
+     - 2
+   * - 0x1000 to 0x13FF
+     - doorbell when WSTRB is 1111b, B after ``db_ready``
+     - 2, data 0
+   * - 0x1400 to 0x1FFF
+     - ignored
+     - 2, data 0
+   * - 0x2000 to 0x3FFF
+     - ``win_*`` request, B after ``win_ready``
+     - after ``win_rvalid``
+
+The MSI-X window has one request channel for reads and writes. When both sides
+want it in the same cycle, the side that did not go last is served, and the
+request is held until ``win_ready``. Address bits [1:0] are ignored everywhere.
+
+CC, AQA, ASQ and ACQ are reset by ``rst_n`` only, so a controller reset keeps
+them. Reserved bits of CC and AQA read 0, and ASQ and ACQ bits [11:0] are never
+stored. CSTS is built from ``bar_if.csts`` at the read.
+
+The ready outputs are gated by ``rst_n`` and by a flop that rises one cycle
+after reset, so they are low during reset and in the first cycle after it.
+
+pln_ctrl
+--------
+
+pln_ctrl is one state machine for the controller and a second one for
+shutdown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs
+     - Leaves when
+   * - PEER_DROP (after ``rst_n``)
+     - ``m_axi_flush_req``, ``m_msix_flush_req``, ``abort_req``, halt
+     - every acknowledgement was seen (each request drops on its own ack)
+   * - PEER_WAIT
+     - halt
+     - all three acknowledgements are low
+   * - INIT, INIT_GAP, INIT_WAIT
+     - ``init_req`` pulse in INIT, halt
+     - every ``*_init_done`` is high
+   * - OFF
+     -
+     - CC.EN is 1
+   * - RUN
+     - run, RDY, ``fetch_en`` unless CFS or a shutdown
+     - CC.EN is 0
+   * - FAILED (bad CC at enable)
+     - CFS
+     - CC.EN is 0
+   * - DRAIN (controller reset)
+     - halt, ``abort_req``
+     - every idle input except ``ctx_idle`` and ``io_idle``, and ``abort_ack``
+
+A controller reset goes DRAIN, INIT, INIT_GAP, INIT_WAIT and back to OFF, and
+clears RDY, CFS and SHST when the last ``init_done`` arrives. INIT_GAP gives the
+units a cycle to drop ``init_done`` before it is sampled.
+
+Notes for verification:
+
+- CC.EN is sampled as a level in OFF. A write of EN = 1 during a reset is
+  acted on when the reset finishes.
+- ``adm_load`` and RDY come 2 cycles after the CC write is decoded. ``asqs``,
+  ``acqs``, ``asq``, ``acq``, ``mps`` and ``ams`` are registered in the same
+  cycle and then hold until the next enable.
+- CC is accepted when CSS is 000b, MPS is 0 and AMS is 000b or 001b.
+- ``cfs_fetch`` and ``cfs_cqe`` set CFS only in RUN. CFS also raises halt, so
+  the units stop CQE writes and messages until the host clears CC.EN.
+- SHN written non-zero in RUN sets SHST to 01b and stops fetching until the
+  next controller reset. ``flush_req`` pulses once ``io_idle`` is high, and
+  ``flush_done`` sets SHST to 10b. SHN back to 00b sets SHST to 00b at once. A
+  flush already sent is still waited for, and its ``flush_done`` then leaves
+  SHST at 00b.
+
+pln_queue
+---------
+
+Queue state is held in two ``pln_ram_1r1w`` arrays of ``NumIoq`` + 1 rows, one
+for SQs and one for CQs. Writes use the bit mask, so an operation writes only
+the fields it changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fields
+   * - SQ (113 bits)
+     - base [63:12], size (zero based), tail, head, fetch pointer, commands in
+       flight (13 bits)
+   * - CQ (97 bits)
+     - base [63:12], size (zero based), tail, head, phase, vector, IEN
+
+Flops hold what is needed every cycle: SQ valid, deleting, drained, entries
+pending (fetch pointer behind the tail), priority and CQ id, CQ valid, room,
+and the 12-bit credit of every CQ.
+
+Every request passes one four-stage pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - round robin over six sources (admin load, queue administration,
+       doorbell, fdone, post, claim), RAM read
+   * - P1
+     - RAM output
+   * - P2
+     - row registered, ring distances and wrap increments computed
+   * - P3
+     - claim size, RAM write, flop and credit updates
+   * - P4
+     - ``grant_*``, ``post_rsp_*`` and ``dberr_*`` registered
+
+A source is held back while an operation on the same SQ row or CQ row is in P1
+to P3, so a row is written before it is read again. Requests on other queues
+issue back to back. Credits are read and written only in P3, which sees one
+operation per cycle, so no forwarding is needed.
+
+The doorbell and fdone inputs have one-entry slots that free at issue. A claim
+or a post occupies its port until it reaches P3, so ``claim_ready`` and
+``post_ready`` are low for 5 cycles per request. ``grant_valid`` follows the
+claim handshake by 5 cycles at the least, and ``post_rsp_valid`` follows the
+post handshake in the same way.
+
+Operations:
+
+- SQ tail doorbell: the tail is written when it is below the size. Dropped
+  without an error while the SQ is being deleted.
+- CQ head doorbell: valid when the new head is below the size and its ring
+  distance from the old head is no more than the distance from the old head to
+  the tail. The credit grows by that distance and room is recomputed.
+- Claim: n = min(``claim_max``, entries up to the tail, entries up to the end
+  of the ring, credit of the SQ's CQ). The fetch pointer and the in-flight
+  count grow by n and the credit falls by n. A claim of an SQ that does not
+  exist gets n = 0.
+- fdone: the head moves by n with wrap.
+- Post: slot = tail, address = base + 16 x tail, phase as stored, SQ head of
+  ``post_sqid``. The tail moves on, the phase flips when it wraps to 0, and
+  the SQ's in-flight count falls by 1.
+
+Doorbells are acted on only while ``run`` is high. ``dberr_valid``,
+``dberr_value`` (1 for a bad value, 0 for a bad register) and ``dberr_qid`` are
+internal and pulse one cycle for each rejected doorbell. They are kept for the
+error unit.
+
+``sq_ready`` is registered, so it falls one cycle after the claim that
+emptied an SQ or the last credit. A claim in that cycle gets n = 0.
+
+Queue administration
+~~~~~~~~~~~~~~~~~~~~
+
+pln_queue_adm takes one ``qop`` at a time. It checks the request in the cycle
+after the handshake, in the order of the interface specification, and sends a
+failure straight to ``qop_done``. A success goes through the pipeline as an
+update (new CQ row with credit = QSIZE and room, new SQ row, CQ invalid).
+Delete I/O SQ first marks the SQ deleting. The SQ is drained when its fetch
+pointer equals its tail and no claimed command is waiting for its post, which
+is checked at the mark and after every claim and post of that SQ. A second
+pass then makes the SQ invalid, and ``qop_done`` follows.
+
+``adm_load`` writes row 0 of both arrays (CQ 0 phase 1, vector 0, IEN 1),
+makes all I/O queues invalid and sets the CQ 0 credit to ACQS. ``init_req``
+clears every flop, slot and the pipeline. The arrays are not cleared, because
+a row is always written whole before its queue becomes valid.
+``queue_init_done`` rises 2 cycles after ``init_req``.
+
+Timing
+~~~~~~
+
+The longest paths are the P0 arbitration (slot validity lookups, row
+comparisons against three stages, the round robin and the RAM address mux)
+and the P3 claim size (65-to-1 credit mux, minimum, subtraction and credit
+write). Addresses are split so that P2 adds the 12-bit part above bit 12 and
+P4 adds the carry into bits [63:24].
+
+Checkers
+--------
+
+- pln_bar_chk: ready low in and after reset, B and R held until taken, OKAY
+  responses, doorbell and window requests held until taken.
+- pln_ctrl_chk: pulses, run only with RDY, ``fetch_en`` only while running and
+  not fatal, ``init_req`` only while halted, SHST never 11b.
+- pln_queue_chk: input handshakes, one grant per claim and one response per
+  post and qop, the fetch pointer never passes the tail, no claim above the
+  credit, no credit above the CQ size minus one, no post to a full CQ, and
+  ``sq_ready`` only for valid SQs.
