@@ -1,0 +1,207 @@
+Host memory DMA
+===============
+
+``pln_dma`` is the only AXI4 master on host memory. It serves SQ fetch reads
+(``pln_fetch``), data and PRP list reads (``pln_xfer``), data writes whose bytes
+come from the block pipe, and CQE writes (``pln_cpl``). Reads and writes run
+independently at one beat (16 bytes) a cycle in each direction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - ``pln_dma``
+     - ``rtl/dma/pln_dma.sv``
+     - wiring, fixed AxSIZE and AxBURST, ``dma_idle``
+   * - ``pln_dma_rd_issue``
+     - ``rtl/dma/pln_dma_rd_issue.sv``
+     - read arbitration, split into AXI reads, AR slice
+   * - ``pln_dma_rd_track``
+     - ``rtl/dma/pln_dma_rd_track.sv``
+     - 32-entry read tracker, R matching, return FIFO and steering
+   * - ``pln_dma_rd_align``
+     - ``rtl/dma/pln_dma_rd_align.sv``
+     - per-channel realignment of data returns into staging, ``derr``
+   * - ``pln_dma_wr``
+     - ``rtl/dma/pln_dma_wr.sv``
+     - write arbitration, MPS split, AW slice, W realignment
+   * - ``pln_dma_b``
+     - ``rtl/dma/pln_dma_b.sv``
+     - B matching, ``wdone`` and ``cdone``
+   * - ``pln_dma_chk``
+     - ``rtl/chk/pln_dma_chk.sv``
+     - AXI master rules and internal invariants (simulation only)
+
+Reads
+-----
+
+A two-way round robin picks between ``frd`` and ``xrd`` whenever the split
+engine is free or issues the last read of its current request, so requests
+follow each other without a gap. The engine holds the page number of the
+request, that page number plus one (computed in the cycle after the load),
+and a 13-bit position and end counted from the start of that page. Each
+cycle it cuts the next AXI read at the next multiple of the read size limit
+(128 bytes when ``cfg_mrrs`` is 0, otherwise 256 bytes). Because 4 KiB is a
+multiple of both limits, no read crosses a page, and a fetch that runs into
+the next page simply switches to the incremented page number. The address
+path is narrow: a 6-bit increment, a 13-bit compare and a 4-bit subtract for
+ARLEN.
+
+Each AXI read takes an entry of the read tracker when it enters the AR slice,
+so at most 32 reads are outstanding. An entry keeps the ID, the client index
+(fetch tag or channel), the first and last byte lanes, and whether the read
+ends its client request and a data block.
+
+Reads of one ID return in order, so the tracker links the entries of each ID
+into a list with head and tail flags and a next pointer. There is no search
+of a RAM: the entries are flops and the match is a compare against the 32
+entry IDs.
+
+- At allocation, the tail entry of the same ID (if any) gets the new entry as
+  its successor. If that tail retires in the same cycle, the new entry becomes
+  the head instead.
+- Stage 1 registers the R beat and matches its ID against the heads. Right
+  after the head's last beat its successor is not yet marked, so a beat of
+  the same ID in stage 1 takes the successor from stage 2 directly.
+- Stage 2 reads the entry fields, marks the first beat seen, retires the entry
+  on RLAST and moves the head flag to the successor.
+
+The beats enter a six-entry return FIFO. RREADY is high while the FIFO has a
+slot for every beat in the two stages plus one, so R runs at full rate and
+only drops while a client holds its ready low. The FIFO head is steered by the
+ID class: fetch beats go to ``frsp`` and list beats to ``lrsp`` unchanged,
+data beats go to the realigner.
+
+Data realignment
+~~~~~~~~~~~~~~~~
+
+The realigner keeps a carry of up to 15 bytes per channel. A beat's valid
+bytes (from the first lane on the first beat of an AXI read to the last lane
+on its RLAST beat) are rotated so that they follow the carry, and a full beat
+goes to ``stage_if.dw``. On the last beat of a request with ``blk_last`` the
+remaining bytes are pushed with ``dw_last`` and the carry is emptied, so the
+next block starts at lane 0. When the carry and the last beat together exceed
+16 bytes, two beats leave and the input stalls for one cycle.
+
+An error response still delivers its beats. The realigner keeps a sticky error
+per channel and pulses ``derr`` once, on the last beat of each data request
+with at least one failing beat.
+
+Writes
+------
+
+Data write requests are loaded into a split engine much like the read one,
+cut at multiples of MPS (``cfg_mps`` 0 to 5, 128 to 4096 bytes). A two-way
+round robin between the engine's next burst and a CQE write chooses the next
+AW, so a CQE can be placed between the bursts of a long data request. Each AW
+pushes a burst descriptor (first lane, last lane, length, block end, or the
+CQE itself) into a four-entry FIFO, and W beats follow in that order. A
+burst's first W beat waits for its AW handshake, so W never leads AW on the
+bus.
+
+The W stage realigns the host stream to host address lanes with a rotate of
+two stream beats, the held beat and the head of ``hw``, by the difference
+between the stream position and the host lane. WSTRB marks the request's
+bytes, which may start and end mid-beat. At the end of a request with
+``blk_last`` the unused lanes of the block's last stream beat are dropped and
+the stream restarts at lane 0.
+
+B tracking
+~~~~~~~~~~
+
+BREADY is always high and B is matched two cycles after arrival.
+
+- Data: a channel carries one context at a time, so the ID index selects the
+  channel. When a request's last burst is issued, its burst count is queued
+  on the channel (up to four open requests per channel). The channel counts B
+  responses and ORs their errors, and the B that completes the head request
+  gives ``wdone`` with that error.
+- CQE: every CQE write takes one of eight slots in request order. A B response
+  marks the oldest waiting slot of its CQ, and ``cdone`` is given from the
+  oldest slot once it is marked, so CQEs complete in request order even when
+  responses of different CQs return out of order.
+
+Control
+-------
+
+- ``halt`` stops new client requests and new AR and AW at once. A request
+  being split is dropped. Bursts already issued finish, and R and B are always
+  accepted. If the pipe stops supplying host data, a started data burst is
+  finished with empty strobes, and every later data beat until ``init_req`` is
+  sent empty too, because the stream position is lost.
+- ``init_req`` clears the tracker, the return pipeline, the carries, the
+  stream position, the write split and the B state.
+- ``dma_idle`` (registered) is high when no AXI read or write is open and no
+  beat is buffered. Carries and the held stream beat do not count.
+
+AXI usage
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - AxSIZE, AxBURST
+     - always 4 (16 bytes) and INCR
+   * - AxADDR
+     - first byte address (dword aligned for data, may be mid-beat)
+   * - AxLEN
+     - beats covering ``addr[3:0]`` plus the burst's bytes, minus one
+   * - ARID
+     - ``{class, index}``: fetch ``{1, sqid}``, data ``{0, ctx}``, list ``{2, chan}``
+   * - AWID
+     - data ``{0, ctx}``, CQE ``{3, cqid}``
+   * - Read split
+     - at multiples of min(MRRS, 256) bytes, at most 8 or 16 beats
+   * - Write split
+     - at multiples of MPS, at most MPS / 16 beats, CQE one beat with all strobes
+   * - 4 KiB
+     - no burst crosses a 4 KiB boundary
+   * - Reads outstanding
+     - at most 32
+   * - R
+     - beats of different IDs may interleave; RREADY drops only under client backpressure
+   * - W
+     - beats in AW order, a burst starts after its AW handshake, WLAST on the last beat
+   * - B
+     - BREADY always high; responses of different IDs may come in any order
+   * - Error
+     - SLVERR and DECERR both count as an error
+
+The client side relies on these rules:
+
+- All outstanding data reads and writes of a channel use the same context.
+- Data and list reads and data writes never cross 4 KiB, and every request
+  has at least one byte.
+- A fetch tag is reused only after its previous request has returned its
+  last beat.
+- ``hw_last`` marks the stream beat that holds the last byte of a block.
+
+Assertions
+----------
+
+``pln_dma_chk`` is bound to ``pln_dma``. It checks that AR, AW and W are held
+stable until accepted, AxSIZE and AxBURST, the 4 KiB rule, ARLEN and AWLEN
+limits, at most 32 open reads, WLAST placement and W after AW, the client
+request limits, one context per channel, that every R and B beat matches an
+open transaction, and that the block end of a write sits on ``hw_last``.
+
+Unit testbench
+--------------
+
+``dv/unit/dma/tb_dma.sv`` (file list ``dv/unit/dma/files.f``, top ``tb_dma``)
+drives the unit against an AXI slave model with random ready on every
+channel, random read and write latency, R beats interleaved across IDs and B
+out of order across IDs. Host read data is a function of the address, and
+pages whose address bits 15:12 equal 7 answer with SLVERR. MRRS and MPS are
+chosen from the seed.
+
+The testbench checks every fetch and list beat, every staging beat per
+channel, every written host byte (and that no other byte is written), the
+order and error flag of ``wdone`` and ``cdone``, and the ``derr`` count per
+channel. It runs three phases: full traffic, a halt in the middle of traffic
+that must reach ``dma_idle`` with no transaction open, and full traffic again
+after ``init_req``. It ends with ``dma: N passed, N failed``.

@@ -1,0 +1,271 @@
+// AXI4 master rules and internal invariants of pln_dma.
+module pln_dma_chk
+  import pln_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              init,
+    input logic [       2:0] cfg_mps,
+    input logic [       2:0] cfg_mrrs,
+    input logic              m_axi_awvalid,
+    input logic              m_axi_awready,
+    input logic [AxiIdW-1:0] m_axi_awid,
+    input logic [ AddrW-1:0] m_axi_awaddr,
+    input logic [       7:0] m_axi_awlen,
+    input logic [       2:0] m_axi_awsize,
+    input logic [       1:0] m_axi_awburst,
+    input logic              m_axi_wvalid,
+    input logic              m_axi_wready,
+    input logic [ DataW-1:0] m_axi_wdata,
+    input logic [ StrbW-1:0] m_axi_wstrb,
+    input logic              m_axi_wlast,
+    input logic              m_axi_bvalid,
+    input logic              m_axi_bready,
+    input logic              m_axi_arvalid,
+    input logic              m_axi_arready,
+    input logic [AxiIdW-1:0] m_axi_arid,
+    input logic [ AddrW-1:0] m_axi_araddr,
+    input logic [       7:0] m_axi_arlen,
+    input logic [       2:0] m_axi_arsize,
+    input logic [       1:0] m_axi_arburst,
+    input logic              m_axi_rvalid,
+    input logic              m_axi_rready,
+    input logic              m_axi_rlast,
+    // CLIENTS
+    input logic              xrd_valid,
+    input logic [ AddrW-1:0] xrd_addr,
+    input logic [  LenW-1:0] xrd_bytes,
+    input logic              frd_valid,
+    input logic [ AddrW-1:0] frd_addr,
+    input logic [  LenW-1:0] frd_bytes,
+    input logic              xwr_valid,
+    input logic              xwr_ready,
+    input logic [ AddrW-1:0] xwr_addr,
+    input logic [  LenW-1:0] xwr_bytes,
+    input logic [  CtxW-1:0] xwr_ctx,
+    input logic [ ChanW-1:0] xwr_chan,
+    input logic              cwr_valid,
+    input logic [ AddrW-1:0] cwr_addr,
+    input logic              hw_valid,
+    input logic              hw_last,
+    // INTERNALS
+    input logic              trk_s1_valid,
+    input logic              trk_s1_ok,
+    input logic              b1_valid,
+    input logic              b1_data,
+    input logic              b1_cqe,
+    input logic              b1_chan_hit,
+    input logic              b1_slot_hit,
+    input logic              xwr_chan_busy,
+    input logic [  CtxW-1:0] xwr_chan_ctx,
+    input logic              wr_refill,
+    input logic              wr_pop_next,
+    input logic              wr_fire_data,
+    input logic              wr_d_cqe,
+    input logic              wr_blk_end,
+    input logic              wr_need_next
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || init);
+
+  // AR CHANNEL
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  a_ar_valid_known :
+  assert property (!$isunknown(m_axi_arvalid));
+  a_ar_known :
+  assert property (m_axi_arvalid |-> !$isunknown({m_axi_arid, m_axi_araddr, m_axi_arlen}));
+  a_ar_size :
+  assert property (m_axi_arvalid |-> m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01);
+  a_ar_4k :
+  assert property (m_axi_arvalid |-> ({1'b0, m_axi_araddr[11:4]} + {1'b0, m_axi_arlen}) < 9'd256);
+  a_ar_len :
+  assert property (m_axi_arvalid |-> m_axi_arlen < ((cfg_mrrs == 3'd0) ? 8'd8 : 8'd16));
+
+  // Reads outstanding, counted from AR to the last R beat.
+  logic [6:0] rd_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) rd_open <= '0;
+    else
+      rd_open <= rd_open + 7'(m_axi_arvalid && m_axi_arready)
+                 - 7'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+  end
+
+  a_rd_max :
+  assert property (rd_open <= 7'd32);
+
+  // AW CHANNEL
+  logic [12:0] mps_bytes;
+
+  assign mps_bytes = 13'd128 << ((cfg_mps > 3'd5) ? 3'd5 : cfg_mps);
+
+  a_aw_stable :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_aw_valid_known :
+  assert property (!$isunknown(m_axi_awvalid));
+  a_aw_known :
+  assert property (m_axi_awvalid |-> !$isunknown({m_axi_awid, m_axi_awaddr, m_axi_awlen}));
+  a_aw_size :
+  assert property (m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01);
+  a_aw_4k :
+  assert property (m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:4]} + {1'b0, m_axi_awlen}) < 9'd256);
+  a_aw_len :
+  assert property (m_axi_awvalid |-> ({5'd0, m_axi_awlen} + 13'd1) <= (mps_bytes >> 4));
+
+  // W CHANNEL
+  // Burst lengths in AW order, to place WLAST.
+  localparam int unsigned LenDepth = 16;
+  logic [7:0] aw_len_q  [LenDepth];
+  logic [3:0] len_wr;
+  logic [3:0] len_rd;
+  logic [4:0] len_count;
+  logic [7:0] w_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      len_wr    <= '0;
+      len_rd    <= '0;
+      len_count <= '0;
+      w_beat    <= '0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_len_q[len_wr] <= m_axi_awlen;
+        len_wr <= len_wr + 1'b1;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beat <= m_axi_wlast ? 8'd0 : w_beat + 1'b1;
+        if (m_axi_wlast) len_rd <= len_rd + 1'b1;
+      end
+      len_count <= len_count + 5'(m_axi_awvalid && m_axi_awready)
+                   - 5'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+    end
+  end
+
+  a_w_stable :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_w_valid_known :
+  assert property (!$isunknown(m_axi_wvalid));
+  a_w_known :
+  assert property (m_axi_wvalid |-> !$isunknown({m_axi_wstrb, m_axi_wlast}));
+  a_w_after_aw :
+  assert property (m_axi_wvalid |-> len_count != '0);
+  a_wlast :
+  assert property (m_axi_wvalid && (len_count != '0) |-> m_axi_wlast == (w_beat == aw_len_q[len_rd]));
+  a_aw_open_max :
+  assert property (len_count < 5'(LenDepth));
+
+  // B AND R
+  a_bready :
+  assert property (m_axi_bready);
+  a_r_known :
+  assert property (!$isunknown(m_axi_rready));
+
+  // CLIENT REQUESTS
+  a_xrd_len :
+  assert property (xrd_valid |-> xrd_bytes != '0 && ({1'b0, xrd_addr[11:0]} + xrd_bytes) <= 13'd4096);
+  a_frd_len :
+  assert property (frd_valid |-> frd_bytes != '0 && frd_bytes <= 13'd4096 && frd_addr[3:0] == '0);
+  a_xwr_len :
+  assert property (xwr_valid |-> xwr_bytes != '0 && ({1'b0, xwr_addr[11:0]} + xwr_bytes) <= 13'd4096);
+  a_cwr_align :
+  assert property (cwr_valid |-> cwr_addr[3:0] == '0);
+
+  // A channel carries one context at a time; B responses are matched by it.
+  a_xwr_one_ctx :
+  assert property (xwr_valid && xwr_ready && xwr_chan_busy |-> xwr_chan_ctx == xwr_ctx);
+
+  // RESPONSE MATCHING
+  a_r_matched :
+  assert property (trk_s1_valid |-> trk_s1_ok);
+  a_b_known_class :
+  assert property (b1_valid |-> b1_data || b1_cqe);
+  a_b_data_matched :
+  assert property (b1_data |-> b1_chan_hit);
+  a_b_cqe_matched :
+  assert property (b1_cqe |-> b1_slot_hit);
+
+  // HOST STREAM
+  // The byte that ends a block must sit in a stream beat marked hw_last.
+  logic cur_last;
+
+  always_ff @(posedge clk) begin
+    if ((wr_pop_next && !wr_blk_end) || wr_refill) cur_last <= hw_last;
+  end
+
+  a_hw_last :
+  assert property (wr_fire_data && !wr_d_cqe && wr_blk_end |->
+                   (wr_need_next ? (hw_valid && hw_last) : cur_last));
+
+endmodule
+
+bind pln_dma pln_dma_chk u_pln_dma_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init         (ctrl_if.init_req),
+    .cfg_mps      (cfg_mps),
+    .cfg_mrrs     (cfg_mrrs),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rlast  (m_axi_rlast),
+    .xrd_valid    (dma_if.xrd_valid),
+    .xrd_addr     (dma_if.xrd_addr),
+    .xrd_bytes    (dma_if.xrd_bytes),
+    .frd_valid    (dma_if.frd_valid),
+    .frd_addr     (dma_if.frd_addr),
+    .frd_bytes    (dma_if.frd_bytes),
+    .xwr_valid    (dma_if.xwr_valid),
+    .xwr_ready    (dma_if.xwr_ready),
+    .xwr_addr     (dma_if.xwr_addr),
+    .xwr_bytes    (dma_if.xwr_bytes),
+    .xwr_ctx      (dma_if.xwr_ctx),
+    .xwr_chan     (dma_if.xwr_chan),
+    .cwr_valid    (dma_if.cwr_valid),
+    .cwr_addr     (dma_if.cwr_addr),
+    .hw_valid     (dma_if.hw_valid),
+    .hw_last      (dma_if.hw_last),
+    .trk_s1_valid (u_rd_track.s1_valid),
+    .trk_s1_ok    (u_rd_track.s1_ok),
+    .b1_valid     (u_b.b1_valid),
+    .b1_data      (u_b.b1_data),
+    .b1_cqe       (u_b.b1_cqe),
+    .b1_chan_hit  (u_b.chan_hit),
+    .b1_slot_hit  (u_b.slot_hit),
+    .xwr_chan_busy(u_b.pend[dma_if.xwr_chan] != '0),
+    .xwr_chan_ctx (u_b.ch_ctx[dma_if.xwr_chan]),
+    .wr_refill    (u_wr.refill),
+    .wr_pop_next  (u_wr.pop_next),
+    .wr_fire_data (u_wr.fire_data),
+    .wr_d_cqe     (u_wr.d_cqe),
+    .wr_blk_end   (u_wr.blk_end),
+    .wr_need_next (u_wr.need_next)
+);

@@ -1,0 +1,184 @@
+// Read request arbitration and the split of client requests into AXI reads.
+module pln_dma_rd_issue
+  import pln_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              init,
+    input  logic              halt,
+    input  logic [       2:0] cfg_mrrs,
+    // FETCH READS
+    input  logic              frd_valid,
+    output logic              frd_ready,
+    input  logic [ AddrW-1:0] frd_addr,
+    input  logic [  LenW-1:0] frd_bytes,
+    input  logic [  QidW-1:0] frd_sqid,
+    input  logic [       1:0] frd_tag,
+    // DATA AND LIST READS
+    input  logic              xrd_valid,
+    output logic              xrd_ready,
+    input  logic              xrd_list,
+    input  logic [ AddrW-1:0] xrd_addr,
+    input  logic [  LenW-1:0] xrd_bytes,
+    input  logic [  CtxW-1:0] xrd_ctx,
+    input  logic [ ChanW-1:0] xrd_chan,
+    input  logic              xrd_blk_last,
+    // TRACKER ENTRY
+    output logic              alloc_valid,
+    input  logic              alloc_ready,
+    output logic [AxiIdW-1:0] alloc_id,
+    output logic [ ChanW-1:0] alloc_sub,
+    output logic [       3:0] alloc_lo,
+    output logic [       3:0] alloc_hi,
+    output logic              alloc_req_last,
+    output logic              alloc_blk_last,
+    // AR CHANNEL
+    output logic              ar_valid,
+    input  logic              ar_ready,
+    output logic [AxiIdW-1:0] ar_id,
+    output logic [ AddrW-1:0] ar_addr,
+    output logic [       7:0] ar_len,
+    output logic              idle
+);
+
+  localparam int unsigned PageNumW = AddrW - 12;
+  localparam int unsigned PosW = 13;
+  localparam int unsigned ArW = AxiIdW + AddrW + 8;
+
+  // ARBITRATION
+  logic [         1:0] arb_req;
+  logic [         1:0] arb_gnt;
+  logic                arb_idx;
+  logic                arb_any;
+  logic                load;
+  logic                engine_free;
+  logic [   AddrW-1:0] sel_addr;
+  logic [    LenW-1:0] sel_bytes;
+  logic [  AxiIdW-1:0] sel_id;
+  logic [   ChanW-1:0] sel_sub;
+  logic                sel_blk_last;
+
+  // SPLIT ENGINE
+  logic                busy;
+  logic [PageNumW-1:0] page;
+  logic [PageNumW-1:0] page_inc;
+  logic [    PosW-1:0] pos;
+  logic [    PosW-1:0] end_pos;
+  logic [  AxiIdW-1:0] id;
+  logic [   ChanW-1:0] sub;
+  logic                blk_last;
+  logic [      PosW:0] boundary;
+  logic [    PosW-1:0] chunk_end;
+  logic [         3:0] len_beats;
+  logic                chunk_last;
+  logic                issue;
+
+  // AR SLICE
+  logic                ar_in_ready;
+  logic [     ArW-1:0] ar_in;
+  logic [     ArW-1:0] ar_out;
+
+  // REQUEST ARBITRATION
+  assign arb_req = {xrd_valid, frd_valid} & {2{!halt && !init}};
+  assign engine_free = !busy || (issue && chunk_last);
+  assign load = arb_any && engine_free;
+  assign frd_ready = arb_gnt[0] && engine_free;
+  assign xrd_ready = arb_gnt[1] && engine_free;
+
+  pln_rr_arb #(
+      .Num(2)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (arb_req),
+      .take     (load),
+      .gnt      (arb_gnt),
+      .gnt_idx  (arb_idx),
+      .gnt_valid(arb_any)
+  );
+
+  always_comb begin
+    if (arb_idx) begin
+      sel_addr     = xrd_addr;
+      sel_bytes    = xrd_bytes;
+      sel_sub      = xrd_chan;
+      sel_blk_last = xrd_blk_last && !xrd_list;
+      if (xrd_list) sel_id = {AXI_CLS_LIST, AxiIdxW'(xrd_chan)};
+      else sel_id = {AXI_CLS_DATA, xrd_ctx};
+    end else begin
+      sel_addr     = frd_addr;
+      sel_bytes    = frd_bytes;
+      sel_sub      = ChanW'(frd_tag);
+      sel_blk_last = 1'b0;
+      sel_id       = {AXI_CLS_FETCH, AxiIdxW'(frd_sqid)};
+    end
+  end
+
+  // CHUNK
+  // Positions count bytes from the start of the request's first page. A fetch
+  // that runs into the next page sets bit 12 and takes page_inc, which is
+  // valid one cycle after the load and so before any chunk can need it.
+  always_comb begin
+    if (cfg_mrrs == 3'd0) boundary = {({1'b0, pos[PosW-1:7]} + 7'd1), 7'd0};
+    else boundary = {({1'b0, pos[PosW-1:8]} + 6'd1), 8'd0};
+  end
+
+  assign chunk_last = ({1'b0, end_pos} <= boundary);
+  assign chunk_end  = chunk_last ? end_pos : boundary[PosW-1:0];
+  assign len_beats  = 4'((chunk_end[7:0] - 8'd1) >> 4) - pos[7:4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      busy <= 1'b0;
+    end else if (load) begin
+      busy <= 1'b1;
+    end else if (halt || (issue && chunk_last)) begin
+      busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    page_inc <= page + 1'b1;
+    if (load) begin
+      page     <= sel_addr[AddrW-1:12];
+      pos      <= {1'b0, sel_addr[11:0]};
+      end_pos  <= {1'b0, sel_addr[11:0]} + sel_bytes;
+      id       <= sel_id;
+      sub      <= sel_sub;
+      blk_last <= sel_blk_last;
+    end else if (issue) begin
+      pos <= chunk_end;
+    end
+  end
+
+  // TRACKER ENTRY
+  assign alloc_valid = busy && !halt && ar_in_ready;
+  assign issue = alloc_valid && alloc_ready;
+  assign alloc_id = id;
+  assign alloc_sub = sub;
+  assign alloc_lo = pos[3:0];
+  assign alloc_hi = chunk_end[3:0];
+  assign alloc_req_last = chunk_last;
+  assign alloc_blk_last = blk_last && chunk_last;
+
+  // AR SLICE
+  assign ar_in = {id, (pos[12] ? page_inc : page), pos[11:0], 4'd0, len_beats};
+  assign {ar_id, ar_addr, ar_len} = ar_out;
+
+  pln_skid #(
+      .Width(ArW)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (issue),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_in),
+      .out_valid(ar_valid),
+      .out_ready(ar_ready),
+      .out_data (ar_out)
+  );
+
+  assign idle = !busy && !ar_valid;
+
+endmodule

@@ -1,0 +1,373 @@
+// Write bursts: data and CQE arbitration, MPS split, AW issue and W realignment.
+module pln_dma_wr
+  import pln_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               init,
+    input  logic               halt,
+    input  logic [        2:0] cfg_mps,
+    // DATA WRITE REQUESTS
+    input  logic               xwr_valid,
+    output logic               xwr_ready,
+    input  logic [  AddrW-1:0] xwr_addr,
+    input  logic [   LenW-1:0] xwr_bytes,
+    input  logic [   CtxW-1:0] xwr_ctx,
+    input  logic [  ChanW-1:0] xwr_chan,
+    input  logic               xwr_blk_last,
+    // HOST STREAM
+    input  logic               hw_valid,
+    output logic               hw_ready,
+    input  logic [  DataW-1:0] hw_data,
+    // CQE WRITES
+    input  logic               cwr_valid,
+    output logic               cwr_ready,
+    input  logic [  AddrW-1:0] cwr_addr,
+    input  logic [   QidW-1:0] cwr_cqid,
+    input  logic [  DataW-1:0] cwr_cqe,
+    // RESPONSE TRACKING
+    input  logic [NumChan-1:0] chan_space,
+    input  logic               cqe_space,
+    output logic               acc_valid,
+    output logic [  ChanW-1:0] acc_chan,
+    output logic [   CtxW-1:0] acc_ctx,
+    output logic               push_valid,
+    output logic [  ChanW-1:0] push_chan,
+    output logic [        5:0] push_bursts,
+    output logic               cqe_acc_valid,
+    output logic [   QidW-1:0] cqe_acc_cqid,
+    // AW AND W CHANNELS
+    output logic               aw_valid,
+    input  logic               aw_ready,
+    output logic [ AxiIdW-1:0] aw_id,
+    output logic [  AddrW-1:0] aw_addr,
+    output logic [        7:0] aw_len,
+    output logic               w_valid,
+    input  logic               w_ready,
+    output logic [  DataW-1:0] w_data,
+    output logic [  StrbW-1:0] w_strb,
+    output logic               w_last,
+    output logic               idle
+);
+
+  localparam int unsigned PageNumW = AddrW - 12;
+  localparam int unsigned PosW = 13;
+  localparam int unsigned AwW = AxiIdW + AddrW + 8;
+  localparam int unsigned DescW = 1 + DataW + 4 + 4 + 8 + 1;
+  localparam int unsigned DescDepth = 4;
+  localparam int unsigned WW = DataW + StrbW + 1;
+
+  // SPLIT ENGINE STATE
+  logic                busy;
+  logic [PageNumW-1:0] page;
+  logic [    PosW-1:0] pos;
+  logic [    PosW-1:0] end_pos;
+  logic [    CtxW-1:0] ctx;
+  logic [   ChanW-1:0] chan;
+  logic                blk_last;
+  logic [         5:0] bursts;
+  logic [    PosW-1:0] mps_mask;
+  logic [      PosW:0] boundary;
+  logic                chunk_last;
+  logic [    PosW-1:0] chunk_end;
+  logic [         7:0] data_len;
+
+  // AW ARBITRATION
+  logic [         1:0] arb_req;
+  logic [         1:0] arb_gnt;
+  logic                arb_idx;
+  logic                arb_any;
+  logic                aw_in_ready;
+  logic                desc_in_ready;
+  logic                aw_ok;
+  logic                issue;
+  logic                issue_data;
+  logic                issue_cqe;
+  logic                load;
+  logic [     AwW-1:0] aw_in;
+  logic [     AwW-1:0] aw_out;
+  logic [   DescW-1:0] desc_in;
+
+  // XWR INTAKE
+  assign load = xwr_valid && xwr_ready;
+  assign xwr_ready = (!busy || (issue_data && chunk_last)) && chan_space[xwr_chan] && !halt && !init;
+  assign acc_valid = load;
+  assign acc_chan = xwr_chan;
+  assign acc_ctx = xwr_ctx;
+
+  always_comb begin
+    unique case (cfg_mps)
+      3'd0: mps_mask = PosW'(127);
+      3'd1: mps_mask = PosW'(255);
+      3'd2: mps_mask = PosW'(511);
+      3'd3: mps_mask = PosW'(1023);
+      3'd4: mps_mask = PosW'(2047);
+      default: mps_mask = PosW'(4095);
+    endcase
+  end
+
+  assign boundary   = {1'b0, pos | mps_mask} + 1'b1;
+  assign chunk_last = ({1'b0, end_pos} <= boundary);
+  assign chunk_end  = chunk_last ? end_pos : boundary[PosW-1:0];
+  assign data_len   = 8'((chunk_end[11:0] - 12'd1) >> 4) - pos[11:4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      busy <= 1'b0;
+    end else if (load) begin
+      busy <= 1'b1;
+    end else if (halt || (issue_data && chunk_last)) begin
+      busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      page     <= xwr_addr[AddrW-1:12];
+      pos      <= {1'b0, xwr_addr[11:0]};
+      end_pos  <= {1'b0, xwr_addr[11:0]} + xwr_bytes;
+      ctx      <= xwr_ctx;
+      chan     <= xwr_chan;
+      blk_last <= xwr_blk_last;
+      bursts   <= '0;
+    end else if (issue_data) begin
+      pos    <= chunk_end;
+      bursts <= bursts + 1'b1;
+    end
+  end
+
+  assign push_valid = issue_data && chunk_last;
+  assign push_chan = chan;
+  assign push_bursts = bursts + 1'b1;
+
+  // AW ISSUE
+  // Data bursts and CQE writes take turns at burst boundaries.
+  assign arb_req = {cwr_valid && cqe_space, busy} & {2{!halt && !init}};
+  assign aw_ok = aw_in_ready && desc_in_ready;
+  assign issue = arb_any && aw_ok;
+  assign issue_data = issue && arb_gnt[0];
+  assign issue_cqe = issue && arb_idx;
+  assign cwr_ready = arb_gnt[1] && aw_ok;
+  assign cqe_acc_valid = issue_cqe;
+  assign cqe_acc_cqid = cwr_cqid;
+
+  pln_rr_arb #(
+      .Num(2)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (arb_req),
+      .take     (issue),
+      .gnt      (arb_gnt),
+      .gnt_idx  (arb_idx),
+      .gnt_valid(arb_any)
+  );
+
+  always_comb begin
+    if (arb_idx) begin
+      aw_in   = {AXI_CLS_CQE, AxiIdxW'(cwr_cqid), cwr_addr, 8'd0};
+      desc_in = {1'b1, cwr_cqe, 4'd0, 4'd0, 8'd0, 1'b0};
+    end else begin
+      aw_in   = {AXI_CLS_DATA, ctx, page, pos[11:0], data_len};
+      desc_in = {1'b0, DataW'(0), pos[3:0], chunk_end[3:0], data_len, blk_last && chunk_last};
+    end
+  end
+
+  pln_skid #(
+      .Width(AwW)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (issue),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in),
+      .out_valid(aw_valid),
+      .out_ready(aw_ready),
+      .out_data (aw_out)
+  );
+
+  assign {aw_id, aw_addr, aw_len} = aw_out;
+
+  // BURST DESCRIPTORS
+  logic             desc_valid;
+  logic             desc_pop;
+  logic [DescW-1:0] desc_out;
+  logic             d_cqe;
+  logic [DataW-1:0] d_data;
+  logic [      3:0] d_lo;
+  logic [      3:0] d_hend;
+  logic [      7:0] d_len;
+  logic             d_blk_end;
+
+  // The occupancy is not needed, in_ready gates the issue.
+  /* verilator lint_off PINCONNECTEMPTY */
+  pln_fifo #(
+      .Width(DescW),
+      .Depth(DescDepth)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (issue),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_in),
+      .out_valid(desc_valid),
+      .out_ready(desc_pop),
+      .out_data (desc_out),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {d_cqe, d_data, d_lo, d_hend, d_len, d_blk_end} = desc_out;
+
+  // AW CREDIT
+  // A burst's W beats start only after its AW handshake.
+  logic [2:0] aw_credit;
+  logic       w_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      aw_credit <= '0;
+    end else begin
+      aw_credit <= aw_credit + 3'(aw_valid && aw_ready) - 3'(w_start);
+    end
+  end
+
+  // W BEAT
+  logic [      7:0] beat;
+  logic             first;
+  logic             last;
+  logic [      3:0] lane_lo;
+  logic [      4:0] lane_hi;
+  logic [      4:0] nbytes;
+  logic [      3:0] sp;  // stream lane of the next unused byte in cur
+  logic             cur_valid;
+  logic [DataW-1:0] cur;
+  logic [      4:0] sum;
+  logic             need_next;
+  logic             data_ok;
+  logic             may_start;
+  logic             fire_data;
+  logic             fire_dummy;
+  logic             fire;
+  logic             w_in_ready;
+  logic             blk_end;
+  logic             pop_next;
+  logic             cur_done;
+  logic             refill;
+  logic             broken;
+
+  assign first = (beat == 8'd0);
+  assign last = (beat == d_len);
+  assign lane_lo = first ? d_lo : 4'd0;
+  assign lane_hi = (last && (d_hend != 4'd0)) ? {1'b0, d_hend} : 5'd16;
+  assign nbytes = lane_hi - {1'b0, lane_lo};
+  assign sum = {1'b0, sp} + nbytes;
+  assign need_next = (sum > 5'd16);
+  assign blk_end = last && d_blk_end;
+
+  assign data_ok = d_cqe || (cur_valid && (!need_next || hw_valid));
+  assign may_start = desc_valid && (!first || (aw_credit != '0));
+
+  // Under halt a started burst is completed with empty strobes when the
+  // pipe has nothing to give, so that the write channel drains. After the
+  // first such beat the stream position is lost, so every later data beat
+  // until init is sent empty as well.
+  assign fire_data = may_start && data_ok && (d_cqe || !broken) && w_in_ready;
+  assign fire_dummy = may_start && !d_cqe && (broken || (!data_ok && halt)) && w_in_ready;
+  assign fire = fire_data || fire_dummy;
+  assign w_start = fire && first;
+  assign desc_pop = fire && last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      broken <= 1'b0;
+    end else if (fire_dummy) begin
+      broken <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      beat <= '0;
+    end else if (fire) begin
+      beat <= last ? 8'd0 : beat + 1'b1;
+    end
+  end
+
+  // STREAM REALIGNMENT
+  // The output lane h takes stream byte h + sp - lane_lo of the window
+  // {next, cur}; when sp < lane_lo every byte comes from cur.
+  logic [      3:0] shift;
+  logic             from_next;
+  logic [DataW-1:0] rot_cur;
+  logic [DataW-1:0] rot_next;
+  logic [StrbW-1:0] low_lanes;
+  logic [StrbW-1:0] strb;
+  logic [DataW-1:0] aligned;
+  logic [   WW-1:0] w_in;
+  logic [   WW-1:0] w_out;
+
+  assign shift = sp - lane_lo;
+  assign from_next = (sp >= lane_lo);
+  assign rot_cur = (cur >> {shift, 3'd0}) | (cur << {~shift + 4'd1, 3'd0});
+  assign rot_next = (hw_data >> {shift, 3'd0}) | (hw_data << {~shift + 4'd1, 3'd0});
+  assign low_lanes = StrbW'('1) >> shift;
+  assign strb = (StrbW'('1) << lane_lo) & ~(StrbW'('1) << lane_hi);
+
+  always_comb begin
+    for (int b = 0; b < StrbW; b++) begin
+      aligned[b*8+:8] = (from_next && !low_lanes[b]) ? rot_next[b*8+:8] : rot_cur[b*8+:8];
+    end
+  end
+
+  assign w_in = d_cqe ? {d_data, StrbW'('1), 1'b1} : {aligned, fire_dummy ? '0 : strb, last};
+
+  pln_skid #(
+      .Width(WW)
+  ) u_w_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (fire),
+      .in_ready (w_in_ready),
+      .in_data  (w_in),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data (w_out)
+  );
+
+  assign {w_data, w_strb, w_last} = w_out;
+
+  // STREAM CONSUMPTION
+  // At a block end the rest of the block's last stream beat is dropped.
+  assign pop_next = fire_data && !d_cqe && need_next;
+  assign cur_done = fire_data && !d_cqe && !need_next && ((sum == 5'd16) || blk_end);
+  assign refill = hw_valid && !init && !pop_next && (!cur_valid || cur_done);
+  assign hw_ready = pop_next || refill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      cur_valid <= 1'b0;
+      sp        <= '0;
+    end else if (pop_next) begin
+      cur_valid <= !blk_end;
+      sp        <= blk_end ? 4'd0 : sum[3:0];
+    end else begin
+      if (cur_done) sp <= '0;
+      else if (fire_data && !d_cqe) sp <= sum[3:0];
+      if (refill) cur_valid <= 1'b1;
+      else if (cur_done) cur_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((pop_next && !blk_end) || refill) begin
+      cur <= hw_data;
+    end
+  end
+
+  assign idle = !busy && !aw_valid && !desc_valid && !w_valid;
+
+endmodule
