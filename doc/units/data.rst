@@ -1,0 +1,233 @@
+Data path: staging, block pipe and backend port
+===============================================
+
+The data path moves every block of an I/O command through one shared staging
+buffer. Write blocks arrive from host reads (``pln_dma``), read blocks from the
+backend (``pln_be``). Once a block is whole in staging, the block pipe
+(``pln_pi``) reads it, passes it through the protection engine and sends it to
+the backend or to the host writes. The three units run at one beat (16 bytes)
+a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - ``pln_stage``
+     - ``rtl/stage/pln_stage.sv``
+     - banks, page reservation, block writers and reader, mailbox window
+   * - ``pln_pi``
+     - ``rtl/pi/pln_pi.sv``
+     - block pipe: job order, staging requests, drop rule, output routing
+   * - ``pln_pi_engine``
+     - ``rtl/pi/pln_pi_engine.sv``
+     - guard CRC, PI generation and checks
+   * - ``pln_be``
+     - ``rtl/be/pln_be.sv``
+     - backend ports
+
+Staging
+-------
+
+Staging holds 2048 beats in four single-port banks of 512 x 128 bits. Beat
+address b sits in bank b[1:0], row b[10:2], so a sequential stream visits the
+banks in turn. The buffer is cut into 128 pages of 16 beats. Pages 0 to 111
+are reserved a whole block at a time, and pages 112 to 127 form the mailbox
+window.
+
+Every cycle each bank serves one of four clients: the block reader, the two
+block writers (``dw`` and ``bw``) and the mailbox. A round robin per bank
+settles collisions. Each writer has a two-beat queue, and the reader keeps a
+four-beat output queue with credit for the read in flight. Two streams that
+collide once fall out of step and then rotate through different banks, so
+each client keeps one beat a cycle.
+
+Pages and chains
+~~~~~~~~~~~~~~~~
+
+- ``init_req`` clears all chains and cursors and refills the free list with
+  pages 0 to 111, one a cycle. ``stage_init_done`` rises after the last page
+  and stays high until the next ``init_req``. No reservation, write or read
+  request is accepted before it.
+- ``rsv_ready`` is high only when no reservation is being linked and the free
+  list holds at least ``rsv_pages`` pages (1 to 17). After the handshake the
+  pages are popped and appended to the channel's chain one a cycle, so a
+  reservation of n pages blocks the next one for n cycles.
+- Every channel has a chain of pages from the oldest unread page to the last
+  reserved one, linked through a 112 x 7 next-page table, and a write cursor
+  (page and beat).
+- A writer beat is accepted only when its channel's write cursor points at a
+  reserved page. The cursor moves to the next page of the chain after beat 15
+  of a page and after ``*_last``, so every block starts on a new page.
+- ``blk_valid`` pulses once per block, two cycles after the bank write of its
+  last beat. When both writers finish a block in the same cycle, ``dw`` is
+  reported first and ``bw`` one cycle later.
+
+Reads
+~~~~~
+
+One read request is held while another block streams, so blocks follow each
+other without a gap. A request takes the next block of its channel from the
+head of the chain. Each page goes back to the free list when the read of its
+last beat (or of the block's last beat) is issued to the bank. ``rd_last``
+marks beat ``rd_req_beats`` - 1. The first data beat appears four cycles
+after the request at the earliest.
+
+Mailbox window
+~~~~~~~~~~~~~~
+
+``mb_addr`` is a word index into the 4 KiB window (beat ``mb_addr[9:2]`` of
+page 112 on, word ``mb_addr[1:0]`` of the beat). One access is handled at a
+time and ``mb_ready`` is high only when the window is idle. A read returns
+``mb_rvalid`` with the word three cycles after acceptance when no other client
+holds the bank. A write reads the row, merges the word and writes the row back
+and gives no ``mb_rvalid``. The window is not cleared by ``init_req`` or by
+reset, so firmware must write a word before it reads it.
+
+Block pipe
+----------
+
+Jobs are taken in order into a two-entry queue. The head job issues its
+staging request at once, so the next block is requested while the current one
+streams. The feeder then sends the block's beats into the engine: the staged
+beats first, then for an insert one zero beat that receives the PI, and for a
+``nodata`` job a single zero beat instead of any staged data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``op``
+     - Staged bytes
+     - Output bytes
+     - Action
+   * - ``PI_OP_NONE``
+     - data + ms
+     - data + ms
+     - pass
+   * - ``PI_OP_CHECK``
+     - data + ms
+     - data + ms
+     - check, pass
+   * - ``PI_OP_INSERT``
+     - data
+     - data + 8
+     - generate PI into a new last beat, lanes 8 to 15 zero
+   * - ``PI_OP_OVWR``
+     - data + ms
+     - data + ms
+     - overwrite the PI field with generated PI
+   * - ``PI_OP_STRIP``
+     - data + 8
+     - data
+     - check, drop the PI beat
+
+The staging request asks for ceil(staged bytes / 16) beats. Output blocks
+start at lane 0 of a beat and carry ``wr_last`` or ``hw_last`` on their last
+beat. Lanes after the end of a block repeat what staging held and are don't
+care. With the output ready and staging streaming, blocks leave back to back
+with no idle cycle, and a beat takes four cycles from ``rd_data`` to the
+output.
+
+Write blocks (``to_media`` = 1) go to ``be_if.wr`` with ``wr_tag`` = ``ctx``.
+``wr_err`` is set on the last beat when the block fails a PI check, or when the
+job has ``flag`` or ``nodata`` set. After such a block, later write jobs of the
+same channel are still read from staging but are discarded, until a job with
+``first`` = 1 arrives. Read blocks go to ``dma_if.hw``.
+
+Results
+~~~~~~~
+
+``res_valid`` pulses once per job, in job order, in the cycle after the
+block's last beat leaves the engine. ``res.status`` is the PI status of the
+block, and it is ``ST_SUCCESS`` for a dropped block (``res.dropped`` = 1) and
+for a ``nodata`` frame. ``pi_idle`` is high, one cycle late, when no job is
+queued, streaming or waiting at the output.
+
+Protection engine
+-----------------
+
+The PI field is 8 bytes at byte offset P of the block, where P is the data
+size when the PI is first in the metadata (and always for insert and strip),
+and data + ms - 8 otherwise. Its fields are big-endian: bytes 0 and 1 the
+guard, 2 and 3 the application tag, 4 to 7 the reference tag, most significant
+byte first. Block byte k is beat k/16, lanes ``data[8*(k%16)+7 : 8*(k%16)]``.
+P is a multiple of 4, so the PI may straddle two beats when P % 16 = 12.
+
+- Guard: CRC-16 with polynomial 8BB7h, initial value 0, no reflection and no
+  final XOR, over bytes 0 to P - 1 in stream order, each byte most significant
+  bit first. The known answer for the ASCII string "123456789" is D0DBh.
+- Stage 1 computes the CRC of the beat's covered dwords alone (they are moved
+  behind leading zeros, which leave a zero CRC unchanged). Stage 2 advances the
+  running CRC over the same number of zero bytes and adds the beat's value.
+- Generation (insert, overwrite): guard = CRC, application tag = ``lbat``,
+  reference tag = ``reftag`` of the job.
+- Checks (check, strip), enabled by ``prchk``: bit 2 guard, bit 1
+  application tag under ``lbatm``, bit 0 reference tag against ``reftag`` for
+  every PI type. The first failure in the order guard, application tag,
+  reference tag gives the status.
+- A block is not checked when its application tag is FFFFh (types 1 and 2) or
+  when its application tag is FFFFh and its reference tag FFFF_FFFFh (type 3).
+
+Backend port
+------------
+
+All ``be_*`` outputs come from registers. The valids and readies stay low
+while ``rst_n`` is low and until the second rising edge of ``clk`` at which
+``rst_n`` is sampled high.
+
+- Descriptors: one output register. Commands from ``be_if.cmd`` win over
+  cancels, and cancels over the flush-all request, so a cancel never passes
+  the descriptor of its own command. A cancel carries ``BE_OP_CANCEL`` and the
+  tag, a flush-all ``BE_OP_FLUSH_ALL`` and tag 1FFh, with every other field 0.
+  ``flush_req`` is remembered until the flush-all descriptor is taken.
+- Credits: ``be_credit_valid`` follows ``be_if.credit`` one cycle later.
+- Write data: ``be_if.wr`` goes through a register slice to ``be_wr_*``.
+- Read data: ``be_rd_*`` goes through a register slice, then its tag is
+  compared with the eight ``chan_ctx`` entries of busy channels and the beat is
+  written to staging on ``bw`` for the matching channel. A beat whose tag
+  matches no busy channel is dropped and flagged by the checker.
+- Status: ``be_status_*`` goes through a register slice and becomes a MEDIA
+  event on ``ctx_if.mev`` (``ctx`` = tag, ``blk`` as given). A status with tag
+  1FFh pulses ``be_if.flush_done`` instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``be_status_code``
+     - Event status
+   * - 0 (success)
+     - ``ST_SUCCESS``
+   * - 1 (write fault)
+     - ``ST_WRITE_FAULT``
+   * - 2 (unrecovered read)
+     - ``ST_UNRECOVERED_READ``
+   * - 3 (compare failure)
+     - ``ST_COMPARE_FAILURE``
+   * - 4 (aborted)
+     - ``ST_SUCCESS``, so the transfer status stands
+
+``be_abort_req`` and ``be_if.abort_ack`` are registered copies of
+``be_if.abort_req`` and ``be_abort_ack``. ``be_idle`` is high, one cycle late,
+when no descriptor, flush request, credit or beat is held.
+
+Checks
+------
+
+Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
+``pln_pi_chk.sv`` and ``pln_be_chk.sv``:
+
+- staging: no write to a page that is not reserved, no link of a reserved
+  page, no free of a page that is not reserved, no free-list or output queue
+  overflow, no read request for a block that is not yet written;
+- block pipe: the staged block ends exactly on the requested beat count, every
+  result has a job, and statuses are known;
+- backend port: quiet during and after reset, at most one channel per tag, and
+  no read beat without a bound channel.
+
+The unit testbench ``dv/unit/pi`` (top ``tb_pi``) drives random jobs of every
+operation, both directions, 512 and 4096-byte blocks, metadata of 0 and 8 to
+64 bytes with the PI first or last, and PI fields that are correct, corrupted
+or escaped. It compares every output byte, ``wr_err``, ``wr_tag`` and every
+result with a model built on a bit-serial CRC, and it checks that 40
+pass-through blocks leave in one cycle per beat.

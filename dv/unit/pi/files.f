@@ -1,0 +1,14 @@
+rtl/pkg/pln_pkg.sv
+rtl/if/pln_ctrl_if.sv
+rtl/if/pln_pi_if.sv
+rtl/if/pln_stage_if.sv
+rtl/if/pln_dma_if.sv
+rtl/if/pln_be_if.sv
+rtl/common/pln_fifo.sv
+rtl/common/pln_skid.sv
+rtl/chk/pln_fifo_chk.sv
+rtl/chk/pln_skid_chk.sv
+rtl/chk/pln_pi_chk.sv
+rtl/pi/pln_pi_engine.sv
+rtl/pi/pln_pi.sv
+dv/unit/pi/tb_pi.sv

@@ -1,0 +1,496 @@
+// Unit testbench of the block pipe and its protection engine against a bit-serial reference.
+module tb_pi;
+  import pln_pkg::*;
+
+  localparam int unsigned NumJobs = 600;
+  localparam int unsigned Timeout = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  pln_ctrl_if ctrl_if ();
+  pln_pi_if pi_if ();
+  pln_stage_if stage_if ();
+  pln_dma_if dma_if ();
+  pln_be_if be_if ();
+
+  pln_pi u_pi (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctrl_if (ctrl_if),
+      .pi_if   (pi_if),
+      .stage_if(stage_if),
+      .dma_if  (dma_if),
+      .be_if   (be_if)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // REFERENCE
+  // Plain shift register, one bit at a time, most significant bit of each byte first.
+  function automatic logic [15:0] ref_crc(input byte unsigned bytes[$], input int unsigned count);
+    logic [15:0] crc;
+    logic        feedback;
+    crc = 16'h0000;
+    for (int unsigned i = 0; i < count; i++) begin
+      for (int b = 7; b >= 0; b--) begin
+        feedback = crc[15] ^ bytes[i][b];
+        crc = crc << 1;
+        if (feedback) crc = crc ^ 16'h8BB7;
+      end
+    end
+    return crc;
+  endfunction
+
+  class block_c;
+    pi_job_t      job;
+    byte unsigned staged     [$];  // bytes in staging, padded to whole beats
+    int unsigned  staged_len;
+    byte unsigned out_bytes  [$];
+    logic         out_err;
+    logic         sent;
+    pi_res_t      res;
+  endclass
+
+  block_c                    jobs_to_send    [$];
+  block_c                    stage_reads     [$];
+  block_c                    media_out       [$];
+  block_c                    host_out        [$];
+  block_c                    results         [$];
+  int unsigned               passed;
+  int unsigned               failed;
+  logic        [NumChan-1:0] drop_model;
+  int unsigned               blk_count;
+  int unsigned               seen_guard;
+  int unsigned               seen_app;
+  int unsigned               seen_ref;
+  int unsigned               seen_drop;
+  int unsigned               seen_err;
+  int unsigned               out_beats_total;
+
+  task automatic check(input logic ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("pi: FAIL %s", what);
+    end
+  endtask
+
+  function automatic void put_pi(ref byte unsigned bytes[$], input int unsigned at,
+                                 input logic [15:0] guard, input logic [15:0] app,
+                                 input logic [31:0] reftag);
+    bytes[at+0] = guard[15:8];
+    bytes[at+1] = guard[7:0];
+    bytes[at+2] = app[15:8];
+    bytes[at+3] = app[7:0];
+    bytes[at+4] = reftag[31:24];
+    bytes[at+5] = reftag[23:16];
+    bytes[at+6] = reftag[15:8];
+    bytes[at+7] = reftag[7:0];
+  endfunction
+
+  // One random job with its staged block, expected output and expected result.
+  function automatic block_c make_job(input int unsigned n);
+    block_c              blk;
+    int unsigned         data_len;
+    int unsigned         ms;
+    int unsigned         pi_at;
+    int unsigned         len;
+    int unsigned         pick;
+    logic         [15:0] guard;
+    logic         [15:0] app;
+    logic         [31:0] reftag;
+    logic         [15:0] app_seen;
+    logic         [31:0] ref_seen;
+    logic         [15:0] guard_seen;
+    logic         [15:0] crc;
+    logic                escape;
+    logic                dropped;
+    logic                fail;
+    status_t             status;
+    byte unsigned        media      [$];
+
+    blk = new();
+    blk.job = '0;
+    blk.job.chan = ChanW'($urandom_range(0, NumChan - 1));
+    blk.job.ctx = CtxW'($urandom);
+    blk.job.to_media = 1'($urandom_range(0, 1));
+    blk.job.first = ($urandom_range(0, 3) == 0);
+    blk.job.blk = BlkW'(n);
+    blk.job.lba4k = ($urandom_range(0, 15) == 0);
+    blk.job.pit = 2'($urandom_range(1, 3));
+    blk.job.pi_first = 1'($urandom_range(0, 1));
+    blk.job.prchk = 3'($urandom);
+    blk.job.reftag = $urandom;
+    blk.job.lbat = 16'($urandom);
+    blk.job.lbatm = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
+    data_len = blk.job.lba4k ? 4096 : 512;
+
+    pick = $urandom_range(0, 9);
+    if (blk.job.to_media) begin
+      if (pick < 2) blk.job.op = PI_OP_NONE;
+      else if (pick < 5) blk.job.op = PI_OP_CHECK;
+      else if (pick < 7) blk.job.op = PI_OP_INSERT;
+      else blk.job.op = PI_OP_OVWR;
+      blk.job.flag   = ($urandom_range(0, 19) == 0);
+      blk.job.nodata = blk.job.flag && ($urandom_range(0, 1) == 0);
+    end else begin
+      if (pick < 3) blk.job.op = PI_OP_NONE;
+      else if (pick < 6) blk.job.op = PI_OP_CHECK;
+      else blk.job.op = PI_OP_STRIP;
+    end
+    case (blk.job.op)
+      PI_OP_NONE: ms = ($urandom_range(0, 1) == 0) ? 0 : 4 * $urandom_range(2, 16);
+      PI_OP_INSERT, PI_OP_STRIP: ms = 8;
+      PI_OP_OVWR: ms = 4 * $urandom_range(3, 16);
+      default: ms = 4 * $urandom_range(2, 16);
+    endcase
+    blk.job.ms = 7'(ms);
+    if (blk.job.op == PI_OP_NONE) blk.job.pit = 2'd0;
+    pi_at = data_len + ((blk.job.pi_first || ms == 8) ? 0 : ms - 8);
+
+    // media image of the block, with a PI that is mostly right
+    for (int unsigned i = 0; i < data_len + ms; i++) media.push_back(8'($urandom));
+    crc = ref_crc(media, blk.job.pi_first ? data_len : pi_at);
+    guard = crc;
+    app = blk.job.lbat ^ (16'($urandom) & ~blk.job.lbatm);
+    reftag = blk.job.reftag;
+    case ($urandom_range(
+        0, 11
+    ))
+      0: guard = guard ^ 16'(1 << $urandom_range(0, 15));
+      1: app = app ^ blk.job.lbatm ^ 16'h0001;
+      2: reftag = reftag ^ 32'(1 << $urandom_range(0, 31));
+      3: app = 16'hFFFF;
+      4: begin
+        app = 16'hFFFF;
+        reftag = 32'hFFFF_FFFF;
+        guard = ~guard;
+      end
+      5: begin
+        guard  = ~guard;
+        reftag = ~reftag;
+      end
+      default: ;
+    endcase
+    if (blk.job.op != PI_OP_NONE && blk.job.op != PI_OP_INSERT)
+      put_pi(media, pi_at, guard, app, reftag);
+
+    // staged bytes and expected output
+    blk.out_bytes = {};
+    if (blk.job.op == PI_OP_INSERT) begin
+      for (int unsigned i = 0; i < data_len; i++) blk.staged.push_back(media[i]);
+    end else begin
+      blk.staged = media;
+    end
+    blk.staged_len = blk.job.nodata ? 0 : blk.staged.size();
+    len = blk.staged.size();
+    while (len % 16 != 0) begin
+      blk.staged.push_back(8'($urandom));
+      len++;
+    end
+
+    case (blk.job.op)
+      PI_OP_INSERT, PI_OP_OVWR: begin
+        blk.out_bytes = media;
+        put_pi(blk.out_bytes, pi_at, ref_crc(media, blk.job.pi_first && ms > 8 ? data_len : pi_at),
+               blk.job.lbat, blk.job.reftag);
+      end
+      PI_OP_STRIP: begin
+        for (int unsigned i = 0; i < data_len; i++) blk.out_bytes.push_back(media[i]);
+      end
+      default: blk.out_bytes = media;
+    endcase
+    if (blk.job.nodata) blk.out_bytes = {};
+
+    // expected status
+    guard_seen = {media[pi_at], media[pi_at+1]};
+    app_seen = {media[pi_at+2], media[pi_at+3]};
+    ref_seen = {media[pi_at+4], media[pi_at+5], media[pi_at+6], media[pi_at+7]};
+    escape = (blk.job.pit == 2'd3) ? (app_seen == 16'hFFFF && ref_seen == 32'hFFFF_FFFF) :
+        (app_seen == 16'hFFFF);
+    status = ST_SUCCESS;
+    if (!blk.job.nodata && (blk.job.op == PI_OP_CHECK || blk.job.op == PI_OP_STRIP) && !escape) begin
+      if (blk.job.prchk[2] && guard_seen != crc) status = ST_GUARD_CHECK;
+      else if (blk.job.prchk[1] && ((app_seen ^ blk.job.lbat) & blk.job.lbatm) != 0)
+        status = ST_APPTAG_CHECK;
+      else if (blk.job.prchk[0] && ref_seen != blk.job.reftag) status = ST_REFTAG_CHECK;
+    end
+    fail = (status != ST_SUCCESS);
+
+    // write drop
+    dropped = blk.job.to_media && drop_model[blk.job.chan] && !blk.job.first;
+    if (blk.job.to_media)
+      drop_model[blk.job.chan] = dropped || fail || blk.job.flag || blk.job.nodata;
+    blk.sent = !dropped;
+    blk.out_err = blk.job.to_media && (fail || blk.job.flag || blk.job.nodata);
+    blk.res = '{
+        chan: blk.job.chan,
+        blk: blk.job.blk,
+        dropped: dropped,
+        status: dropped ? ST_SUCCESS : status
+    };
+    return blk;
+  endfunction
+
+  // JOB DRIVER
+  logic job_go;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pi_if.job_valid <= 1'b0;
+      pi_if.job       <= '0;
+    end else if (job_go) begin
+      if (!pi_if.job_valid || pi_if.job_ready) begin
+        if (jobs_to_send.size() > ((pi_if.job_valid && pi_if.job_ready) ? 1 : 0) && $urandom_range(
+                0, 7
+            ) != 0) begin
+          pi_if.job_valid <= 1'b1;
+          pi_if.job       <= jobs_to_send[(pi_if.job_valid&&pi_if.job_ready)?1 : 0].job;
+        end else begin
+          pi_if.job_valid <= 1'b0;
+        end
+      end
+      if (pi_if.job_valid && pi_if.job_ready) void'(jobs_to_send.pop_front());
+    end
+  end
+
+  // STAGING MODEL
+  block_c      rd_blk;
+  int unsigned rd_beat;
+  logic        full_speed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_if.rd_req_ready <= 1'b0;
+      stage_if.rd_valid     <= 1'b0;
+      stage_if.rd_data      <= '0;
+      stage_if.rd_last      <= 1'b0;
+      rd_blk  = null;
+      rd_beat = 0;
+    end else begin
+      if (stage_if.rd_req_valid && stage_if.rd_req_ready) begin
+        block_c want;
+        want = null;
+        foreach (results[i]) begin
+          if (want == null && !results[i].job.nodata && results[i].staged_len != 0 &&
+              !(results[i] inside {stage_reads})) begin
+            want = results[i];
+          end
+        end
+        check(
+            want != null && stage_if.rd_req_chan == want.job.chan &&
+              int'(stage_if.rd_req_beats) == (want.staged_len + 15) / 16,
+            "staging request");
+        if (want != null) stage_reads.push_back(want);
+      end
+      stage_if.rd_req_ready <= full_speed || ($urandom_range(0, 3) != 0);
+
+      if (stage_if.rd_valid && stage_if.rd_ready) begin
+        rd_beat++;
+        if (stage_if.rd_last) begin
+          rd_blk  = null;
+          rd_beat = 0;
+        end
+      end
+      if (!stage_if.rd_valid || stage_if.rd_ready) begin
+        if (rd_blk == null) begin
+          foreach (stage_reads[i]) begin
+            if (rd_blk == null && stage_reads[i].staged_len != 0) begin
+              rd_blk = stage_reads[i];
+              stage_reads[i].staged_len = 0;
+            end
+          end
+        end
+        if (rd_blk != null && (full_speed || $urandom_range(0, 4) != 0)) begin
+          stage_if.rd_valid <= 1'b1;
+          for (int unsigned k = 0; k < 16; k++)
+          stage_if.rd_data[8*k+:8] <= rd_blk.staged[16*rd_beat+k];
+          stage_if.rd_last <= (rd_beat == rd_blk.staged.size() / 16 - 1);
+        end else begin
+          stage_if.rd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // OUTPUT MONITORS
+  byte unsigned media_got[$];
+  byte unsigned host_got [$];
+
+  task automatic end_block(input block_c blk, ref byte unsigned got[$], input logic err,
+                           input logic [CtxW-1:0] tag, input logic media);
+    logic same;
+    same = (got.size() >= blk.out_bytes.size()) && ((got.size() + 15) / 16 == (blk.out_bytes.size() + 15) / 16 ||
+                                                    blk.job.nodata);
+    for (int unsigned i = 0; i < blk.out_bytes.size() && same; i++)
+      same = (got[i] == blk.out_bytes[i]);
+    check(same, $sformatf("block %0d op %0d ms %0d data", blk.job.blk, blk.job.op, blk.job.ms));
+    if (media) begin
+      check(err == blk.out_err && tag == blk.job.ctx, $sformatf("block %0d err/tag", blk.job.blk));
+    end
+    got = {};
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      be_if.wr_ready  <= full_speed || ($urandom_range(0, 3) != 0);
+      dma_if.hw_ready <= full_speed || ($urandom_range(0, 3) != 0);
+      if (be_if.wr_valid && be_if.wr_ready) begin
+        out_beats_total++;
+        for (int unsigned k = 0; k < 16; k++) media_got.push_back(be_if.wr_data[8*k+:8]);
+        if (be_if.wr_last) begin
+          if (media_out.size() == 0) check(1'b0, "unexpected media block");
+          else end_block(media_out.pop_front(), media_got, be_if.wr_err, be_if.wr_tag, 1'b1);
+        end
+      end
+      if (dma_if.hw_valid && dma_if.hw_ready) begin
+        out_beats_total++;
+        for (int unsigned k = 0; k < 16; k++) host_got.push_back(dma_if.hw_data[8*k+:8]);
+        if (dma_if.hw_last) begin
+          if (host_out.size() == 0) check(1'b0, "unexpected host block");
+          else end_block(host_out.pop_front(), host_got, 1'b0, '0, 1'b0);
+        end
+      end
+      if (pi_if.res_valid) begin
+        block_c blk;
+        if (results.size() == 0) begin
+          check(1'b0, "unexpected result");
+        end else begin
+          blk = results.pop_front();
+          check(pi_if.res == blk.res, $sformatf(
+                "result of block %0d: got chan %0d dropped %0d sc %0h, want chan %0d dropped %0d sc %0h",
+                blk.job.blk,
+                pi_if.res.chan,
+                pi_if.res.dropped,
+                pi_if.res.status.sc,
+                blk.res.chan,
+                blk.res.dropped,
+                blk.res.status.sc
+                ));
+          blk_count++;
+          if (blk.res.status == ST_GUARD_CHECK) seen_guard++;
+          if (blk.res.status == ST_APPTAG_CHECK) seen_app++;
+          if (blk.res.status == ST_REFTAG_CHECK) seen_ref++;
+          if (blk.res.dropped) seen_drop++;
+          if (blk.out_err && blk.sent) seen_err++;
+        end
+      end
+    end else begin
+      be_if.wr_ready  <= 1'b0;
+      dma_if.hw_ready <= 1'b0;
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    byte unsigned kat    [$];
+    block_c       blk;
+    int unsigned  cycles;
+    int unsigned  start;
+    int unsigned  beats;
+
+    passed = 0;
+    failed = 0;
+    drop_model = '0;
+    blk_count = 0;
+    seen_guard = 0;
+    seen_app = 0;
+    seen_ref = 0;
+    seen_drop = 0;
+    seen_err = 0;
+    out_beats_total = 0;
+    job_go = 1'b0;
+    full_speed = 1'b0;
+    ctrl_if.init_req = 1'b0;
+    ctrl_if.halt = 1'b0;
+    rst_n = 1'b0;
+
+    // known answer of the reference: CRC-16/T10-DIF of "123456789" is D0DBh
+    kat = {8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
+    check(ref_crc(kat, 9) == 16'hD0DB, "reference CRC known answer");
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    ctrl_if.init_req <= 1'b1;
+    @(posedge clk);
+    ctrl_if.init_req <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(ctrl_if.pi_idle == 1'b1, "idle after init");
+
+    // random traffic with random stalls
+    for (int unsigned n = 0; n < NumJobs; n++) begin
+      blk = make_job(n);
+      jobs_to_send.push_back(blk);
+      results.push_back(blk);
+      if (blk.sent && blk.job.to_media) media_out.push_back(blk);
+      if (blk.sent && !blk.job.to_media) host_out.push_back(blk);
+    end
+    job_go = 1'b1;
+    cycles = 0;
+    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
+           cycles < Timeout) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(cycles < Timeout, "random traffic finished");
+    check(seen_guard != 0 && seen_app != 0 && seen_ref != 0 && seen_drop != 0 && seen_err != 0,
+          $sformatf(
+          "every outcome seen: guard %0d app %0d ref %0d drop %0d err %0d",
+          seen_guard,
+          seen_app,
+          seen_ref,
+          seen_drop,
+          seen_err
+          ));
+
+    // throughput: 512-byte pass-through blocks back to back
+    full_speed = 1'b1;
+    repeat (4) @(posedge clk);
+    for (int unsigned n = 0; n < 40; n++) begin
+      blk = make_job(1000 + n);
+      blk.job.op = PI_OP_NONE;
+      blk.job.to_media = n[0];
+      blk.job.flag = 1'b0;
+      blk.job.nodata = 1'b0;
+      blk.job.first = 1'b1;
+      blk.job.lba4k = 1'b0;
+      blk.job.ms = 7'd0;
+      blk.job.pit = 2'd0;
+      blk.staged = {};
+      for (int unsigned i = 0; i < 512; i++) blk.staged.push_back(8'($urandom));
+      blk.staged_len = 512;
+      blk.out_bytes = blk.staged;
+      blk.out_err = 1'b0;
+      blk.sent = 1'b1;
+      blk.res = '{chan: blk.job.chan, blk: blk.job.blk, dropped: 1'b0, status: ST_SUCCESS};
+      drop_model[blk.job.chan] = 1'b0;
+      jobs_to_send.push_back(blk);
+      results.push_back(blk);
+      if (blk.job.to_media) media_out.push_back(blk);
+      else host_out.push_back(blk);
+    end
+    beats  = out_beats_total;
+    cycles = 0;
+    start  = 0;
+    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
+           cycles < Timeout) begin
+      @(posedge clk);
+      cycles++;
+      if (start == 0 && out_beats_total != beats) start = cycles;
+    end
+    $display("pi: %0d beats in %0d cycles", out_beats_total - beats, cycles - start + 1);
+    check(cycles - start + 1 <= 40 * 33 + 8, "back-to-back blocks, at most one idle cycle each");
+
+    repeat (10) @(posedge clk);
+    check(ctrl_if.pi_idle == 1'b1, "idle at the end");
+    $display("pi: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("pi: failures");
+    $finish;
+  end
+
+endmodule

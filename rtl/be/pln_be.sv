@@ -1,0 +1,285 @@
+// Backend port: descriptors, credits, write and read data, statuses and the abort handshake.
+module pln_be
+  import pln_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // BACKEND
+    output logic             be_desc_valid,
+    input  logic             be_desc_ready,
+    output logic [      2:0] be_desc_op,
+    output logic [ CtxW-1:0] be_desc_tag,
+    output logic [  NsW-1:0] be_desc_ns,
+    output logic [     63:0] be_desc_slba,
+    output logic [     15:0] be_desc_nlb,
+    output logic             be_desc_fua,
+    output logic             be_desc_pract,
+    output logic [      2:0] be_desc_prchk,
+    output logic [     31:0] be_desc_ilbrt,
+    output logic [     15:0] be_desc_lbat,
+    output logic [     15:0] be_desc_lbatm,
+    output logic             be_wr_valid,
+    input  logic             be_wr_ready,
+    output logic [ CtxW-1:0] be_wr_tag,
+    output logic [DataW-1:0] be_wr_data,
+    output logic             be_wr_last,
+    output logic             be_wr_err,
+    output logic             be_credit_valid,
+    output logic [ CtxW-1:0] be_credit_tag,
+    input  logic             be_rd_valid,
+    output logic             be_rd_ready,
+    input  logic [ CtxW-1:0] be_rd_tag,
+    input  logic [DataW-1:0] be_rd_data,
+    input  logic             be_rd_last,
+    input  logic             be_status_valid,
+    output logic             be_status_ready,
+    input  logic [ CtxW-1:0] be_status_tag,
+    input  logic [      2:0] be_status_code,
+    input  logic [ BlkW-1:0] be_status_blk,
+    output logic             be_abort_req,
+    input  logic             be_abort_ack,
+
+    pln_ctrl_if.be  ctrl_if,
+    pln_be_if.be    be_if,
+    pln_xfer_if.be  xfer_if,
+    pln_stage_if.be stage_if,
+    pln_ctx_if.be   ctx_if
+);
+
+  localparam int unsigned WrW = CtxW + DataW + 2;
+  localparam int unsigned RdW = CtxW + DataW + 1;
+  localparam int unsigned StW = CtxW + 3 + BlkW;
+
+  // Outputs and readies stay low through reset and the cycle after it.
+  logic wake;
+  logic live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake <= 1'b0;
+      live <= 1'b0;
+    end else begin
+      wake <= 1'b1;
+      live <= wake;
+    end
+  end
+
+  // DESCRIPTORS
+  // Commands go ahead of cancels, so a cancel never passes its own command.
+  be_desc_t desc_q;
+  be_desc_t cancel_desc;
+  be_desc_t flush_desc;
+  logic     desc_load;
+  logic     flush_pend;
+  logic     take_cmd;
+  logic     take_cancel;
+  logic     take_flush;
+
+  assign desc_load = live && (!be_desc_valid || be_desc_ready);
+  assign take_cmd = desc_load && be_if.cmd_valid;
+  assign take_cancel = desc_load && !be_if.cmd_valid && be_if.cancel_valid;
+  assign take_flush = desc_load && !be_if.cmd_valid && !be_if.cancel_valid && flush_pend;
+  assign be_if.cmd_ready = desc_load;
+  assign be_if.cancel_ready = desc_load && !be_if.cmd_valid;
+
+  always_comb begin
+    cancel_desc     = '0;
+    cancel_desc.op  = BE_OP_CANCEL;
+    cancel_desc.tag = be_if.cancel_tag;
+    flush_desc      = '0;
+    flush_desc.op   = BE_OP_FLUSH_ALL;
+    flush_desc.tag  = BeTagFlushAll;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      be_desc_valid <= 1'b0;
+      flush_pend    <= 1'b0;
+    end else begin
+      if (desc_load) be_desc_valid <= take_cmd || take_cancel || take_flush;
+      if (be_if.flush_req) flush_pend <= 1'b1;
+      else if (take_flush) flush_pend <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_cmd) desc_q <= be_if.cmd;
+    else if (take_cancel) desc_q <= cancel_desc;
+    else if (take_flush) desc_q <= flush_desc;
+  end
+
+  assign be_desc_op    = desc_q.op;
+  assign be_desc_tag   = desc_q.tag;
+  assign be_desc_ns    = desc_q.ns;
+  assign be_desc_slba  = desc_q.slba;
+  assign be_desc_nlb   = desc_q.nlb;
+  assign be_desc_fua   = desc_q.fua;
+  assign be_desc_pract = desc_q.pract;
+  assign be_desc_prchk = desc_q.tags.prchk;
+  assign be_desc_ilbrt = desc_q.tags.ilbrt;
+  assign be_desc_lbat  = desc_q.tags.lbat;
+  assign be_desc_lbatm = desc_q.tags.lbatm;
+
+  // CREDITS
+  // The backend takes a credit every cycle, so one register is enough.
+  assign be_if.credit_ready = live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) be_credit_valid <= 1'b0;
+    else be_credit_valid <= live && be_if.credit_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_if.credit_valid) be_credit_tag <= be_if.credit_tag;
+  end
+
+  // WRITE DATA
+  logic           wr_in_ready;
+  logic           wr_out_valid;
+  logic [WrW-1:0] wr_out_data;
+
+  assign be_if.wr_ready = live && wr_in_ready;
+
+  pln_skid #(
+      .Width(WrW)
+  ) u_wr_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (live && be_if.wr_valid),
+      .in_ready (wr_in_ready),
+      .in_data  ({be_if.wr_tag, be_if.wr_data, be_if.wr_last, be_if.wr_err}),
+      .out_valid(wr_out_valid),
+      .out_ready(be_wr_ready),
+      .out_data (wr_out_data)
+  );
+
+  assign be_wr_valid = wr_out_valid;
+  assign {be_wr_tag, be_wr_data, be_wr_last, be_wr_err} = wr_out_data;
+
+  // READ DATA
+  logic               rd_in_ready;
+  logic               rd_out_valid;
+  logic               rd_out_ready;
+  logic [    RdW-1:0] rd_out_data;
+  logic [   CtxW-1:0] rd_tag;
+  logic [  DataW-1:0] rd_data;
+  logic               rd_last;
+  logic [NumChan-1:0] rd_hit;
+  logic [  ChanW-1:0] rd_chan;
+  logic               rd_found;
+
+  assign be_rd_ready = live && rd_in_ready;
+
+  pln_skid #(
+      .Width(RdW)
+  ) u_rd_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (live && be_rd_valid),
+      .in_ready (rd_in_ready),
+      .in_data  ({be_rd_tag, be_rd_data, be_rd_last}),
+      .out_valid(rd_out_valid),
+      .out_ready(rd_out_ready),
+      .out_data (rd_out_data)
+  );
+
+  assign {rd_tag, rd_data, rd_last} = rd_out_data;
+
+  // channel lookup
+  always_comb begin
+    rd_chan = '0;
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      rd_hit[c] = xfer_if.chan_busy[c] && (xfer_if.chan_ctx[c] == rd_tag);
+      if (rd_hit[c]) rd_chan = ChanW'(c);
+    end
+  end
+
+  assign rd_found = (rd_hit != '0);
+
+  // A beat with no bound channel is dropped so that the port cannot hang;
+  // the checker flags it.
+  assign stage_if.bw_valid = rd_out_valid && rd_found;
+  assign stage_if.bw_chan = rd_chan;
+  assign stage_if.bw_data = rd_data;
+  assign stage_if.bw_last = rd_last;
+  assign rd_out_ready = stage_if.bw_ready || !rd_found;
+
+  // STATUS
+  logic               st_in_ready;
+  logic               st_out_valid;
+  logic               st_out_ready;
+  logic    [ StW-1:0] st_out_data;
+  logic    [CtxW-1:0] st_tag;
+  logic    [     2:0] st_code;
+  logic    [BlkW-1:0] st_blk;
+  logic               st_flush;
+  status_t            st_status;
+
+  assign be_status_ready = live && st_in_ready;
+
+  pln_skid #(
+      .Width(StW)
+  ) u_st_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (live && be_status_valid),
+      .in_ready (st_in_ready),
+      .in_data  ({be_status_tag, be_status_code, be_status_blk}),
+      .out_valid(st_out_valid),
+      .out_ready(st_out_ready),
+      .out_data (st_out_data)
+  );
+
+  assign {st_tag, st_code, st_blk} = st_out_data;
+  assign st_flush = (st_tag == BeTagFlushAll);
+
+  // ABORTED keeps the transfer status, so it merges as a success.
+  always_comb begin
+    case (be_status_e'(st_code))
+      BE_ST_WRITE_FAULT:  st_status = ST_WRITE_FAULT;
+      BE_ST_UNREC_READ:   st_status = ST_UNRECOVERED_READ;
+      BE_ST_COMPARE_FAIL: st_status = ST_COMPARE_FAILURE;
+      default:            st_status = ST_SUCCESS;
+    endcase
+  end
+
+  always_comb begin
+    ctx_if.mev        = '0;
+    ctx_if.mev.ctx    = st_tag;
+    ctx_if.mev.kind   = CTX_EV_MEDIA;
+    ctx_if.mev.status = st_status;
+    ctx_if.mev.blk    = st_blk;
+  end
+
+  assign ctx_if.mev_valid = st_out_valid && !st_flush;
+  assign st_out_ready = st_flush || ctx_if.mev_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) be_if.flush_done <= 1'b0;
+    else be_if.flush_done <= st_out_valid && st_flush;
+  end
+
+  // ABORT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      be_abort_req    <= 1'b0;
+      be_if.abort_ack <= 1'b0;
+    end else begin
+      be_abort_req    <= live && be_if.abort_req;
+      be_if.abort_ack <= be_abort_ack;
+    end
+  end
+
+  // IDLE
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctrl_if.be_idle <= 1'b0;
+    else
+      ctrl_if.be_idle <= !be_desc_valid && !flush_pend && !be_credit_valid && !wr_out_valid &&
+          !rd_out_valid && !st_out_valid;
+  end
+
+endmodule

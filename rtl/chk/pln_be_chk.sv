@@ -1,0 +1,30 @@
+// Reset quiet period and read steering rules of pln_be.
+module pln_be_chk
+  import pln_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               live,
+    input logic               be_desc_valid,
+    input logic               be_credit_valid,
+    input logic               be_wr_valid,
+    input logic               be_rd_ready,
+    input logic               be_status_ready,
+    input logic               rd_out_valid,
+    input logic [NumChan-1:0] rd_hit
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_quiet_in_reset :
+  assert property (!live |-> !be_desc_valid && !be_credit_valid && !be_wr_valid && !be_rd_ready &&
+                   !be_status_ready);
+  a_one_channel :
+  assert property (disable iff (!rst_n) $onehot0(rd_hit));
+  a_read_bound :
+  assert property (disable iff (!rst_n) rd_out_valid |-> rd_hit != '0);
+
+endmodule
+
+bind pln_be pln_be_chk u_pln_be_chk (.*);

@@ -1,0 +1,367 @@
+// Block pipe: reads staged blocks in job order and streams them through the protection engine to the backend or the host.
+module pln_pi
+  import pln_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    pln_ctrl_if.pi  ctrl_if,
+    pln_pi_if.pi    pi_if,
+    pln_stage_if.pi stage_if,
+    pln_dma_if.pi   dma_if,
+    pln_be_if.pi    be_if
+);
+
+  localparam int unsigned BeatsW = 9;
+  localparam int unsigned JobW = $bits(pi_job_t);
+
+  typedef struct packed {
+    pi_job_t           job;
+    logic [BeatsW-1:0] in_beats;   // read from staging
+    logic [BeatsW-1:0] all_beats;  // through the engine
+    logic [BeatsW-1:0] out_beats;  // sent out
+    logic [BeatsW-1:0] lo_beat;
+    logic [1:0]        lo_dw;
+    logic [BeatsW-1:0] hi_beat;
+    logic [1:0]        hi_dw;
+    logic              gen;
+    logic              check;
+    logic              prot;
+  } feed_t;
+
+  typedef struct packed {
+    logic [ChanW-1:0] chan;
+    logic [CtxW-1:0]  ctx;
+    logic [BlkW-1:0]  blk;
+    logic             to_media;
+    logic             cmd_first;
+    logic             flag;
+    logic             nodata;
+    logic             emit;
+    logic             out_last;
+  } user_t;
+
+  typedef struct packed {
+    logic             to_media;
+    logic [CtxW-1:0]  ctx;
+    logic [DataW-1:0] data;
+    logic             last;
+    logic             err;
+  } out_beat_t;
+
+  localparam int unsigned FeedW = $bits(feed_t);
+  localparam int unsigned UserW = $bits(user_t);
+  localparam int unsigned OutW = $bits(out_beat_t);
+
+  logic init;
+  logic en;
+
+  assign init = ctrl_if.init_req;
+
+  // JOBS
+  logic    job_valid;
+  logic    job_take;
+  pi_job_t job;
+
+  // Neither queue needs its occupancy output.
+  /* verilator lint_off PINCONNECTEMPTY */
+  pln_fifo #(
+      .Width(JobW),
+      .Depth(2)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (pi_if.job_valid),
+      .in_ready (pi_if.job_ready),
+      .in_data  (pi_if.job),
+      .out_valid(job_valid),
+      .out_ready(job_take),
+      .out_data (job),
+      .count    ()
+  );
+
+  // BLOCK GEOMETRY
+  // Data is a whole number of beats, so only the metadata makes a partial beat.
+  feed_t              geo;
+  logic  [BeatsW-1:0] data_beats;
+  logic  [       2:0] meta_beats;
+  logic  [       6:0] pi_off;
+  logic  [BeatsW-1:0] pi_beat;
+
+  assign data_beats = job.lba4k ? BeatsW'(256) : BeatsW'(32);
+  assign meta_beats = 3'((job.ms + 7'd15) >> 4);
+  assign pi_off = (job.pi_first || (job.op == PI_OP_INSERT)) ? 7'd0 : job.ms - 7'd8;
+  assign pi_beat = data_beats + BeatsW'(pi_off >> 4);
+
+  always_comb begin
+    geo.job = job;
+    geo.gen = (job.op == PI_OP_INSERT) || (job.op == PI_OP_OVWR);
+    geo.check = (job.op == PI_OP_CHECK) || (job.op == PI_OP_STRIP);
+    geo.prot = (job.op != PI_OP_NONE) && !job.nodata;
+    geo.lo_beat = pi_beat;
+    geo.lo_dw = pi_off[3:2];
+    geo.hi_beat = pi_beat + BeatsW'(pi_off[3:2] == 2'd3);
+    geo.hi_dw = pi_off[3:2] + 2'd1;
+    if (job.nodata) begin
+      geo.in_beats  = '0;
+      geo.all_beats = BeatsW'(1);
+      geo.out_beats = BeatsW'(1);
+    end else if (job.op == PI_OP_INSERT) begin
+      geo.in_beats  = data_beats;
+      geo.all_beats = data_beats + 1'b1;
+      geo.out_beats = data_beats + 1'b1;
+    end else if (job.op == PI_OP_STRIP) begin
+      geo.in_beats  = data_beats + BeatsW'(meta_beats);
+      geo.all_beats = data_beats + BeatsW'(meta_beats);
+      geo.out_beats = data_beats;
+    end else begin
+      geo.in_beats  = data_beats + BeatsW'(meta_beats);
+      geo.all_beats = data_beats + BeatsW'(meta_beats);
+      geo.out_beats = data_beats + BeatsW'(meta_beats);
+    end
+  end
+
+  // STAGING REQUESTS
+  // A block is requested as soon as its job is taken, ahead of the stream.
+  logic  feed_in_ready;
+  logic  feed_valid;
+  logic  feed_take;
+  feed_t feed;
+
+  assign stage_if.rd_req_valid = job_valid && !job.nodata && feed_in_ready;
+  assign stage_if.rd_req_chan = job.chan;
+  assign stage_if.rd_req_beats = geo.in_beats;
+  assign job_take = job_valid && feed_in_ready && (job.nodata || stage_if.rd_req_ready);
+
+  pln_fifo #(
+      .Width(FeedW),
+      .Depth(2)
+  ) u_feed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (job_take),
+      .in_ready (feed_in_ready),
+      .in_data  (geo),
+      .out_valid(feed_valid),
+      .out_ready(feed_take),
+      .out_data (feed),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FEEDER
+  // Beats past the staged ones (the PI beat of an insert, the frame of a
+  // nodata job) enter as zeros.
+  logic [BeatsW-1:0] beat;
+  logic              rd_take;
+  logic              rd_end;
+  logic              rd_last;
+  logic              from_stage;
+  logic              beat_avail;
+  logic              load;
+  logic              beat_last;
+
+  assign from_stage = (beat < feed.in_beats);
+  assign beat_avail = feed_valid && (!from_stage || stage_if.rd_valid);
+  assign load = en && beat_avail;
+  assign beat_last = (beat == feed.all_beats - 1'b1);
+  assign feed_take = load && beat_last;
+  assign stage_if.rd_ready = en && feed_valid && from_stage;
+  assign rd_take = stage_if.rd_valid && stage_if.rd_ready;
+  assign rd_end = (beat == feed.in_beats - 1'b1);
+  assign rd_last = stage_if.rd_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) beat <= '0;
+    else if (load) beat <= beat_last ? '0 : beat + 1'b1;
+  end
+
+  logic              s0_valid;
+  logic  [DataW-1:0] s0_data;
+  logic              s0_first;
+  logic              s0_last;
+  logic  [      2:0] s0_cover;
+  logic              s0_lo;
+  logic              s0_hi;
+  logic  [      1:0] s0_lo_dw;
+  logic  [      1:0] s0_hi_dw;
+  logic              s0_gen;
+  logic              s0_check;
+  logic  [      1:0] s0_pit;
+  logic  [      2:0] s0_prchk;
+  logic  [     31:0] s0_reftag;
+  logic  [     15:0] s0_lbat;
+  logic  [     15:0] s0_lbatm;
+  user_t             s0_user;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) s0_valid <= 1'b0;
+    else if (en) s0_valid <= beat_avail;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      s0_data  <= from_stage ? stage_if.rd_data : '0;
+      s0_first <= (beat == '0);
+      s0_last  <= beat_last;
+      s0_lo_dw  <= feed.lo_dw;
+      s0_hi_dw  <= feed.hi_dw;
+      s0_gen    <= feed.gen;
+      s0_check  <= feed.check;
+      s0_pit    <= feed.job.pit;
+      s0_prchk  <= feed.job.prchk;
+      s0_reftag <= feed.job.reftag;
+      s0_lbat   <= feed.job.lbat;
+      s0_lbatm  <= feed.job.lbatm;
+      s0_lo    <= feed.prot && (beat == feed.lo_beat);
+      s0_hi    <= feed.prot && (beat == feed.hi_beat);
+      if (!feed.prot || (beat > feed.lo_beat)) s0_cover <= 3'd0;
+      else if (beat == feed.lo_beat) s0_cover <= {1'b0, feed.lo_dw};
+      else s0_cover <= 3'd4;
+      s0_user <= '{
+          chan: feed.job.chan,
+          ctx: feed.job.ctx,
+          blk: feed.job.blk,
+          to_media: feed.job.to_media,
+          cmd_first: feed.job.first,
+          flag: feed.job.flag,
+          nodata: feed.job.nodata,
+          emit: (beat < feed.out_beats),
+          out_last: (beat == feed.out_beats - 1'b1)
+      };
+    end
+  end
+
+  // ENGINE
+  logic                e_valid;
+  logic    [DataW-1:0] e_data;
+  logic                e_first;
+  logic                e_last;
+  user_t               e_user;
+  status_t             e_status;
+  logic                e_busy;
+
+  pln_pi_engine #(
+      .UserW(UserW)
+  ) u_engine (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (init),
+      .en        (en),
+      .in_valid  (s0_valid),
+      .in_data   (s0_data),
+      .in_first  (s0_first),
+      .in_last   (s0_last),
+      .in_cover  (s0_cover),
+      .in_lo     (s0_lo),
+      .in_lo_dw  (s0_lo_dw),
+      .in_hi     (s0_hi),
+      .in_hi_dw  (s0_hi_dw),
+      .in_gen    (s0_gen),
+      .in_check  (s0_check),
+      .in_pit    (s0_pit),
+      .in_prchk  (s0_prchk),
+      .in_reftag (s0_reftag),
+      .in_lbat   (s0_lbat),
+      .in_lbatm  (s0_lbatm),
+      .in_user   (s0_user),
+      .out_valid (e_valid),
+      .out_data  (e_data),
+      .out_first (e_first),
+      .out_last  (e_last),
+      .out_user  (e_user),
+      .out_status(e_status),
+      .busy      (e_busy)
+  );
+
+  // WRITE DROP
+  // After a failed or flagged write block, the channel's later blocks are
+  // read and discarded until a command's first block.
+  logic      [NumChan-1:0] drop;
+  logic                    blk_drop_q;
+  logic                    blk_drop;
+  logic                    blk_fail;
+  logic                    out_push;
+  logic                    out_in_ready;
+  out_beat_t               out_in;
+
+  assign blk_drop = e_first ? (drop[e_user.chan] && !e_user.cmd_first && e_user.to_media) :
+      blk_drop_q;
+  assign blk_fail = (e_status != ST_SUCCESS);
+  assign out_push = e_valid && e_user.emit && !blk_drop;
+  assign en = out_in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      drop       <= '0;
+      blk_drop_q <= 1'b0;
+    end else if (en && e_valid) begin
+      blk_drop_q <= blk_drop;
+      if (e_last && e_user.to_media) begin
+        drop[e_user.chan] <= blk_drop || blk_fail || e_user.flag || e_user.nodata;
+      end
+    end
+  end
+
+  // RESULTS
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      pi_if.res_valid <= 1'b0;
+      pi_if.res       <= '0;
+    end else begin
+      pi_if.res_valid <= en && e_valid && e_last;
+      if (en && e_valid && e_last) begin
+        pi_if.res.chan    <= e_user.chan;
+        pi_if.res.blk     <= e_user.blk;
+        pi_if.res.dropped <= blk_drop;
+        pi_if.res.status  <= (blk_drop || e_user.nodata) ? ST_SUCCESS : e_status;
+      end
+    end
+  end
+
+  // OUTPUT
+  logic      out_valid;
+  logic      out_ready;
+  out_beat_t out_beat;
+
+  assign out_in = '{
+          to_media: e_user.to_media,
+          ctx: e_user.ctx,
+          data: e_data,
+          last: e_user.out_last,
+          err: e_user.out_last && (e_user.flag || e_user.nodata || blk_fail)
+      };
+
+  pln_skid #(
+      .Width(OutW)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (out_in),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_beat)
+  );
+
+  assign out_ready = out_beat.to_media ? be_if.wr_ready : dma_if.hw_ready;
+  assign be_if.wr_valid = out_valid && out_beat.to_media;
+  assign be_if.wr_tag = out_beat.ctx;
+  assign be_if.wr_data = out_beat.data;
+  assign be_if.wr_last = out_beat.last;
+  assign be_if.wr_err = out_beat.err;
+  assign dma_if.hw_valid = out_valid && !out_beat.to_media;
+  assign dma_if.hw_data = out_beat.data;
+  assign dma_if.hw_last = out_beat.last;
+
+  // IDLE
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctrl_if.pi_idle <= 1'b0;
+    else ctrl_if.pi_idle <= !job_valid && !feed_valid && !s0_valid && !e_busy && !out_valid;
+  end
+
+endmodule
