@@ -1,0 +1,233 @@
+Transfer engine: wait queue, DMA channels and block scheduler
+=============================================================
+
+``pln_xfer`` moves the data of every I/O Read, Write and Compare. Dispatched
+contexts wait in order until one of eight DMA channels is free. A bound channel
+walks the command's PRP entries into host segments, reserves staging a block at
+a time, starts the host reads (write direction) or backend credits (read
+direction), and hands each block that is whole in staging to the block pipe as
+a job. When every block has been through the pipe and every host write has
+completed, the channel reports the data part to ``pln_ctx`` and is free again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - ``pln_xfer``
+     - ``rtl/xfer/pln_xfer.sv``
+     - channel array, init and idle
+   * - ``pln_xfer_bind``
+     - ``rtl/xfer/pln_xfer_bind.sv``
+     - wait queue, entry read, derived command fields
+   * - ``pln_xfer_prp``
+     - ``rtl/xfer/pln_xfer_prp.sv``
+     - PRP walker of one channel: list prefetch ring and segment queue
+   * - ``pln_xfer_chan``
+     - ``rtl/xfer/pln_xfer_chan.sv``
+     - block counters, error state and completion of one channel
+   * - ``pln_xfer_sched``
+     - ``rtl/xfer/pln_xfer_sched.sv``
+     - reservation order, host requests, credits, jobs, events
+
+Binding
+-------
+
+The wait queue is a flop FIFO of ``NumIoCtx`` context indices filled from
+``xfer_if.cmd``. When the head is valid, a channel is free and ``halt`` is low,
+the binder reads the entry through ``ctx_if.xrd``, takes the format
+``ns_fmt[nsid-1]`` and derives the command fields over five cycles. It then
+loads the lowest free channel and pops the queue. One bind is in progress at a
+time, and a bind takes about nine cycles.
+
+Direction is to media for Write and Compare, and to host for Read. The block
+count is NLB + 1. The protection operation follows the namespace format and
+CDW12:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format and command
+     - Operation
+     - Host metadata bytes
+   * - PIT 0 or MS 0
+     - ``PI_OP_NONE``
+     - MS
+   * - PRACT 0
+     - ``PI_OP_CHECK``
+     - MS
+   * - Write, PRACT 1, MS 8
+     - ``PI_OP_INSERT``
+     - 0
+   * - Write, PRACT 1, MS > 8
+     - ``PI_OP_OVWR``
+     - MS
+   * - Read, PRACT 1, MS 8
+     - ``PI_OP_STRIP``
+     - 0
+   * - Read, PRACT 1, MS > 8
+     - ``PI_OP_CHECK``
+     - MS
+
+PRCHK is CDW12[28:26] (zero when the operation is ``PI_OP_NONE``), the initial
+reference tag is CDW14 and LBAT and LBATM are CDW15[15:0] and CDW15[31:16]. The
+reference tag of block i is ILBRT + i for types 1 and 2 (32-bit wrap) and
+ILBRT for type 3.
+
+A block holds data plus host metadata on the host side, and data plus MS in
+media format. With extended LBAs (or without host metadata) the PRP stream
+carries data and metadata of each block together. With a separate buffer the
+PRP stream carries the data only, and block i's metadata is read or written at
+MPTR + i x host metadata bytes as a request of its own right after the block's
+data. Staging holds host format for writes and media format for reads, and a
+block reserves ceil(bytes / 256) pages.
+
+The binder also counts the PRP entries after PRP1: with T = PRP1 offset +
+blocks x PRP stream bytes per block, the command uses ceil(T / 4096) pages.
+One page uses PRP1 only, two pages use PRP2 as the second page, and more pages
+make PRP2 a list pointer.
+
+PRP walker
+----------
+
+Each channel has its own walker. The segment generator cuts the host byte
+stream of each block at 4 KiB page boundaries and queues the segments (address,
+bytes, end of block) in an eight-entry FIFO. The metadata of a separate buffer
+is cut the same way. PRP1 and MPTR are used with their low two address bits
+cleared, and list entries with their page offset cleared.
+
+List entries are prefetched into a ring of eight 128-bit rows per channel (a
+one-read one-write RAM, two entries a row). A list read covers up to four beats
+(64 bytes), starts at the list address rounded down to 16 bytes and never
+crosses the end of a list page. Ring rows are taken when the read is planned,
+so returned beats are always accepted (``lrsp_ready`` is tied high). Each
+returned beat is sorted qword by qword:
+
+- the low qword of the first beat after a start or a chain is skipped when the
+  list address is odd in qwords;
+- a qword at offset 4088 is the next list pointer when more than one entry is
+  still to come, and the walker resumes the prefetch there once it returns;
+- qwords past the last entry are skipped;
+- every other qword is an entry and is written to the ring.
+
+Prefetching stops at the end of a list page until its pointer qword returns,
+so a list page costs one host latency. A walker issues no list read and
+queues no new segment once its channel has stopped after a data error.
+
+Block flow
+----------
+
+Every channel keeps counters of its blocks: segmented, reserved, issued
+(write) or credited (read), whole in staging, sent as jobs, and results. The
+rules between them are:
+
+- a block is reserved only after all its segments are queued, so a block never
+  lacks host addresses once it holds staging;
+- a channel has one reservation request pending at most, and at most 2
+  (4 KiB format) or 8 (512-byte format) blocks reserved and not yet sent as
+  jobs;
+- requests of all channels enter one queue in the order they arose and are
+  presented to ``stage_if.rsv`` in that order, so an old request that waits
+  for pages blocks younger ones;
+- a write block issues its host reads segment by segment once reserved, the
+  last one with ``blk_last``; a read block gets one ``be_if.credit`` once
+  reserved;
+- a block is ready for the pipe when ``stage_if.blk`` has counted it.
+
+The scheduler picks one ready channel a cycle by round robin and sends its
+job. A read job also queues the channel for host writes, and the write issue
+stage sends that block's segments to ``dma_if.xwr`` in job order. Job fields
+are taken from the channel's registers and counters: ``first`` is block 0,
+``last`` is block NLB (or a no-data frame), and ``reftag`` is kept per channel
+and stepped at every job.
+
+Host reads are one request a cycle over all channels. List reads go before
+data reads. Requests to ``pln_dma``, the block pipe, the backend and
+``pln_ctx`` each leave through a register slice, and reservations leave from
+their queue.
+
+Completion
+----------
+
+A channel is done when no more blocks will be reserved, every reserved block
+has been sent as a job (plus the no-data frame after a list error of a write),
+every job has its result, every host write has its ``wdone``, a pending cancel
+has gone out and no list beat is outstanding. Segments left in the walker
+after a failure are popped first. The channel then sends
+``ctx_if.xev`` (``CTX_EV_XFER``, the first failing block's status or success,
+and that block or zero) and is free once the event is taken.
+
+``xfer_idle`` is high when no channel is bound and the binder is empty.
+``init_req`` is registered once inside the unit, because it fans out to every
+control flop. The wait queue, all channels and queues are cleared by the
+second clock edge after ``init_req``. ``xfer_init_done`` falls with
+``init_req``, rises three cycles after it and stays high until the next
+``init_req``.
+
+Errors
+------
+
+The first failing block wins. Among failures of one block a Data Transfer Error
+wins over a protection error. Failures are merged into the channel's first
+error over three cycles, and the channel waits for the merge before it sends
+its event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Failing block
+     - Action
+   * - ``dma_if.derr`` (write)
+     - the oldest block not yet counted by ``stage_if.blk``
+     - no new reservations, no new block's reads, the block in progress finishes
+       its reads; the failing block's job has ``flag`` = 1; later reserved blocks
+       are sent as jobs too (unstarted ones without waiting for staging) and the
+       pipe drops them
+   * - list read error (write)
+     - the first block whose page is lost
+     - earlier blocks complete; that block is sent as a job with ``nodata`` = 1
+       and ``flag`` = 1, and nothing after it
+   * - list read error (read)
+     - the first block whose page is lost
+     - ``be_if.cancel`` after the credits of the earlier blocks; those blocks
+       complete normally
+   * - ``pi_if.res`` failure (write)
+     - ``res.blk``
+     - as for ``derr``, without the flag
+   * - ``pi_if.res`` failure (read)
+     - ``res.blk``
+     - kept; every block still goes to the host
+   * - ``wdone_err``
+     - the block of the failing request
+     - kept; the transfer continues
+
+Rules for verification
+----------------------
+
+- ``pln_dma`` must raise ``derr`` for a read no later than the ``stage_if.blk``
+  pulse of the block that contains it. A ``derr`` after that pulse is charged
+  to the next block.
+- A list beat with ``lrsp_err`` loses both its qwords. Entries in later beats
+  are not used, because the walker stops at the first missing page.
+- Blocks reserved after a write failure and never read are read out of staging
+  by the pipe without having been written; the pipe drops them.
+- A channel allows 16 host writes without ``wdone``; the write issue stage
+  waits beyond that.
+- With 4 KiB blocks, eight blocks a command, 32 commands over eight channels
+  and 300 cycles of host and backend latency, the unit testbench reaches 15.9
+  bytes a cycle against a block pipe of 16 bytes a cycle.
+
+Testbench
+---------
+
+``dv/unit/xfer/tb_xfer.sv`` drives the unit with behavioural host memory,
+staging, block pipe and backend. It builds PRP lists (with chained list pages
+and odd list offsets), predicts the exact segments of every command and checks
+them, the job order, reference tags, the event of each command and the
+staging pages at the end. Error cases cover a lost list beat in a read and in
+a write, a data read error, a guard error of a write, a reference tag error of
+a read and a host write error before a protection error. ``+perf`` runs the
+throughput case above. It builds with the simulator and with Verilator
+(``--binary --timing --assert``).

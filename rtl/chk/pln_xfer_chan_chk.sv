@@ -1,0 +1,65 @@
+// Ordering of the block counters of one DMA channel.
+module pln_xfer_chan_chk
+  import pln_pkg::*;
+#(
+    localparam int unsigned CntW = BlkW + 1
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            init,
+    input logic            busy,
+    input logic            write,
+    input logic [CntW-1:0] seg_cnt,
+    input logic [CntW-1:0] rsv_cnt,
+    input logic [CntW-1:0] cred_cnt,
+    input logic [CntW-1:0] stg_cnt,
+    input logic [CntW-1:0] job_cnt,
+    input logic [CntW-1:0] res_cnt,
+    input logic [CntW-1:0] total,
+    input logic            stg_blk,
+    input logic            res_valid,
+    input logic            rsv_grant,
+    input logic            rsv_pend
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || init); a_rsv_after_seg :
+  assert property (busy |-> rsv_cnt <= seg_cnt);
+  a_seg_bound :
+  assert property (busy |-> seg_cnt <= total);
+  a_stage_after_rsv :
+  assert property (busy |-> stg_cnt <= rsv_cnt);
+  a_credit_after_rsv :
+  assert property (busy && !write |-> cred_cnt <= rsv_cnt);
+  a_jobs_bound :
+  assert property (busy |-> job_cnt <= rsv_cnt + 1'b1);
+  a_res_after_job :
+  assert property (busy |-> res_cnt <= job_cnt);
+  a_blk_while_busy :
+  assert property (stg_blk |-> busy);
+  a_res_while_busy :
+  assert property (res_valid |-> busy);
+  a_grant_pending :
+  assert property (rsv_grant |-> rsv_pend);
+
+endmodule
+
+bind pln_xfer_chan pln_xfer_chan_chk u_pln_xfer_chan_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init     (init),
+    .busy     (busy),
+    .write    (write),
+    .seg_cnt  (seg_cnt),
+    .rsv_cnt  (rsv_cnt),
+    .cred_cnt (cred_cnt),
+    .stg_cnt  (stg_cnt),
+    .job_cnt  (job_cnt),
+    .res_cnt  (res_cnt),
+    .total    (total),
+    .stg_blk  (stg_blk),
+    .res_valid(res_valid),
+    .rsv_grant(rsv_grant),
+    .rsv_pend (rsv_pend)
+);

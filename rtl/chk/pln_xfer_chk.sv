@@ -1,0 +1,143 @@
+// Handshake and request-format rules at the boundary of pln_xfer.
+module pln_xfer_chk
+  import pln_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    init,
+    input logic    [  NumChan-1:0] chan_busy,
+    input logic                    xrd_valid,
+    input logic                    xrd_ready,
+    input logic                    xrd_list,
+    input logic    [    AddrW-1:0] xrd_addr,
+    input logic    [     LenW-1:0] xrd_bytes,
+    input logic    [    ChanW-1:0] xrd_chan,
+    input logic                    xrd_blk_last,
+    input logic                    xwr_valid,
+    input logic                    xwr_ready,
+    input logic    [    AddrW-1:0] xwr_addr,
+    input logic    [     LenW-1:0] xwr_bytes,
+    input logic    [    ChanW-1:0] xwr_chan,
+    input logic                    xwr_blk_last,
+    input logic                    lrsp_valid,
+    input logic    [    ChanW-1:0] lrsp_chan,
+    input logic                    wdone_valid,
+    input logic    [    ChanW-1:0] wdone_chan,
+    input logic                    rsv_valid,
+    input logic                    rsv_ready,
+    input logic    [    ChanW-1:0] rsv_chan,
+    input logic    [BlkPagesW-1:0] rsv_pages,
+    input logic                    blk_valid,
+    input logic    [    ChanW-1:0] blk_chan,
+    input logic                    job_valid,
+    input logic                    job_ready,
+    input pi_job_t                 job,
+    input logic                    res_valid,
+    input logic    [    ChanW-1:0] res_chan,
+    input logic                    credit_valid,
+    input logic                    credit_ready,
+    input logic    [     CtxW-1:0] credit_tag,
+    input logic                    cancel_valid,
+    input logic                    cancel_ready,
+    input logic    [     CtxW-1:0] cancel_tag,
+    input logic                    xev_valid,
+    input logic                    xev_ready,
+    input ctx_ev_t                 xev
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || init);
+
+  // HELD REQUESTS
+  a_xrd_stable :
+  assert property (xrd_valid && !xrd_ready |=> xrd_valid && $stable(
+      {xrd_list, xrd_addr, xrd_bytes, xrd_chan, xrd_blk_last}
+  ));
+  a_xwr_stable :
+  assert property (xwr_valid && !xwr_ready |=> xwr_valid && $stable(
+      {xwr_addr, xwr_bytes, xwr_chan, xwr_blk_last}
+  ));
+  a_rsv_stable :
+  assert property (rsv_valid && !rsv_ready |=> rsv_valid && $stable({rsv_chan, rsv_pages}));
+  a_job_stable :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(job));
+  a_credit_stable :
+  assert property (credit_valid && !credit_ready |=> credit_valid && $stable(credit_tag));
+  a_cancel_stable :
+  assert property (cancel_valid && !cancel_ready |=> cancel_valid && $stable(cancel_tag));
+  a_xev_stable :
+  assert property (xev_valid && !xev_ready |=> xev_valid && $stable(xev));
+
+  // REQUEST FORMAT
+  a_xrd_data_shape :
+  assert property (xrd_valid && !xrd_list |-> (xrd_addr[1:0] == 2'b00) &&
+                   (xrd_bytes[1:0] == 2'b00) && (xrd_bytes != '0) &&
+                   ({1'b0, xrd_addr[11:0]} + xrd_bytes <= LenW'(4096)));
+  a_xrd_list_shape :
+  assert property (xrd_valid && xrd_list |-> (xrd_addr[3:0] == 4'h0) && (xrd_bytes[3:0] == 4'h0) &&
+                   (xrd_bytes != '0) && (xrd_bytes <= LenW'(64)) &&
+                   ({1'b0, xrd_addr[11:0]} + xrd_bytes <= LenW'(4096)) && !xrd_blk_last);
+  a_xwr_shape :
+  assert property (xwr_valid |-> (xwr_addr[1:0] == 2'b00) && (xwr_bytes[1:0] == 2'b00) &&
+                   (xwr_bytes != '0) && ({1'b0, xwr_addr[11:0]} + xwr_bytes <= LenW'(4096)));
+  a_rsv_pages :
+  assert property (rsv_valid |-> (rsv_pages != '0) && (rsv_pages <= BlkPagesW'(17)));
+
+  // RETURNS ONLY TO BOUND CHANNELS
+  a_lrsp_bound :
+  assert property (lrsp_valid |-> chan_busy[lrsp_chan]);
+  a_wdone_bound :
+  assert property (wdone_valid |-> chan_busy[wdone_chan]);
+  a_blk_bound :
+  assert property (blk_valid |-> chan_busy[blk_chan]);
+  a_res_bound :
+  assert property (res_valid |-> chan_busy[res_chan]);
+  a_job_bound :
+  assert property (job_valid |-> job.nodata || !$isunknown(job));
+
+endmodule
+
+bind pln_xfer pln_xfer_chk u_pln_xfer_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init        (ctrl_if.init_req || init),
+    .chan_busy   (xfer_if.chan_busy),
+    .xrd_valid   (dma_if.xrd_valid),
+    .xrd_ready   (dma_if.xrd_ready),
+    .xrd_list    (dma_if.xrd_list),
+    .xrd_addr    (dma_if.xrd_addr),
+    .xrd_bytes   (dma_if.xrd_bytes),
+    .xrd_chan    (dma_if.xrd_chan),
+    .xrd_blk_last(dma_if.xrd_blk_last),
+    .xwr_valid   (dma_if.xwr_valid),
+    .xwr_ready   (dma_if.xwr_ready),
+    .xwr_addr    (dma_if.xwr_addr),
+    .xwr_bytes   (dma_if.xwr_bytes),
+    .xwr_chan    (dma_if.xwr_chan),
+    .xwr_blk_last(dma_if.xwr_blk_last),
+    .lrsp_valid  (dma_if.lrsp_valid),
+    .lrsp_chan   (dma_if.lrsp_chan),
+    .wdone_valid (dma_if.wdone_valid),
+    .wdone_chan  (dma_if.wdone_chan),
+    .rsv_valid   (stage_if.rsv_valid),
+    .rsv_ready   (stage_if.rsv_ready),
+    .rsv_chan    (stage_if.rsv_chan),
+    .rsv_pages   (stage_if.rsv_pages),
+    .blk_valid   (stage_if.blk_valid),
+    .blk_chan    (stage_if.blk_chan),
+    .job_valid   (pi_if.job_valid),
+    .job_ready   (pi_if.job_ready),
+    .job         (pi_if.job),
+    .res_valid   (pi_if.res_valid),
+    .res_chan    (pi_if.res.chan),
+    .credit_valid(be_if.credit_valid),
+    .credit_ready(be_if.credit_ready),
+    .credit_tag  (be_if.credit_tag),
+    .cancel_valid(be_if.cancel_valid),
+    .cancel_ready(be_if.cancel_ready),
+    .cancel_tag  (be_if.cancel_tag),
+    .xev_valid   (ctx_if.xev_valid),
+    .xev_ready   (ctx_if.xev_ready),
+    .xev         (ctx_if.xev)
+);

@@ -1,0 +1,357 @@
+// Block accounting of one DMA channel: reservations, issue, jobs, completions and the first error.
+module pln_xfer_chan
+  import pln_pkg::*;
+#(
+    parameter int unsigned Index      = 0,
+    parameter int unsigned AheadLarge = 2,  // blocks reserved ahead of the pipe, 4 KiB format
+    parameter int unsigned AheadSmall = 8   // blocks reserved ahead of the pipe, 512-byte format
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     init,
+    // COMMAND LOAD
+    input  logic                     load,
+    input  logic     [     CtxW-1:0] ld_ctx,
+    input  logic                     ld_write,
+    input  logic     [     BlkW-1:0] ld_nblk,
+    // Size, state and layout fields of the format are used at bind only.
+    // verilator lint_off UNUSEDSIGNAL
+    input  ns_fmt_t                  ld_fmt,
+    // verilator lint_on UNUSEDSIGNAL
+    input  pi_op_e                   ld_op,
+    input  pi_tags_t                 ld_tags,
+    input  logic     [BlkPagesW-1:0] ld_pages,
+    output logic                     busy,
+    output logic     [     CtxW-1:0] ctx,
+    output logic                     write,
+    output logic     [BlkPagesW-1:0] pages,
+    // WALKER
+    input  logic                     seg_blk,
+    input  logic                     list_fail,
+    input  logic                     list_quiet,
+    input  logic                     seg_left,     // the walker still holds segments
+    output logic                     seg_flush,
+    output logic                     list_stop,
+    // RESERVATION
+    output logic                     rsv_req,
+    input  logic                     rsv_push,
+    input  logic                     rsv_grant,
+    // DATA READ ISSUE
+    output logic                     iss_ok,
+    input  logic                     iss_seg,
+    input  logic                     iss_last,
+    input  logic                     derr,
+    // CREDITS
+    output logic                     credit_req,
+    input  logic                     credit_take,
+    // STAGING
+    input  logic                     stg_blk,
+    // JOBS
+    output logic                     job_req,
+    output pi_job_t                  job,
+    input  logic                     job_take,
+    input  logic                     res_valid,
+    input  logic     [     BlkW-1:0] res_blk,
+    input  logic                     res_dropped,
+    input  status_t                  res_status,
+    // HOST WRITES
+    input  logic                     xwr_issue,
+    input  logic                     xwr_last,
+    input  logic                     wdone_valid,
+    input  logic                     wdone_last,
+    input  logic                     wdone_err,
+    // CANCEL
+    output logic                     cancel_req,
+    input  logic                     cancel_take,
+    // DATA PART DONE
+    output logic                     xev_req,
+    output status_t                  xev_status,
+    output logic     [     BlkW-1:0] xev_blk,
+    input  logic                     xev_take
+);
+
+  localparam int unsigned CntW = BlkW + 1;
+  localparam int unsigned AheadW = 5;
+  localparam int unsigned OutW = 7;
+
+  // COMMAND
+  logic    [  BlkW-1:0] nblk;
+  logic    [  CntW-1:0] total;
+  logic                 lba4k;
+  logic    [       6:0] ms;
+  logic    [       1:0] pit;
+  logic                 pi_first;
+  pi_op_e               op;
+  logic    [       2:0] prchk;
+  logic    [      15:0] lbat;
+  logic    [      15:0] lbatm;
+  logic    [      31:0] reftag;
+  logic    [AheadW-1:0] ahead;
+
+  // PROGRESS
+  logic    [  CntW-1:0] seg_cnt;
+  logic    [  CntW-1:0] rsv_cnt;
+  logic    [  CntW-1:0] iss_cnt;
+  logic    [  CntW-1:0] cred_cnt;
+  logic    [  CntW-1:0] stg_cnt;
+  logic    [  CntW-1:0] job_cnt;
+  logic    [  CntW-1:0] res_cnt;
+  logic    [  CntW-1:0] wd_blk;
+  logic    [AheadW-1:0] inflight;
+  logic    [AheadW-1:0] xwr_blocks;  // read jobs with host writes still to issue
+  logic    [  OutW-1:0] xwr_out;  // host writes without wdone
+  logic                 rsv_pend;
+  logic                 partial;
+
+  // ERRORS
+  logic                 data_stop;
+  logic                 list_failed;
+  logic    [  CntW-1:0] fail_blk;
+  logic                 flag_valid;
+  logic    [  CntW-1:0] flag_blk;
+  logic                 nodata_sent;
+  logic                 cancel_pend;
+  logic                 err_valid;
+  status_t              err_status;
+  logic    [  BlkW-1:0] err_blk;
+  logic                 done_q;
+  logic                 fail_flight;  // a failure not yet merged
+
+  // JOB READINESS
+  logic                 in_stage;
+  logic                 drain;
+  logic                 nodata_now;
+  logic    [  CntW-1:0] jobs_target;
+  logic                 no_more_rsv;
+  logic                 finished;
+  logic                 finished_core;
+  logic                 res_fail;
+
+  assign total = CntW'(nblk) + 1'b1;
+  assign list_stop = data_stop || !busy;
+
+  assign rsv_req = busy && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) && (inflight < ahead);
+  assign iss_ok = busy && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
+  assign credit_req = busy && !write && (cred_cnt != rsv_cnt);
+
+  // Blocks reserved after a write failure whose reads never started are
+  // sent to the pipe without waiting for staging, which only frees their pages.
+  assign in_stage = (stg_cnt > job_cnt);
+  assign drain = write && data_stop && !partial && (job_cnt >= iss_cnt) && (job_cnt < rsv_cnt);
+  assign nodata_now = write && list_failed && !data_stop && !nodata_sent &&
+      (job_cnt == fail_blk) && (rsv_cnt == fail_blk) && !rsv_pend;
+  assign job_req = busy && (in_stage || drain || nodata_now);
+
+  always_comb begin
+    job          = '0;
+    job.chan     = ChanW'(Index);
+    job.ctx      = ctx;
+    job.to_media = write;
+    job.first    = (job_cnt == '0);
+    job.last     = (job_cnt == CntW'(nblk)) || nodata_now;
+    job.nodata   = nodata_now && !in_stage;
+    job.flag     = (nodata_now && !in_stage) || (write && flag_valid && (flag_blk == job_cnt));
+    job.blk      = job_cnt[BlkW-1:0];
+    job.lba4k    = lba4k;
+    job.ms       = ms;
+    job.pit      = pit;
+    job.pi_first = pi_first;
+    job.op       = op;
+    job.prchk    = prchk;
+    job.reftag   = reftag;
+    job.lbat     = lbat;
+    job.lbatm    = lbatm;
+  end
+
+  assign cancel_req = busy && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt);
+
+  // COMPLETION
+  assign jobs_target = (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
+  assign no_more_rsv = !rsv_pend && (data_stop || list_failed || (rsv_cnt == total));
+  // Segments left after a failure are popped before the channel is released.
+  assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
+      (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && list_quiet && !partial &&
+      (write || (cred_cnt == rsv_cnt)) && !fail_flight;
+  assign finished = finished_core && !seg_left;
+  assign seg_flush = finished_core && seg_left;
+
+  assign xev_req = busy && done_q;
+  assign xev_status = err_valid ? err_status : ST_SUCCESS;
+  assign xev_blk = err_valid ? err_blk : '0;
+
+  assign res_fail = res_valid && !res_dropped && (res_status != ST_SUCCESS);
+
+  // COMMAND REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      busy     <= 1'b0;
+      ctx      <= '0;
+      write    <= 1'b0;
+      pages    <= '0;
+      nblk     <= '0;
+      lba4k    <= 1'b0;
+      ms       <= '0;
+      pit      <= '0;
+      pi_first <= 1'b0;
+      op       <= PI_OP_NONE;
+      prchk    <= '0;
+      lbat     <= '0;
+      lbatm    <= '0;
+      reftag   <= '0;
+      ahead    <= '0;
+    end else if (load) begin
+      busy     <= 1'b1;
+      ctx      <= ld_ctx;
+      write    <= ld_write;
+      pages    <= ld_pages;
+      nblk     <= ld_nblk;
+      lba4k    <= ld_fmt.lba4k;
+      ms       <= ld_fmt.ms;
+      pit      <= ld_fmt.pit;
+      pi_first <= ld_fmt.pi_first;
+      op       <= ld_op;
+      prchk    <= ld_tags.prchk;
+      lbat     <= ld_tags.lbat;
+      lbatm    <= ld_tags.lbatm;
+      reftag   <= ld_tags.ilbrt;
+      ahead    <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
+    end else begin
+      if (xev_take) busy <= 1'b0;
+      // reference tags advance per block for types 1 and 2
+      if (job_take && (pit != 2'd3)) reftag <= reftag + 1'b1;
+    end
+  end
+
+  // PROGRESS COUNTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || init || load) begin
+      seg_cnt     <= '0;
+      rsv_cnt     <= '0;
+      iss_cnt     <= '0;
+      cred_cnt    <= '0;
+      stg_cnt     <= '0;
+      job_cnt     <= '0;
+      res_cnt     <= '0;
+      wd_blk      <= '0;
+      inflight    <= '0;
+      xwr_blocks  <= '0;
+      xwr_out     <= '0;
+      rsv_pend    <= 1'b0;
+      partial     <= 1'b0;
+      nodata_sent <= 1'b0;
+      done_q      <= 1'b0;
+    end else begin
+      if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
+      if (rsv_push) rsv_pend <= 1'b1;
+      if (rsv_grant) begin
+        rsv_pend <= 1'b0;
+        rsv_cnt  <= rsv_cnt + 1'b1;
+      end
+      if (iss_seg) begin
+        partial <= !iss_last;
+        if (iss_last) iss_cnt <= iss_cnt + 1'b1;
+      end
+      if (credit_take) cred_cnt <= cred_cnt + 1'b1;
+      if (stg_blk) stg_cnt <= stg_cnt + 1'b1;
+      if (job_take) job_cnt <= job_cnt + 1'b1;
+      if (job_take && nodata_now) nodata_sent <= 1'b1;
+      inflight <= inflight + AheadW'(rsv_grant) - AheadW'(job_take && !nodata_now);
+      xwr_blocks <= xwr_blocks + AheadW'(job_take && !write) - AheadW'(xwr_issue && xwr_last);
+      xwr_out <= xwr_out + OutW'(xwr_issue) - OutW'(wdone_valid);
+      if (res_valid) res_cnt <= res_cnt + 1'b1;
+      if (wdone_valid && wdone_last) wd_blk <= wd_blk + 1'b1;
+      done_q <= finished && !xev_take;
+    end
+  end
+
+  // ERROR STATE
+  // Failures are registered, paired and then merged into the first error,
+  // one step a cycle. The completion check waits until no failure is on its
+  // way. The lowest block wins, and a data transfer error wins over a
+  // protection error of the same block.
+  typedef struct packed {
+    logic            valid;
+    status_t         status;
+    logic [BlkW-1:0] blk;
+  } fail_t;
+
+  logic  derr_now;
+  logic  list_now;
+  fail_t f_derr;
+  fail_t f_list;
+  fail_t f_wdone;
+  fail_t f_res;
+  fail_t f_cur;
+  fail_t f_pair_a;
+  fail_t f_pair_b;
+  fail_t f_new;
+  fail_t f_next;
+
+  assign derr_now = derr && write && busy;
+  assign list_now = list_fail && busy;
+
+  function automatic fail_t pick(input fail_t a, input fail_t b);
+    logic b_first;
+    b_first = !a.valid || (b.blk < a.blk) ||
+        ((b.blk == a.blk) && (b.status == ST_DATA_XFER_ERROR) && (a.status != ST_DATA_XFER_ERROR));
+    return (b.valid && b_first) ? b : a;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init || load) begin
+      f_derr   <= '0;
+      f_list   <= '0;
+      f_wdone  <= '0;
+      f_res    <= '0;
+      f_pair_a <= '0;
+      f_pair_b <= '0;
+    end else begin
+      f_pair_a <= pick(f_derr, f_list);
+      f_pair_b <= pick(f_wdone, f_res);
+      f_derr <= '{valid: derr_now, status: ST_DATA_XFER_ERROR, blk: stg_cnt[BlkW-1:0]};
+      f_list <= '{valid: list_now, status: ST_DATA_XFER_ERROR, blk: seg_cnt[BlkW-1:0]};
+      f_wdone <= '{
+          valid: wdone_valid && wdone_err,
+          status: ST_DATA_XFER_ERROR,
+          blk: wd_blk[BlkW-1:0]
+      };
+      f_res <= '{valid: res_fail, status: res_status, blk: res_blk};
+    end
+  end
+
+  assign f_cur = '{valid: err_valid, status: err_status, blk: err_blk};
+  assign fail_flight = f_derr.valid || f_list.valid || f_wdone.valid || f_res.valid ||
+      f_pair_a.valid || f_pair_b.valid;
+  assign f_new = pick(f_pair_a, f_pair_b);
+  assign f_next = pick(f_cur, f_new);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init || load) begin
+      err_valid   <= 1'b0;
+      err_status  <= ST_SUCCESS;
+      err_blk     <= '0;
+      data_stop   <= 1'b0;
+      list_failed <= 1'b0;
+      fail_blk    <= '0;
+      flag_valid  <= 1'b0;
+      flag_blk    <= '0;
+      cancel_pend <= 1'b0;
+    end else begin
+      err_valid  <= f_next.valid;
+      err_status <= f_next.status;
+      err_blk    <= f_next.blk;
+      if (derr_now || (res_fail && write)) data_stop <= 1'b1;
+      if (derr_now && !flag_valid) begin
+        flag_valid <= 1'b1;
+        flag_blk   <= stg_cnt;
+      end
+      if (list_now) begin
+        list_failed <= 1'b1;
+        fail_blk    <= seg_cnt;
+        if (!write) cancel_pend <= 1'b1;
+      end
+      if (cancel_take) cancel_pend <= 1'b0;
+    end
+  end
+
+endmodule
