@@ -1,5 +1,5 @@
 // Unit testbench of pln_xfer with behavioural host memory, staging, block pipe and backend.
-module tb;
+module tb_xfer;
   import pln_pkg::*;
 
   localparam int unsigned NumIoCtx = 32;
