@@ -1,0 +1,316 @@
+Command path: fetch, decode and contexts
+========================================
+
+The command path turns SQ entries in host memory into routed commands.
+``pln_fetch`` picks an SQ, claims entries from ``pln_queue``, reserves a
+context for each and reads the entries. ``pln_decode`` stores each entry in
+the context entry RAM, checks it and sends it to the unit that owns it.
+``pln_ctx`` keeps the context free lists, the entry RAM and the per-context
+state that merges the data and media results of I/O commands into one
+completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - ``pln_fetch``
+     - ``rtl/fetch/pln_fetch.sv``
+     - claims, context pops, fetch reads, entry buffer, delivery
+   * - ``pln_fetch_arb``
+     - ``rtl/fetch/pln_fetch_arb.sv``
+     - SQ arbiter, round robin and weighted round robin
+   * - ``pln_decode``
+     - ``rtl/decode/pln_decode.sv``
+     - four-stage decode pipeline, features, routing
+   * - ``pln_decode_range``
+     - ``rtl/decode/pln_decode_range.sv``
+     - 64-bit LBA range check in 32-bit halves
+   * - ``pln_decode_qop``
+     - ``rtl/decode/pln_decode_qop.sv``
+     - in-order table of queue operations awaiting their result
+   * - ``pln_ctx``
+     - ``rtl/ctx/pln_ctx.sv``
+     - free lists, entry RAM, idle
+   * - ``pln_ctx_state``
+     - ``rtl/ctx/pln_ctx_state.sv``
+     - state RAM read-modify-write, status merge, completion queue
+
+Every module except ``pln_decode_range`` has a bound checker in
+``rtl/chk/<module>_chk.sv``.
+
+SQ fetch
+--------
+
+Arbitration
+~~~~~~~~~~~
+
+The arbiter is a three-stage pipeline. Stage 1 registers ``sq_ready`` and
+``sq_prio`` together with one "any request" bit per class. Stage 2 selects the
+class, masks the requests and finds a round robin winner in each group of 8
+SQs. Stage 3 picks among the group winners. SQ 0 wins over every I/O SQ. The
+round robin pointer is shared by all classes and moves to the winner when a
+pick is taken.
+
+When ``CC.AMS`` is 001b the class is chosen as follows:
+
+- Urgent (``sq_prio`` 00b) goes strictly before the others.
+- Otherwise the first of high, medium and low that is waiting and still has
+  credit is chosen.
+- When no waiting class has credit, all three reload to their weight plus one
+  (``arb_hpw``, ``arb_mpw`` and ``arb_lpw`` are zero based) and the pick is
+  made from the reloaded credits.
+
+One credit is spent per pick, not per entry. With any other ``CC.AMS`` value
+the class is ignored and the arbiter is a plain round robin. The credits and
+pointer are reset by ``init_req``.
+
+An SQ is only requested while its pool has room, so an empty admin pool never
+blocks I/O picks and the reverse.
+
+Claims and reads
+~~~~~~~~~~~~~~~~
+
+One claim is outstanding at a time. A claim starts only while ``fetch_en`` is
+high, with ``claim_max`` = min(4, burst limit, room of the pool). The burst
+limit is 2^AB for AB 0 and 1 and 4 otherwise (AB 7 means no limit). The room
+is the pool's free count minus contexts granted and not yet popped. After the
+grant the arbiter is given two cycles before the next pick, so it sees the SQ
+state the grant left behind. A stale pick costs at most a grant of zero.
+
+Grants go into a two-entry queue. For a grant of n > 0 entries the issue
+stage takes a free fetch tag (lowest first), pops n contexts from the pool of
+the SQ (admin pool for SQ 0, one a cycle) and issues ``frd`` with 64 x n bytes.
+A grant of zero is dropped without a read and without ``fdone``. Up to 4
+fetches are outstanding.
+
+Entry buffer and delivery
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer is a 16 x 512-bit ``pln_ram_1r1w``, one row per tag and entry,
+written one 128-bit lane per returned beat. Returns are always accepted
+unless the ``fdone`` queue is full.
+
+Fetches are handed to decode in issue order. An entry is sent as soon as its
+four beats are in, so a fetch can deliver its first entry before its last
+beat returns. ``fetch_if.ent_sqe`` is the buffer's read port output, held
+while ``ent_valid`` is high and not taken. The tag is freed after its last
+entry is taken. ``fdone`` (sqid, n) is queued when the last beat of a fetch
+returns.
+
+Errors and idle
+~~~~~~~~~~~~~~~
+
+- A beat with ``frsp_err`` pulses ``cfs_fetch`` for one cycle. The entries of
+  that fetch not yet handed to decode are dropped once its last beat is in,
+  and their contexts are not returned to the free lists (the controller is
+  reset after a fatal status). ``fdone`` is still sent.
+- ``fetch_idle`` is registered: no claim, no grant waiting, no tag busy, no
+  entry held for decode and no ``fdone`` waiting.
+
+Decode
+------
+
+Pipeline
+~~~~~~~~
+
+Decode takes an entry when stage 1 is empty, so it accepts at most one entry
+every two cycles. The stages are:
+
+#. Entry register. ``ent_wr`` writes the entry to the entry RAM. The opcode is
+   classified, the namespace format is read from ``mbox_if.ns_fmt`` and the
+   early checks are made.
+#. Low 32 bits of SLBA + NLB.
+#. High 32 bits with carry, low-half compare against NSZE.
+#. Route stage. The final status is chosen at the end of stage 3. The route
+   stage holds the command until every handshake it needs is done.
+
+I/O command checks
+~~~~~~~~~~~~~~~~~~
+
+The first failing check sets the status. Checks not listed for an opcode are
+skipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Check
+     - Status
+     - Applies to
+   * - 1
+     - FUSE != 00b
+     - Invalid Field in Command
+     - Read, Write, Compare, Write Zeroes
+   * - 2
+     - NSID not in 1 to NumNs, or namespace not active (FFFFFFFFh fails)
+     - Invalid Namespace or Format
+     - all five
+   * - 3
+     - PSDT != 00b
+     - Invalid Field in Command
+     - Read, Write, Compare
+   * - 4
+     - PRP1 bits 1:0 != 0
+     - PRP Offset Invalid
+     - Read, Write, Compare
+   * - 5
+     - SLBA + NLB carries out of 64 bits, or SLBA + NLB >= NSZE
+     - LBA Out of Range
+     - Read, Write, Compare, Write Zeroes
+   * - 6
+     - NLB >= 256 (512-byte format) or NLB >= 32 (4 KiB format), zero based
+     - Invalid Field in Command
+     - Read, Write, Compare
+
+The transfer size counts data bytes only, not metadata. Any other opcode on
+an I/O queue completes with Invalid Command Opcode. When the namespace has
+PI type 0, PRACT and PRCHK are sent as zero in the descriptor.
+
+Routing
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Route
+   * - Entry with ``ent_deleting``
+     - Command Aborted due to SQ Deletion through ``cpl_if.dec``, no checks
+   * - Read, Write, Compare
+     - arm (need_xfer 1, need_media 1), then ``be_if.cmd`` and ``xfer_if.cmd``
+   * - Write Zeroes, Flush
+     - arm (need_xfer 0, need_media 1), then ``be_if.cmd``
+   * - Create/Delete I/O SQ/CQ
+     - ``queue_if.qop``, completion with ``qop_done_status`` and dw0 0
+   * - Set/Get Features 01h, 07h, 08h, 09h
+     - answered in decode (09h through ``intr_if.ivc``)
+   * - Other admin opcodes, other FIDs, Get Features with SEL != 000b
+     - ``mbox_if.fwd``
+   * - Failed check, unknown I/O opcode
+     - ``cpl_if.dec`` with the status, dw0 0
+
+The descriptor and the dispatch to ``pln_xfer`` are queued in the cycle the
+arm is accepted, so neither leaves before ``pln_ctx`` has the arm. The
+descriptor tag is the context. For Flush only op, tag and ns are set. For the
+others SLBA is CDW11:CDW10, NLB CDW12[15:0], FUA CDW12[30], PRACT CDW12[29],
+PRCHK CDW12[28:26], ILBRT CDW14, LBAT CDW15[15:0] and LBATM CDW15[31:16].
+
+A queue operation leaves the route stage when ``qop_ready`` is seen and its
+context and CID go into a four-entry table. Results arrive in order and
+complete the oldest entry, so later commands keep flowing while a Delete I/O
+SQ waits. Results from the table take precedence over the route stage at the
+input of the completion queue.
+
+Features
+~~~~~~~~
+
+All feature values are reset by ``rst_n`` and ``init_req`` and are driven on
+``decode_if``. Set Features returns dw0 0 except for Number of Queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FID
+     - Set (CDW11)
+     - Get dw0
+     - Reset
+   * - 01h Arbitration
+     - AB [2:0], LPW [15:8], MPW [23:16], HPW [31:24]
+     - {HPW, MPW, LPW, 00000b, AB}
+     - all 0
+   * - 07h Number of Queues
+     - NSQR [15:0], NCQR [31:16], FFFFh in either is Invalid Field in Command,
+       nothing is stored
+     - {NumIoq - 1, NumIoq - 1}, also returned by a successful Set
+     - fixed
+   * - 08h Interrupt Coalescing
+     - THR [7:0], TIME [15:8]
+     - {0000h, TIME, THR}
+     - all 0
+   * - 09h Interrupt Vector Configuration
+     - IV [15:0], CD [16] written through ``ivc``
+     - {15'b0, CD, IV}
+     - held by ``pln_intr``
+
+For 09h, a Set with IV 0 and CD 1 completes with Invalid Field in Command
+without a request to ``pln_intr``. Otherwise a request is sent, and a
+response with ``ivc_rsp_ok`` low completes with Invalid Field in Command. The
+route stage waits for the response, so other commands stall behind it. The
+Save bit of Set Features is ignored.
+
+Contexts
+--------
+
+Free lists
+~~~~~~~~~~
+
+The I/O list holds contexts 0 to NumIoCtx - 1 and the admin list NumIoCtx to
+NumIoCtx + NumAdmCtx - 1, both as ``pln_fifo`` in FIFO order. ``init_req``
+empties them and refills them in index order, one context of each a cycle.
+While the fill runs both lists read as empty (``avail`` low, ``free`` 0) and
+``rel_ready`` is low. ``ctx_init_done`` rises after the fill and stays high
+until the next ``init_req``. A released context goes back to the list of its
+own range. ``ctx_idle`` and ``io_idle`` are the same registered signal: both
+lists are full and no fill is running.
+
+Entry RAM
+~~~~~~~~~
+
+The entry RAM is one ``pln_ram_1rw`` of (NumIoCtx + NumAdmCtx) x 512 bits. A
+three-way round robin shares its port between ``ent_wr``, ``xrd`` and ``mrd``,
+one access a cycle, and ``ready`` is the grant. ``xrd_rvalid`` or
+``mrd_rvalid`` is high in the cycle after the grant, and ``xrd_sqe`` and
+``mrd_sqe`` carry the RAM output. The word is only guaranteed in the
+``rvalid`` cycle, because both readers share the output.
+
+State merge
+~~~~~~~~~~~
+
+A three-way round robin takes one ARM, XFER or MEDIA event a cycle into a
+three-stage read-modify-write over a ``pln_ram_1r1w`` of one row per
+context:
+
+#. The row is read.
+#. The RAM output is registered.
+#. The event is merged and the row written back. Rows written in the two
+   cycles before are forwarded when the context matches.
+
+An ARM sets the need bits, SQ id and CID and clears the done bits and the
+status. An XFER or MEDIA event sets its done bit and, when it carries an
+error, replaces the stored status if there is none yet, if its block is
+lower, or if its block is equal and its rank is lower:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rank
+     - Status
+   * - 0
+     - Data Transfer Error
+   * - 1
+     - Write Fault, Unrecovered Read Error, Compare Failure
+   * - 2
+     - End-to-end Guard Check Error
+   * - 3
+     - End-to-end Application Tag Check Error
+   * - 4
+     - End-to-end Reference Tag Check Error
+   * - 5
+     - any other error
+
+Success is any status with SCT 0 and SC 00h. Its block number is ignored. An
+event that completes every needed part pushes a ``cpl_req_t`` (dw0 0) into a
+four-entry queue in front of ``cpl_if.ctx``. An event is accepted only while
+the queue has room for it and for the events already in the pipeline, so a
+slow ``ctx_ready`` holds back events, never a completion in flight.
+
+Verification notes
+------------------
+
+- An XFER or MEDIA event for a context that was never armed is not detected.
+  The result is a completion with stale SQ id and CID.
+- Delivery order is kept per fetch issue order, so entries of one SQ reach
+  decode in SQ order.
+- ``claim_max`` is never 0 and never above 4.

@@ -1,0 +1,124 @@
+// Claim, fetch read and entry handshake rules of pln_fetch.
+module pln_fetch_chk
+  import pln_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             clr,
+    input logic             claim_valid,
+    input logic             claim_ready,
+    input logic [ QidW-1:0] claim_sqid,
+    input logic [      2:0] claim_max,
+    input logic             grant_valid,
+    input logic [      2:0] grant_n,
+    input logic             claim_idle,
+    input logic             gq_in_ready,
+    input logic             order_in_ready,
+    input logic             issue_fire,
+    input logic             io_pop,
+    input logic             io_avail,
+    input logic             adm_pop,
+    input logic             adm_avail,
+    input logic             frd_valid,
+    input logic             frd_ready,
+    input logic [AddrW-1:0] frd_addr,
+    input logic [ LenW-1:0] frd_bytes,
+    input logic [      1:0] frd_tag,
+    input logic             frsp_valid,
+    input logic [      1:0] frsp_tag,
+    input logic [      3:0] tag_busy,
+    input logic             ent_valid,
+    input logic             ent_ready,
+    input logic [ QidW-1:0] ent_sqid,
+    input logic [ CtxW-1:0] ent_ctx,
+    input sqe_t             ent_sqe,
+    input logic             fdone_valid,
+    input logic             fdone_ready,
+    input logic [ QidW-1:0] fdone_sqid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clr); a_claim_stable :
+  assert property (claim_valid && !claim_ready |=> claim_valid && $stable(
+      claim_sqid
+  ) && $stable(
+      claim_max
+  ));
+  a_claim_max :
+  assert property (claim_valid |-> claim_max inside {[3'd1 : 3'(MaxBatch)]});
+  a_grant_expected :
+  assert property (grant_valid |-> !claim_idle);
+  a_grant_room :
+  assert property (grant_valid |-> gq_in_ready);
+  a_order_room :
+  assert property (issue_fire |-> order_in_ready);
+  a_io_pop_avail :
+  assert property (io_pop |-> io_avail);
+  a_adm_pop_avail :
+  assert property (adm_pop |-> adm_avail);
+  a_frd_stable :
+  assert property (frd_valid && !frd_ready |=> frd_valid && $stable(
+      frd_addr
+  ) && $stable(
+      frd_bytes
+  ) && $stable(
+      frd_tag
+  ));
+  a_frd_free_tag :
+  assert property (frd_valid |-> !tag_busy[frd_tag]);
+  a_frsp_busy_tag :
+  assert property (frsp_valid |-> tag_busy[frsp_tag]);
+  a_ent_stable :
+  assert property (ent_valid && !ent_ready |=> ent_valid && $stable(
+      ent_sqid
+  ) && $stable(
+      ent_ctx
+  ) && $stable(
+      ent_sqe
+  ));
+  a_ent_known :
+  assert property (ent_valid |-> !$isunknown(ent_sqe));
+  a_fdone_stable :
+  assert property (fdone_valid && !fdone_ready |=> fdone_valid && $stable(fdone_sqid));
+
+  c_grant_zero :
+  cover property (grant_valid && grant_n == 3'd0);
+
+endmodule
+
+bind pln_fetch pln_fetch_chk u_pln_fetch_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clr           (clr),
+    .claim_valid   (queue_if.claim_valid),
+    .claim_ready   (queue_if.claim_ready),
+    .claim_sqid    (queue_if.claim_sqid),
+    .claim_max     (queue_if.claim_max),
+    .grant_valid   (queue_if.grant_valid),
+    .grant_n       (queue_if.grant_n),
+    .claim_idle    (claim_state == CLAIM_IDLE),
+    .gq_in_ready   (gq_in_ready),
+    .order_in_ready(order_in_ready),
+    .issue_fire    (issue_fire),
+    .io_pop        (ctx_if.io_pop),
+    .io_avail      (ctx_if.io_avail),
+    .adm_pop       (ctx_if.adm_pop),
+    .adm_avail     (ctx_if.adm_avail),
+    .frd_valid     (dma_if.frd_valid),
+    .frd_ready     (dma_if.frd_ready),
+    .frd_addr      (dma_if.frd_addr),
+    .frd_bytes     (dma_if.frd_bytes),
+    .frd_tag       (dma_if.frd_tag),
+    .frsp_valid    (dma_if.frsp_valid),
+    .frsp_tag      (dma_if.frsp_tag),
+    .tag_busy      (tag_busy),
+    .ent_valid     (fetch_if.ent_valid),
+    .ent_ready     (fetch_if.ent_ready),
+    .ent_sqid      (fetch_if.ent_sqid),
+    .ent_ctx       (fetch_if.ent_ctx),
+    .ent_sqe       (fetch_if.ent_sqe),
+    .fdone_valid   (queue_if.fdone_valid),
+    .fdone_ready   (queue_if.fdone_ready),
+    .fdone_sqid    (queue_if.fdone_sqid)
+);

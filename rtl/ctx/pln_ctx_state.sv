@@ -1,0 +1,258 @@
+// Per-context part tracking and status merge, read-modify-write over a state RAM.
+module pln_ctx_state
+  import pln_pkg::*;
+#(
+    parameter int unsigned NumCtx = 264
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     clr,
+    input  logic     arm_valid,
+    output logic     arm_ready,
+    input  ctx_ev_t  arm,
+    input  logic     xev_valid,
+    output logic     xev_ready,
+    input  ctx_ev_t  xev,
+    input  logic     mev_valid,
+    output logic     mev_ready,
+    input  ctx_ev_t  mev,
+    output logic     cpl_valid,
+    input  logic     cpl_ready,
+    output cpl_req_t cpl_req
+);
+
+  localparam int unsigned RamAddrW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+  localparam int unsigned NumSrc = 3;
+  localparam int unsigned SrcArm = 0;
+  localparam int unsigned SrcXfer = 1;
+  localparam int unsigned SrcMedia = 2;
+
+  typedef struct packed {
+    logic            need_xfer;
+    logic            need_media;
+    logic            done_xfer;
+    logic            done_media;
+    logic            failed;
+    status_t         status;
+    logic [BlkW-1:0] blk;
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+  } row_t;
+
+  localparam int unsigned RowW = $bits(row_t);
+
+  typedef struct packed {
+    logic            valid;
+    logic [CtxW-1:0] ctx;
+    row_t            row;
+  } hist_t;
+
+  // Lower rank wins when two errors name the same block.
+  function automatic logic [2:0] status_rank(input logic [2:0] sct, input logic [7:0] sc);
+    if (sct == SCT_GENERIC && sc == ST_DATA_XFER_ERROR.sc) return 3'd0;
+    if (sct == SCT_MEDIA) begin
+      case (sc)
+        ST_WRITE_FAULT.sc, ST_UNRECOVERED_READ.sc, ST_COMPARE_FAILURE.sc: return 3'd1;
+        ST_GUARD_CHECK.sc: return 3'd2;
+        ST_APPTAG_CHECK.sc: return 3'd3;
+        ST_REFTAG_CHECK.sc: return 3'd4;
+        default: return 3'd5;
+      endcase
+    end
+    return 3'd5;
+  endfunction
+
+  // EVENT ARBITER
+  logic    [ NumSrc-1:0] src_req;
+  logic    [ NumSrc-1:0] src_gnt;
+  logic    [        1:0] src_idx;
+  logic                  src_any;
+  logic                  accept;
+  logic    [  OutCntW:0] reserved;
+  logic    [OutCntW-1:0] out_count;
+  // Space is reserved when an event is accepted, so a completion always finds
+  // room. The bound checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_ev_t               pick_ev;
+
+  logic                  s1_valid;
+  ctx_ev_t               s1_ev;
+  logic                  s2_valid;
+  ctx_ev_t               s2_ev;
+  row_t                  s2_ram_row;
+
+  assign reserved = (OutCntW + 1)'(out_count) + (OutCntW + 1)'(s1_valid) + (OutCntW + 1)'(s2_valid);
+  assign accept = src_any && (reserved < (OutCntW + 1)'(OutDepth));
+  assign src_req = {mev_valid, xev_valid, arm_valid};
+
+  pln_rr_arb #(
+      .Num(NumSrc)
+  ) u_src_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (src_req),
+      .take     (accept),
+      .gnt      (src_gnt),
+      .gnt_idx  (src_idx),
+      .gnt_valid(src_any)
+  );
+
+  assign arm_ready = accept && src_gnt[SrcArm];
+  assign xev_ready = accept && src_gnt[SrcXfer];
+  assign mev_ready = accept && src_gnt[SrcMedia];
+
+  always_comb begin
+    case (src_idx)
+      2'(SrcXfer): pick_ev = xev;
+      2'(SrcMedia): pick_ev = mev;
+      default: pick_ev = arm;
+    endcase
+  end
+
+  // STATE RAM
+  logic                rd_en;
+  logic [RamAddrW-1:0] rd_addr;
+  logic [    RowW-1:0] rd_data;
+  logic                wr_en;
+  logic [RamAddrW-1:0] wr_addr;
+  row_t                wr_row;
+
+  assign rd_en   = accept;
+  assign rd_addr = RamAddrW'(pick_ev.ctx);
+
+  pln_ram_1r1w #(
+      .Depth(NumCtx),
+      .Width(RowW)
+  ) u_state_ram (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_mask({RowW{1'b1}}),
+      .wr_data(wr_row)
+  );
+
+  // PIPELINE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= accept;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) s1_ev <= pick_ev;
+    if (s1_valid) begin
+      s2_ev      <= s1_ev;
+      s2_ram_row <= rd_data;
+    end
+  end
+
+  // WRITE FORWARDING
+  // A read misses the writes of the two events ahead of it, so the merge
+  // stage takes the row from the last two writes when the context matches.
+  hist_t hist1;
+  hist_t hist2;
+  row_t  cur_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      hist1.valid <= 1'b0;
+      hist2.valid <= 1'b0;
+    end else begin
+      hist1.valid <= wr_en;
+      hist2.valid <= hist1.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hist1.ctx <= s2_ev.ctx;
+    hist1.row <= wr_row;
+    hist2.ctx <= hist1.ctx;
+    hist2.row <= hist1.row;
+  end
+
+  always_comb begin
+    if (hist1.valid && hist1.ctx == s2_ev.ctx) cur_row = hist1.row;
+    else if (hist2.valid && hist2.ctx == s2_ev.ctx) cur_row = hist2.row;
+    else cur_row = s2_ram_row;
+  end
+
+  // MERGE
+  logic ev_failed;
+  logic ev_wins;
+  logic complete;
+
+  assign ev_failed = (s2_ev.status.sct != SCT_GENERIC) || (s2_ev.status.sc != 8'h00);
+  assign ev_wins = ev_failed && (!cur_row.failed || (s2_ev.blk < cur_row.blk) ||
+      ((s2_ev.blk == cur_row.blk) && (status_rank(
+      s2_ev.status.sct, s2_ev.status.sc
+  ) < status_rank(
+      cur_row.status.sct, cur_row.status.sc
+  ))));
+
+  always_comb begin
+    wr_row = cur_row;
+    if (s2_ev.kind == CTX_EV_ARM) begin
+      wr_row.need_xfer  = s2_ev.need_xfer;
+      wr_row.need_media = s2_ev.need_media;
+      wr_row.done_xfer  = 1'b0;
+      wr_row.done_media = 1'b0;
+      wr_row.failed     = 1'b0;
+      wr_row.status     = ST_SUCCESS;
+      wr_row.blk        = '0;
+      wr_row.sqid       = s2_ev.sqid;
+      wr_row.cid        = s2_ev.cid;
+    end else begin
+      if (s2_ev.kind == CTX_EV_XFER) wr_row.done_xfer = 1'b1;
+      else wr_row.done_media = 1'b1;
+      if (ev_wins) begin
+        wr_row.failed = 1'b1;
+        wr_row.status = s2_ev.status;
+        wr_row.blk    = s2_ev.blk;
+      end
+    end
+  end
+
+  assign wr_en = s2_valid;
+  assign wr_addr = RamAddrW'(s2_ev.ctx);
+  assign complete = s2_valid && (!wr_row.need_xfer || wr_row.done_xfer) &&
+      (!wr_row.need_media || wr_row.done_media);
+
+  // COMPLETION QUEUE
+  cpl_req_t done_req;
+
+  always_comb begin
+    done_req.ctx    = s2_ev.ctx;
+    done_req.sqid   = wr_row.sqid;
+    done_req.cid    = wr_row.cid;
+    done_req.status = wr_row.failed ? wr_row.status : ST_SUCCESS;
+    done_req.dw0    = '0;
+  end
+
+  pln_fifo #(
+      .Width($bits(cpl_req_t)),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (clr),
+      .in_valid (complete),
+      .in_ready (out_in_ready),
+      .in_data  (done_req),
+      .out_valid(cpl_valid),
+      .out_ready(cpl_ready),
+      .out_data (cpl_req),
+      .count    (out_count)
+  );
+
+endmodule

@@ -1,0 +1,614 @@
+// Command decode: entry store, field checks, features and routing to the owning unit.
+module pln_decode
+  import pln_pkg::*;
+#(
+    parameter int unsigned NumIoq = 64,
+    parameter int unsigned NumNs  = 16
+) (
+    input logic                clk,
+    input logic                rst_n,
+          pln_ctrl_if.decode   ctrl_if,
+          pln_fetch_if.decode  fetch_if,
+          pln_decode_if.decode decode_if,
+          pln_queue_if.decode  queue_if,
+          pln_ctx_if.decode    ctx_if,
+          pln_xfer_if.decode   xfer_if,
+          pln_be_if.decode     be_if,
+          pln_cpl_if.decode    cpl_if,
+          pln_intr_if.decode   intr_if,
+          pln_mbox_if.decode   mbox_if
+);
+
+  localparam logic [15:0] QueuesAllocated = 16'(NumIoq - 1);
+  localparam logic [7:0] MaxNlb512 = 8'd255;  // 128 KiB of 512-byte blocks, zero based
+  localparam logic [7:0] MaxNlb4k = 8'd31;  // 128 KiB of 4 KiB blocks, zero based
+
+  typedef enum logic [2:0] {
+    ROUTE_CPL,
+    ROUTE_IO,
+    ROUTE_QOP,
+    ROUTE_FWD,
+    ROUTE_IVC
+  } route_e;
+
+  typedef enum logic [1:0] {
+    FEAT_NONE,
+    FEAT_ARB,
+    FEAT_NQ,
+    FEAT_COAL
+  } feat_e;
+
+  typedef enum logic [1:0] {
+    IVC_SEND,
+    IVC_WAIT,
+    IVC_DONE
+  } ivc_state_e;
+
+  // Raw command fields carried down the pipeline.
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+    route_e          route;
+    status_t         status;      // ROUTE_CPL, or the first early failure of an I/O command
+    logic            early_fail;
+    logic            mdts_fail;
+    logic            check_lba;
+    be_op_e          op;
+    logic            data;        // dispatch to pln_xfer
+    qop_e            qop;
+    feat_e           feat;
+    logic            set;         // Set Features
+    logic            pract;
+    logic [2:0]      prchk;
+    logic [NsW-1:0]  ns;
+    logic [63:0]     prp1;
+    logic [31:0]     cdw10;
+    logic [31:0]     cdw11;
+    logic [31:0]     cdw12;
+    logic [31:0]     cdw14;
+    logic [31:0]     cdw15;
+  } cmd_t;
+
+  logic clr;
+
+  assign clr = ctrl_if.init_req;
+
+  // STAGE 1: ENTRY
+  logic            s1_valid;
+  logic            s1_written;
+  sqe_t            s1_sqe;
+  logic [QidW-1:0] s1_sqid;
+  logic [CtxW-1:0] s1_ctx;
+  logic            s1_deleting;
+  logic            s1_go;
+  logic            s2_free;
+  logic            ent_take;
+
+  assign fetch_if.ent_ready = !s1_valid;
+  assign ent_take = fetch_if.ent_valid && !s1_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      s1_valid   <= 1'b0;
+      s1_written <= 1'b0;
+    end else begin
+      if (ent_take) begin
+        s1_valid   <= 1'b1;
+        s1_written <= 1'b0;
+      end else if (s1_go) begin
+        s1_valid <= 1'b0;
+      end else if (ctx_if.ent_wr_valid && ctx_if.ent_wr_ready) begin
+        s1_written <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ent_take) begin
+      s1_sqe      <= fetch_if.ent_sqe;
+      s1_sqid     <= fetch_if.ent_sqid;
+      s1_ctx      <= fetch_if.ent_ctx;
+      s1_deleting <= fetch_if.ent_deleting;
+    end
+  end
+
+  assign ctx_if.ent_wr_valid = s1_valid && !s1_written;
+  assign ctx_if.ent_wr_ctx = s1_ctx;
+  assign ctx_if.ent_wr_sqe = s1_sqe;
+
+  assign s1_go = s1_valid && (s1_written || ctx_if.ent_wr_ready) && s2_free;
+
+  // STAGE 1: CLASSIFY AND EARLY CHECKS
+  logic    [    7:0] fid;
+  logic    [NsW-1:0] ns_idx;
+  logic              ns_in_range;
+  // Metadata layout fields of the format are only used by pln_xfer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ns_fmt_t           fmt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              ns_ok;
+  logic              io_rw;
+  logic              io_wz;
+  logic              io_flush;
+  logic              fuse_fail;
+  logic              psdt_fail;
+  logic              prp_fail;
+  cmd_t              s1_cmd;
+
+  assign fid = s1_sqe.cdw10[7:0];
+  assign ns_idx = NsW'(s1_sqe.nsid - 32'd1);
+  assign ns_in_range = (s1_sqe.nsid != 32'd0) && (s1_sqe.nsid <= 32'(NumNs));
+  assign fmt = mbox_if.ns_fmt[ns_idx];
+  assign ns_ok = ns_in_range && fmt.active;
+
+  assign io_rw = (s1_sqid != '0) && ((s1_sqe.opc == OPC_NVM_READ) || (s1_sqe.opc == OPC_NVM_WRITE) ||
+                                     (s1_sqe.opc == OPC_NVM_COMPARE));
+  assign io_wz = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_WRITE_ZEROES);
+  assign io_flush = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_FLUSH);
+  assign fuse_fail = (s1_sqe.fuse != 2'b00);
+  assign psdt_fail = (s1_sqe.psdt != 2'b00);
+  assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
+
+  always_comb begin
+    s1_cmd        = '0;
+    s1_cmd.ctx    = s1_ctx;
+    s1_cmd.sqid   = s1_sqid;
+    s1_cmd.cid    = s1_sqe.cid;
+    s1_cmd.route  = ROUTE_CPL;
+    s1_cmd.status = ST_SUCCESS;
+    s1_cmd.op     = BE_OP_READ;
+    s1_cmd.qop    = QOP_CREATE_CQ;
+    s1_cmd.feat   = FEAT_NONE;
+    s1_cmd.ns     = ns_idx;
+    s1_cmd.prp1   = s1_sqe.dptr1;
+    s1_cmd.cdw10  = s1_sqe.cdw10;
+    s1_cmd.cdw11  = s1_sqe.cdw11;
+    s1_cmd.cdw12  = s1_sqe.cdw12;
+    s1_cmd.cdw14  = s1_sqe.cdw14;
+    s1_cmd.cdw15  = s1_sqe.cdw15;
+    s1_cmd.pract  = (fmt.pit != 2'd0) && s1_sqe.cdw12[29];
+    s1_cmd.prchk  = (fmt.pit != 2'd0) ? s1_sqe.cdw12[28:26] : 3'b000;
+
+    if (s1_deleting) begin
+      s1_cmd.status = ST_ABORT_SQ_DELETED;
+    end else if (s1_sqid == '0) begin
+      // ADMIN COMMANDS
+      case (s1_sqe.opc)
+        OPC_ADM_DELETE_SQ: begin
+          s1_cmd.route = ROUTE_QOP;
+          s1_cmd.qop   = QOP_DELETE_SQ;
+        end
+        OPC_ADM_CREATE_SQ: begin
+          s1_cmd.route = ROUTE_QOP;
+          s1_cmd.qop   = QOP_CREATE_SQ;
+        end
+        OPC_ADM_DELETE_CQ: begin
+          s1_cmd.route = ROUTE_QOP;
+          s1_cmd.qop   = QOP_DELETE_CQ;
+        end
+        OPC_ADM_CREATE_CQ: begin
+          s1_cmd.route = ROUTE_QOP;
+          s1_cmd.qop   = QOP_CREATE_CQ;
+        end
+        OPC_ADM_SET_FEAT: begin
+          s1_cmd.set = 1'b1;
+          case (fid)
+            FID_ARBITRATION: s1_cmd.feat = FEAT_ARB;
+            FID_NUM_QUEUES: begin
+              s1_cmd.feat = FEAT_NQ;
+              if ((s1_sqe.cdw11[15:0] == 16'hFFFF) || (s1_sqe.cdw11[31:16] == 16'hFFFF)) begin
+                s1_cmd.status = ST_INVALID_FIELD;
+              end
+            end
+            FID_INT_COALESCING: s1_cmd.feat = FEAT_COAL;
+            FID_INT_VEC_CONFIG: begin
+              // The admin vector is never coalesced.
+              if ((s1_sqe.cdw11[15:0] == 16'd0) && s1_sqe.cdw11[16])
+                s1_cmd.status = ST_INVALID_FIELD;
+              else s1_cmd.route = ROUTE_IVC;
+            end
+            default: s1_cmd.route = ROUTE_FWD;
+          endcase
+        end
+        OPC_ADM_GET_FEAT: begin
+          if (s1_sqe.cdw10[10:8] != 3'b000) begin
+            s1_cmd.route = ROUTE_FWD;
+          end else begin
+            case (fid)
+              FID_ARBITRATION: s1_cmd.feat = FEAT_ARB;
+              FID_NUM_QUEUES: s1_cmd.feat = FEAT_NQ;
+              FID_INT_COALESCING: s1_cmd.feat = FEAT_COAL;
+              FID_INT_VEC_CONFIG: s1_cmd.route = ROUTE_IVC;
+              default: s1_cmd.route = ROUTE_FWD;
+            endcase
+          end
+        end
+        default: s1_cmd.route = ROUTE_FWD;
+      endcase
+    end else if (io_rw || io_wz || io_flush) begin
+      // I/O COMMANDS
+      s1_cmd.route = ROUTE_IO;
+      s1_cmd.data = io_rw;
+      s1_cmd.check_lba = io_rw || io_wz;
+      case (s1_sqe.opc)
+        OPC_NVM_READ: s1_cmd.op = BE_OP_READ;
+        OPC_NVM_WRITE: s1_cmd.op = BE_OP_WRITE;
+        OPC_NVM_COMPARE: s1_cmd.op = BE_OP_COMPARE;
+        OPC_NVM_WRITE_ZEROES: s1_cmd.op = BE_OP_WRITE_ZEROES;
+        default: s1_cmd.op = BE_OP_FLUSH;
+      endcase
+      s1_cmd.early_fail = 1'b1;
+      if (!io_flush && fuse_fail) s1_cmd.status = ST_INVALID_FIELD;
+      else if (!ns_ok) s1_cmd.status = ST_INVALID_NAMESPACE;
+      else if (io_rw && psdt_fail) s1_cmd.status = ST_INVALID_FIELD;
+      else if (io_rw && prp_fail) s1_cmd.status = ST_PRP_OFFSET_INVALID;
+      else s1_cmd.early_fail = 1'b0;
+      s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
+          (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
+    end else begin
+      s1_cmd.status = ST_INVALID_OPCODE;
+    end
+  end
+
+  // STAGES 2 AND 3
+  logic s2_valid;
+  cmd_t s2_cmd;
+  logic s2_go;
+  logic s3_valid;
+  cmd_t s3_cmd;
+  logic s3_go;
+  logic s3_free;
+  logic s4_free;
+  logic lba_fail;
+  cmd_t s3_final;
+
+  assign s3_go   = s3_valid && s4_free;
+  assign s3_free = !s3_valid || s3_go;
+  assign s2_go   = s2_valid && s3_free;
+  assign s2_free = !s2_valid || s2_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else begin
+      if (s1_go) s2_valid <= 1'b1;
+      else if (s2_go) s2_valid <= 1'b0;
+      if (s2_go) s3_valid <= 1'b1;
+      else if (s3_go) s3_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_go) s2_cmd <= s1_cmd;
+    if (s2_go) s3_cmd <= s2_cmd;
+  end
+
+  pln_decode_range u_range (
+      .clk         (clk),
+      .load2       (s1_go),
+      .load3       (s2_go),
+      .slba        ({s1_sqe.cdw11, s1_sqe.cdw10}),
+      .nlb         (s1_sqe.cdw12[15:0]),
+      .nsze        (fmt.nsze),
+      .out_of_range(lba_fail)
+  );
+
+  // Checks in order: early failures, LBA range, then transfer size.
+  always_comb begin
+    s3_final = s3_cmd;
+    if (s3_cmd.route == ROUTE_IO) begin
+      if (s3_cmd.early_fail) begin
+        s3_final.route = ROUTE_CPL;
+      end else if (s3_cmd.check_lba && lba_fail) begin
+        s3_final.route  = ROUTE_CPL;
+        s3_final.status = ST_LBA_OUT_OF_RANGE;
+      end else if (s3_cmd.mdts_fail) begin
+        s3_final.route  = ROUTE_CPL;
+        s3_final.status = ST_INVALID_FIELD;
+      end
+    end
+  end
+
+  // STAGE 4: ROUTE
+  logic s4_valid;
+  // The check flags are spent at stage 3.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_t s4_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s4_done;
+
+  assign s4_free = !s4_valid || s4_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      s4_valid <= 1'b0;
+    end else begin
+      if (s3_go) s4_valid <= 1'b1;
+      else if (s4_done) s4_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_go) s4_cmd <= s3_final;
+  end
+
+  // FEATURES
+  logic [2:0] arb_burst;
+  logic [7:0] arb_lpw;
+  logic [7:0] arb_mpw;
+  logic [7:0] arb_hpw;
+  logic [7:0] coal_thr;
+  logic [7:0] coal_time;
+  logic       feat_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      arb_burst <= '0;
+      arb_lpw   <= '0;
+      arb_mpw   <= '0;
+      arb_hpw   <= '0;
+      coal_thr  <= '0;
+      coal_time <= '0;
+    end else if (feat_write) begin
+      if (s4_cmd.feat == FEAT_ARB) begin
+        arb_burst <= s4_cmd.cdw11[2:0];
+        arb_lpw   <= s4_cmd.cdw11[15:8];
+        arb_mpw   <= s4_cmd.cdw11[23:16];
+        arb_hpw   <= s4_cmd.cdw11[31:24];
+      end
+      if (s4_cmd.feat == FEAT_COAL) begin
+        coal_thr  <= s4_cmd.cdw11[7:0];
+        coal_time <= s4_cmd.cdw11[15:8];
+      end
+    end
+  end
+
+  assign decode_if.arb_burst = arb_burst;
+  assign decode_if.arb_lpw   = arb_lpw;
+  assign decode_if.arb_mpw   = arb_mpw;
+  assign decode_if.arb_hpw   = arb_hpw;
+  assign decode_if.coal_thr  = coal_thr;
+  assign decode_if.coal_time = coal_time;
+
+  // COMPLETIONS
+  // Queue operation results go ahead of completions from the route stage.
+  logic           qt_cpl_valid;
+  logic           qt_cpl_ready;
+  cpl_req_t       qt_cpl_req;
+  logic           cf_in_valid;
+  logic           cf_in_ready;
+  cpl_req_t       cf_in;
+  logic           s4_cpl_ok;
+  logic           s4_cpl_push;
+  cpl_req_t       s4_cpl_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0] cf_count;  // checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s4_cpl_ok    = cf_in_ready && !qt_cpl_valid;
+  assign qt_cpl_ready = cf_in_ready;
+  assign cf_in_valid  = qt_cpl_valid || s4_cpl_push;
+  assign cf_in        = qt_cpl_valid ? qt_cpl_req : s4_cpl_req;
+
+  pln_fifo #(
+      .Width($bits(cpl_req_t)),
+      .Depth(2)
+  ) u_cpl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (clr),
+      .in_valid (cf_in_valid),
+      .in_ready (cf_in_ready),
+      .in_data  (cf_in),
+      .out_valid(cpl_if.dec_valid),
+      .out_ready(cpl_if.dec_ready),
+      .out_data (cpl_if.dec_req),
+      .count    (cf_count)
+  );
+
+  // INTERRUPT VECTOR CONFIGURATION
+  ivc_state_e ivc_state;
+  logic       ivc_ok;
+  logic       ivc_cd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      ivc_state <= IVC_SEND;
+      ivc_ok    <= 1'b0;
+      ivc_cd    <= 1'b0;
+    end else begin
+      case (ivc_state)
+        IVC_SEND: begin
+          if (intr_if.ivc_valid && intr_if.ivc_ready) begin
+            if (intr_if.ivc_rvalid) begin
+              ivc_state <= IVC_DONE;
+              ivc_ok    <= intr_if.ivc_rsp_ok;
+              ivc_cd    <= intr_if.ivc_rsp_cd;
+            end else begin
+              ivc_state <= IVC_WAIT;
+            end
+          end
+        end
+        IVC_WAIT: begin
+          if (intr_if.ivc_rvalid) begin
+            ivc_state <= IVC_DONE;
+            ivc_ok    <= intr_if.ivc_rsp_ok;
+            ivc_cd    <= intr_if.ivc_rsp_cd;
+          end
+        end
+        default: begin
+          if (s4_cpl_push) ivc_state <= IVC_SEND;
+        end
+      endcase
+    end
+  end
+
+  assign intr_if.ivc_valid = s4_valid && (s4_cmd.route == ROUTE_IVC) && (ivc_state == IVC_SEND);
+  assign intr_if.ivc_write = s4_cmd.set;
+  assign intr_if.ivc_vec   = s4_cmd.cdw11[15:0];
+  assign intr_if.ivc_cd    = s4_cmd.cdw11[16];
+
+  // ROUTE STAGE COMPLETION
+  always_comb begin
+    s4_cpl_req.ctx    = s4_cmd.ctx;
+    s4_cpl_req.sqid   = s4_cmd.sqid;
+    s4_cpl_req.cid    = s4_cmd.cid;
+    s4_cpl_req.status = s4_cmd.status;
+    s4_cpl_req.dw0    = '0;
+    if (s4_cmd.route == ROUTE_IVC) begin
+      s4_cpl_req.status = ivc_ok ? ST_SUCCESS : ST_INVALID_FIELD;
+      if (ivc_ok && !s4_cmd.set) s4_cpl_req.dw0 = {15'd0, ivc_cd, s4_cmd.cdw11[15:0]};
+    end else if (s4_cmd.status == ST_SUCCESS) begin
+      case (s4_cmd.feat)
+        FEAT_ARB:  if (!s4_cmd.set) s4_cpl_req.dw0 = {arb_hpw, arb_mpw, arb_lpw, 5'd0, arb_burst};
+        FEAT_NQ:   s4_cpl_req.dw0 = {QueuesAllocated, QueuesAllocated};
+        FEAT_COAL: if (!s4_cmd.set) s4_cpl_req.dw0 = {16'd0, coal_time, coal_thr};
+        default:   s4_cpl_req.dw0 = '0;
+      endcase
+    end
+  end
+
+  assign s4_cpl_push = s4_valid && s4_cpl_ok && ((s4_cmd.route == ROUTE_CPL) ||
+      ((s4_cmd.route == ROUTE_IVC) && (ivc_state == IVC_DONE)));
+  assign feat_write = s4_cpl_push && (s4_cmd.route == ROUTE_CPL) && s4_cmd.set &&
+      (s4_cmd.status == ST_SUCCESS);
+
+  // I/O DISPATCH
+  // The descriptor and the dispatch are queued in the cycle the arm is taken,
+  // so neither leaves before pln_ctx has the arm.
+  logic           be_in_ready;
+  logic           xf_in_ready;
+  logic           io_room;
+  logic           io_push;
+  be_desc_t       desc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0] be_count;  // checker only
+  logic     [1:0] xf_count;  // checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign io_room = be_in_ready && (!s4_cmd.data || xf_in_ready);
+  assign ctx_if.arm_valid = s4_valid && (s4_cmd.route == ROUTE_IO) && io_room;
+  assign io_push = ctx_if.arm_valid && ctx_if.arm_ready;
+
+  always_comb begin
+    ctx_if.arm            = '0;
+    ctx_if.arm.ctx        = s4_cmd.ctx;
+    ctx_if.arm.kind       = CTX_EV_ARM;
+    ctx_if.arm.need_xfer  = s4_cmd.data;
+    ctx_if.arm.need_media = 1'b1;
+    ctx_if.arm.sqid       = s4_cmd.sqid;
+    ctx_if.arm.cid        = s4_cmd.cid;
+    ctx_if.arm.status     = ST_SUCCESS;
+  end
+
+  always_comb begin
+    desc = '0;
+    desc.op = s4_cmd.op;
+    desc.tag = s4_cmd.ctx;
+    desc.ns = s4_cmd.ns;
+    if (s4_cmd.op != BE_OP_FLUSH) begin
+      desc.slba       = {s4_cmd.cdw11, s4_cmd.cdw10};
+      desc.nlb        = s4_cmd.cdw12[15:0];
+      desc.fua        = s4_cmd.cdw12[30];
+      desc.pract      = s4_cmd.pract;
+      desc.tags.prchk = s4_cmd.prchk;
+      desc.tags.ilbrt = s4_cmd.cdw14;
+      desc.tags.lbat  = s4_cmd.cdw15[15:0];
+      desc.tags.lbatm = s4_cmd.cdw15[31:16];
+    end
+  end
+
+  pln_fifo #(
+      .Width($bits(be_desc_t)),
+      .Depth(2)
+  ) u_be_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (clr),
+      .in_valid (io_push),
+      .in_ready (be_in_ready),
+      .in_data  (desc),
+      .out_valid(be_if.cmd_valid),
+      .out_ready(be_if.cmd_ready),
+      .out_data (be_if.cmd),
+      .count    (be_count)
+  );
+
+  pln_fifo #(
+      .Width(CtxW),
+      .Depth(2)
+  ) u_xfer_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (clr),
+      .in_valid (io_push && s4_cmd.data),
+      .in_ready (xf_in_ready),
+      .in_data  (s4_cmd.ctx),
+      .out_valid(xfer_if.cmd_valid),
+      .out_ready(xfer_if.cmd_ready),
+      .out_data (xfer_if.cmd_ctx),
+      .count    (xf_count)
+  );
+
+  // QUEUE OPERATIONS
+  logic qt_push_ready;
+  logic qop_fire;
+
+  assign queue_if.qop_valid = s4_valid && (s4_cmd.route == ROUTE_QOP) && qt_push_ready;
+  assign qop_fire = queue_if.qop_valid && queue_if.qop_ready;
+
+  always_comb begin
+    queue_if.qop       = '0;
+    queue_if.qop.op    = s4_cmd.qop;
+    queue_if.qop.qid   = s4_cmd.cdw10[15:0];
+    queue_if.qop.qsize = s4_cmd.cdw10[31:16];
+    queue_if.qop.base  = s4_cmd.prp1;
+    queue_if.qop.pc    = s4_cmd.cdw11[0];
+    if (s4_cmd.qop == QOP_CREATE_CQ) begin
+      queue_if.qop.ien = s4_cmd.cdw11[1];
+      queue_if.qop.iv  = s4_cmd.cdw11[31:16];
+    end
+    if (s4_cmd.qop == QOP_CREATE_SQ) begin
+      queue_if.qop.cqid  = s4_cmd.cdw11[31:16];
+      queue_if.qop.qprio = s4_cmd.cdw11[2:1];
+    end
+  end
+
+  pln_decode_qop #(
+      .Depth(4)
+  ) u_qop_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (clr),
+      .push       (qop_fire),
+      .push_ready (qt_push_ready),
+      .push_ctx   (s4_cmd.ctx),
+      .push_sqid  (s4_cmd.sqid),
+      .push_cid   (s4_cmd.cid),
+      .done_valid (queue_if.qop_done_valid),
+      .done_status(queue_if.qop_done_status),
+      .cpl_valid  (qt_cpl_valid),
+      .cpl_ready  (qt_cpl_ready),
+      .cpl_req    (qt_cpl_req)
+  );
+
+  // FORWARD TO THE MAILBOX
+  assign mbox_if.fwd_valid = s4_valid && (s4_cmd.route == ROUTE_FWD);
+  assign mbox_if.fwd_ctx   = s4_cmd.ctx;
+  assign mbox_if.fwd_sqid  = s4_cmd.sqid;
+  assign mbox_if.fwd_cid   = s4_cmd.cid;
+
+  // ROUTE DONE
+  always_comb begin
+    case (s4_cmd.route)
+      ROUTE_IO:  s4_done = io_push;
+      ROUTE_QOP: s4_done = qop_fire;
+      ROUTE_FWD: s4_done = mbox_if.fwd_ready;
+      default:   s4_done = s4_cpl_push;
+    endcase
+    s4_done = s4_done && s4_valid;
+  end
+
+endmodule

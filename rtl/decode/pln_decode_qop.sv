@@ -1,0 +1,87 @@
+// In-order table of queue operations waiting for their result from pln_queue.
+module pln_decode_qop
+  import pln_pkg::*;
+#(
+    parameter int unsigned Depth = 4
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clr,
+    input  logic                push,
+    output logic                push_ready,
+    input  logic     [CtxW-1:0] push_ctx,
+    input  logic     [QidW-1:0] push_sqid,
+    input  logic     [    15:0] push_cid,
+    input  logic                done_valid,   // pulse, in push order
+    input  status_t             done_status,
+    output logic                cpl_valid,
+    input  logic                cpl_ready,
+    output cpl_req_t            cpl_req
+);
+
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned CntW = $clog2(Depth + 1);
+
+  logic    [Depth-1:0][CtxW-1:0] slot_ctx;
+  logic    [Depth-1:0][QidW-1:0] slot_sqid;
+  logic    [Depth-1:0][    15:0] slot_cid;
+  logic    [Depth-1:0]           slot_done;
+  status_t [Depth-1:0]           slot_status;
+  logic    [ PtrW-1:0]           wr_ptr;
+  logic    [ PtrW-1:0]           done_ptr;
+  logic    [ PtrW-1:0]           rd_ptr;
+  logic    [ CntW-1:0]           count;
+  logic                          pop;
+  logic                          empty;
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign push_ready = (count != CntW'(Depth));
+  assign empty      = (count == '0);
+  assign cpl_valid  = !empty && slot_done[rd_ptr];
+  assign pop        = cpl_valid && cpl_ready;
+
+  always_comb begin
+    cpl_req.ctx    = slot_ctx[rd_ptr];
+    cpl_req.sqid   = slot_sqid[rd_ptr];
+    cpl_req.cid    = slot_cid[rd_ptr];
+    cpl_req.status = slot_status[rd_ptr];
+    cpl_req.dw0    = '0;
+  end
+
+  // POINTERS AND FLAGS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      wr_ptr    <= '0;
+      done_ptr  <= '0;
+      rd_ptr    <= '0;
+      count     <= '0;
+      slot_done <= '0;
+    end else begin
+      if (push && push_ready) begin
+        wr_ptr            <= next_ptr(wr_ptr);
+        slot_done[wr_ptr] <= 1'b0;
+      end
+      if (done_valid) begin
+        done_ptr            <= next_ptr(done_ptr);
+        slot_done[done_ptr] <= 1'b1;
+      end
+      if (pop) rd_ptr <= next_ptr(rd_ptr);
+      if ((push && push_ready) && !pop) count <= count + 1'b1;
+      else if (pop && !(push && push_ready)) count <= count - 1'b1;
+    end
+  end
+
+  // SLOTS
+  always_ff @(posedge clk) begin
+    if (push && push_ready) begin
+      slot_ctx[wr_ptr]  <= push_ctx;
+      slot_sqid[wr_ptr] <= push_sqid;
+      slot_cid[wr_ptr]  <= push_cid;
+    end
+    if (done_valid) slot_status[done_ptr] <= done_status;
+  end
+
+endmodule
