@@ -1,0 +1,216 @@
+Tail units: pln_cpl, pln_intr, pln_mbox
+=======================================
+
+These units end every command. pln_cpl turns completion requests into CQ
+entries in host memory, releases the context and raises a CQ event. pln_intr
+keeps the MSI-X table and PBA and writes the messages. pln_mbox is the
+firmware register slave, holds the namespace table and, for now, completes
+forwarded commands with Invalid Command Opcode.
+
+pln_cpl
+-------
+
+Requests from the four sources (decode, ctx, err, mbox) meet in a round-robin
+arbiter that takes one request a cycle, so the ready of a source is its grant
+and no source waits for a CQ. The request then passes two stages:
+
+- intake: the CQ is looked up from ``queue_if.sq_cqid`` and the CQE fields
+  (sqid, cid, status, dw0) are written to the record RAM at the context index;
+- append: the context joins the tail of its CQ's pending list.
+
+Each CQ has a head, a tail and a non-empty bit in flops, and the lists are
+linked through a next-context RAM indexed by context. Both RAMs have 2^CtxW
+entries, because the unit has no context count parameter.
+
+A CQ is ready when its list is not empty and ``queue_if.cq_room`` is set. The
+ready vector is picked by ``pln_cpl_pick``: a snapshot, then a round-robin
+arbiter per group of 8 CQs, then a round-robin arbiter over the groups, one
+offer every third cycle. The offer is checked against the live ready vector,
+``ctrl_if.run`` and the room for its CQE before the pop. The pop reads the
+record and the next pointer, and the post is presented on the following cycle.
+A full CQ drops out of the ready vector, so it stalls only its own list.
+
+``post_rsp`` has no ready, so posts wait in a 4-entry FIFO for their responses
+and the built CQEs wait in a second 4-entry FIFO for ``dma_if.cwr``. A pop is
+made only while the two FIFOs together hold fewer than 4 entries. Up to 8 CQE
+writes can wait for ``cdone``. Their error bits queue beside them in write
+order, and the head entry then releases its context and, when IEN is set and
+the write succeeded, sends ``intr_if.ev``. The release and the event are sent
+independently, and the entry retires when both are done.
+
+The CQE is built as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - DW0
+     - ``dw0`` of the request
+   * - DW1
+     - 0
+   * - SQHD
+     - ``post_rsp_sqhd``
+   * - SQID
+     - ``sqid`` of the request, zero extended
+   * - CID
+     - ``cid`` of the request
+   * - P
+     - ``post_rsp_phase``
+   * - SC, SCT, M, DNR
+     - ``status`` of the request
+   * - CRD
+     - 0
+
+The unit sustains one CQE every 3 cycles when the posts, the DMA and the
+release are not stalled.
+
+Special cases:
+
+- A ``cdone`` with an error pulses ``ctrl_if.cfs_cqe``. The context is still
+  released, but no event is sent.
+- While ``ctrl_if.run`` is low nothing is popped, and requests are still
+  taken into the lists. While ``ctrl_if.halt`` is high a CQE that has not yet
+  been shown to the DMA is dropped, and one already shown is kept valid until
+  taken. A post already shown to pln_queue is also kept until taken.
+- ``cpl_idle`` is high when no request is in the intake or append stage and
+  no pop, post, CQE or CQE write is in flight. Contexts still waiting in the
+  lists are not counted, because ``init_req`` clears the lists and pln_ctx
+  frees the contexts on its own.
+- ``init_req`` clears the lists, the FIFOs and the pick. ``cpl_init_done``
+  drops for one cycle and is set again on the second cycle after the pulse.
+  The RAMs need no clearing, because a word is written before it is read.
+
+The bound checker (``pln_cpl_chk``) covers the handshakes of post, CQE write,
+release and event, the reserved FIFO room, the in-order ``cdone`` and the pop
+of a non-empty list.
+
+pln_intr
+--------
+
+The vector table holds NumVec entries. Message address and data are kept in a
+96-bit RAM with a bit write mask, and the mask bits are kept in flops because
+the sender needs all of them every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window offset
+     - Content
+     - Reset
+   * - 0x000 + 16n
+     - message address [31:0], bits [1:0] read 0
+     - 0
+   * - 0x004 + 16n
+     - message address [63:32]
+     - 0
+   * - 0x008 + 16n
+     - message data
+     - 0
+   * - 0x00C + 16n
+     - vector control, bit 0 is the mask, other bits read 0
+     - 1 (masked)
+   * - 0x1000 + 4w
+     - PBA bits 32w to 32w+31, read only
+     - 0
+
+Offsets are from BAR0 0x2000. Other offsets inside the window read 0 and
+ignore writes. Writes take ``win_wstrb``. Reads return ``win_rvalid`` two
+cycles after ``win_ready`` and one window access is handled at a time. The
+table is PCI function state, so only ``rst_n`` resets it. After ``rst_n`` the
+RAM is cleared one entry a cycle, and the window is not ready until the walk
+ends.
+
+Each vector has a pending bit. A CQ event sets it, unless the event is held
+for coalescing. A vector is deliverable when ``cfg_msix_en`` is high,
+``cfg_msix_fmask`` is low and its mask bit is clear. Deliverable pending
+vectors are picked round robin by ``pln_intr_pick`` (the same two-stage pick
+as in pln_cpl). The pick clears the pending bit and reads the table entry. On
+the next cycle the vector is checked again, including a mask write in that
+same cycle, and only then are AWVALID and WVALID raised together (WSTRB
+1111b). If the check fails the pending bit is set again. One message is in
+flight at a time, from the pick until the B handshake. The B response code is
+ignored.
+
+We derive the following rules for the specification:
+
+- Events of one vector that arrive while its bit is pending give one message.
+  An event during a message of the same vector gives a second message.
+- A table write that masks a vector takes effect for every message whose
+  AWVALID has not been raised. A message with AWVALID raised completes.
+- A PBA bit reads 1 when the vector has a pending event and is not
+  deliverable (masked, function masked or MSI-X disabled). Once the vector
+  becomes deliverable, one message is sent and the bit reads 0.
+- ``init_req`` clears the pending bits, held coalescing counts and the CD
+  bits. It does not touch the table or the mask bits.
+- No message is started while ``ctrl_if.halt`` is high. ``intr_idle`` is high
+  when no message is picked or in flight.
+
+Feature 09h is served on the ``ivc`` port. A request is answered on the next
+cycle. ``ivc_rsp_ok`` is high when the vector is below NumVec, and
+``ivc_rsp_cd`` returns the CD bit (the written value for a write). A write to
+a vector out of range changes nothing.
+
+Interrupt coalescing (feature 08h) is active when both THR and TIME are not
+zero, since a TIME of 0 means no delay. Events of the admin CQ
+(``ev_admin``) and of vectors with CD set go straight to pending. Other
+events are counted per vector, and the vector becomes pending on the event
+that makes the count THR+1, or on the tick when the time since the first held
+event reaches TIME. The tick is a free-running count of CoalTick cycles, so
+the delay is between TIME-1 and TIME periods of 100 us. Held events are let go
+at once when coalescing is turned off for their vector.
+
+Note that the ``decode_if.coal_time`` comment reads "zero disables the
+timer", while this unit treats TIME 0 as no coalescing.
+
+pln_mbox
+--------
+
+The firmware slave has the same rules as BAR0. AW and W are taken in any
+order, one write and one read are in flight, every response is OKAY and the
+ready outputs are low during ``rst_n`` and in the first cycle after it. Reads
+return RVALID two cycles after the AR handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Access
+   * - 0x000
+     - MB_ID, 504C_4E01h
+     - read only
+   * - 0x004
+     - MB_CFG: NumIoq [7:0], NumNs [15:8], NumVec [23:16]
+     - read only
+   * - 0x100 + 0x10n
+     - namespace n (NSID n+1), NSZE [31:0]
+     - read, write
+   * - 0x104 + 0x10n
+     - namespace n, NSZE [63:32]
+     - read, write
+   * - 0x108 + 0x10n
+     - namespace n, FMT: ACTIVE [0], LBA4K [1], MS [14:8], EXT [16],
+       PIT [18:17], PIFIRST [19], other bits read 0
+     - read, write
+
+Unlisted offsets read 0 and ignore writes, and so do namespaces at or above
+NumNs. Writes take WSTRB. A FMT write is merged with the byte enables first,
+and the merged value is ignored when MS is not 0 or 8 to 64 in steps of 4,
+or when PIT is not 0 and MS is below 8. The table resets to all zero
+(inactive) on ``rst_n`` only, and ``mbox_if.ns_fmt`` shows it directly, with
+the entries past NumNs inactive.
+
+Forwarded commands pass through a register slice to ``cpl_if.mbx`` and
+complete with Invalid Command Opcode, DW0 0. ``init_req`` empties the slice.
+
+The forwarded command queue, the SQE window, the completion registers, the
+data window, reset cause, enable epoch, AER injection and error log reads are
+not built. ``stage_if.mb_valid``, ``ctx_if.mrd_valid`` and ``fw_irq`` are
+held low.
+
+C header
+--------
+
+``sw/pln_regs.h`` gives the offsets and fields of BAR0 (controller registers,
+doorbells, MSI-X table and PBA) and of the mailbox registers above.

@@ -1,0 +1,112 @@
+// Two-stage round-robin pick over many request bits, one offer every third cycle.
+module pln_intr_pick #(
+    parameter  int unsigned Num  = 65,
+    localparam int unsigned IdxW = (Num > 1) ? $clog2(Num) : 1
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            clr,
+    input  logic [ Num-1:0] req,
+    output logic            offer_valid,  // a candidate, to be checked against the live request
+    output logic [IdxW-1:0] offer_idx,
+    input  logic            take          // the offer is served this cycle
+);
+
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned GroupW = 3;
+  localparam int unsigned NumGroups = (Num + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupIdxW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned PadNum = NumGroups * GroupSize;
+
+  typedef enum logic [1:0] {
+    PHASE_LOAD,
+    PHASE_GROUP,
+    PHASE_TOP
+  } phase_e;
+
+  phase_e                                phase;
+  logic   [   PadNum-1:0]                snap;
+  // verilator lint_off UNUSEDSIGNAL
+  // The one-hot grants are not needed, the group index carries the winner.
+  logic   [NumGroups-1:0][GroupSize-1:0] group_gnt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [NumGroups-1:0][   GroupW-1:0] group_idx;
+  logic   [NumGroups-1:0]                group_valid;
+  logic   [NumGroups-1:0][   GroupW-1:0] held_idx;
+  logic   [NumGroups-1:0]                held_valid;
+  logic   [NumGroups-1:0]                top_gnt;
+  logic   [GroupIdxW-1:0]                top_idx;
+  logic                                  top_valid;
+  logic                                  served;
+
+  // PHASES
+  // The snapshot stays put through the group and top phases, so the group
+  // arbiters still show the held winners when the top pick is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      phase <= PHASE_LOAD;
+    end else begin
+      unique case (phase)
+        PHASE_LOAD:  phase <= PHASE_GROUP;
+        PHASE_GROUP: phase <= PHASE_TOP;
+        PHASE_TOP:   phase <= PHASE_LOAD;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      snap <= '0;
+    end else if (phase == PHASE_LOAD) begin
+      snap <= PadNum'(req);
+    end
+  end
+
+  // GROUP STAGE
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    pln_rr_arb #(
+        .Num(GroupSize)
+    ) u_group_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req      (snap[g*GroupSize+:GroupSize]),
+        .take     (served && top_gnt[g]),
+        .gnt      (group_gnt[g]),
+        .gnt_idx  (group_idx[g]),
+        .gnt_valid(group_valid[g])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      held_valid <= '0;
+      held_idx   <= '0;
+    end else if (phase == PHASE_GROUP) begin
+      held_valid <= group_valid;
+      held_idx   <= group_idx;
+    end
+  end
+
+  // TOP STAGE
+  pln_rr_arb #(
+      .Num(NumGroups)
+  ) u_top_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (held_valid),
+      .take     (served),
+      .gnt      (top_gnt),
+      .gnt_idx  (top_idx),
+      .gnt_valid(top_valid)
+  );
+
+  assign offer_valid = (phase == PHASE_TOP) && top_valid;
+  assign served = offer_valid && take;
+
+  if (NumGroups > 1) begin : g_wide
+    assign offer_idx = {top_idx, held_idx[top_idx]};
+  end else begin : g_narrow
+    assign offer_idx = IdxW'(held_idx[0]);
+  end
+
+endmodule

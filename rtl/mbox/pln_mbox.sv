@@ -1,0 +1,279 @@
+// Firmware mailbox: AXI4-Lite register slave, namespace table and forwarded command completion.
+module pln_mbox
+  import pln_pkg::*;
+#(
+    parameter int unsigned NumNs  = 16,
+    parameter int unsigned NumIoq = 64,  // reported in MB_CFG
+    parameter int unsigned NumVec = 65   // reported in MB_CFG
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    s_fw_awvalid,
+    output logic                    s_fw_awready,
+    input  logic             [13:0] s_fw_awaddr,
+    input  logic                    s_fw_wvalid,
+    output logic                    s_fw_wready,
+    input  logic             [31:0] s_fw_wdata,
+    input  logic             [ 3:0] s_fw_wstrb,
+    output logic                    s_fw_bvalid,
+    input  logic                    s_fw_bready,
+    output logic             [ 1:0] s_fw_bresp,
+    input  logic                    s_fw_arvalid,
+    output logic                    s_fw_arready,
+    input  logic             [13:0] s_fw_araddr,
+    output logic                    s_fw_rvalid,
+    input  logic                    s_fw_rready,
+    output logic             [31:0] s_fw_rdata,
+    output logic             [ 1:0] s_fw_rresp,
+    output logic                    fw_irq,
+           pln_ctrl_if.mbox         ctrl_if,
+           pln_mbox_if.mbox         mbox_if,
+           pln_ctx_if.mbox          ctx_if,
+           pln_cpl_if.mbox          cpl_if,
+           pln_stage_if.mbox        stage_if
+);
+
+  localparam logic [31:0] MbId = 32'h504C_4E01;
+  localparam logic [13:0] RegId = 14'h000;
+  localparam logic [13:0] RegCfg = 14'h004;
+  localparam logic [5:0] NsPage = 6'h01;  // 0x100 to 0x1FF
+  localparam logic [1:0] NsSzeLow = 2'd0;
+  localparam logic [1:0] NsSzeHigh = 2'd1;
+  localparam logic [1:0] NsFmt = 2'd2;
+  localparam int unsigned NsIdxW = (NumNs > 1) ? $clog2(NumNs) : 1;
+
+  // UNBUILT SERVICES
+  // The mailbox data window, entry reads, the firmware interrupt and the
+  // controller state are for the forwarded command queue, which is not built.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        mb_ready;
+  logic        mb_rvalid;
+  logic [31:0] mb_rdata;
+  logic        mrd_ready;
+  logic        mrd_rvalid;
+  sqe_t        mrd_sqe;
+  logic        run;
+  logic        halt;
+  // Registers are whole dwords, so the byte offset is not decoded.
+  logic [ 1:0] aw_offset;
+  logic [ 1:0] ar_offset;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign aw_offset         = s_fw_awaddr[1:0];
+  assign ar_offset         = s_fw_araddr[1:0];
+
+  assign mb_ready          = stage_if.mb_ready;
+  assign mb_rvalid         = stage_if.mb_rvalid;
+  assign mb_rdata          = stage_if.mb_rdata;
+  assign mrd_ready         = ctx_if.mrd_ready;
+  assign mrd_rvalid        = ctx_if.mrd_rvalid;
+  assign mrd_sqe           = ctx_if.mrd_sqe;
+  assign run               = ctrl_if.run;
+  assign halt              = ctrl_if.halt;
+
+  assign stage_if.mb_valid = 1'b0;
+  assign stage_if.mb_write = 1'b0;
+  assign stage_if.mb_addr  = '0;
+  assign stage_if.mb_wdata = '0;
+  assign ctx_if.mrd_valid  = 1'b0;
+  assign ctx_if.mrd_ctx    = '0;
+  assign fw_irq            = 1'b0;
+
+  // SLAVE ENABLE
+  // Ready stays low in the first cycle after rst_n rises.
+  logic live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  // WRITE CHANNELS
+  logic        aw_held;
+  logic        w_held;
+  logic [13:2] wr_addr;
+  logic [31:0] wr_data;
+  logic [ 3:0] wr_strb;
+  logic        bvalid;
+  logic        wr_go;
+
+  assign s_fw_awready = live && !aw_held && !bvalid;
+  assign s_fw_wready  = live && !w_held && !bvalid;
+  assign wr_go        = aw_held && w_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
+      bvalid  <= 1'b0;
+    end else begin
+      if (s_fw_awvalid && s_fw_awready) aw_held <= 1'b1;
+      if (s_fw_wvalid && s_fw_wready) w_held <= 1'b1;
+      if (wr_go) begin
+        aw_held <= 1'b0;
+        w_held  <= 1'b0;
+        bvalid  <= 1'b1;
+      end else if (s_fw_bready) begin
+        bvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_fw_awvalid && s_fw_awready) wr_addr <= s_fw_awaddr[13:2];
+    if (s_fw_wvalid && s_fw_wready) begin
+      wr_data <= s_fw_wdata;
+      wr_strb <= s_fw_wstrb;
+    end
+  end
+
+  assign s_fw_bvalid = bvalid;
+  assign s_fw_bresp  = AXI_RESP_OKAY;
+
+  // NAMESPACE TABLE
+  logic [ NumNs-1:0][63:0] nsze;
+  logic [ NumNs-1:0][31:0] fmt_reg;
+  logic [      31:0]       wr_mask;
+  logic [      31:0]       fmt_old;
+  logic [      31:0]       fmt_new;
+  logic [       6:0]       ms_new;
+  logic                    fmt_ok;
+  logic                    wr_ns;
+  logic [NsIdxW-1:0]       wr_idx;
+
+  localparam logic [31:0] FmtBits = 32'h000F_7F03;
+
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) wr_mask[8*b+:8] = {8{wr_strb[b]}};
+  end
+
+  assign wr_ns = (wr_addr[13:8] == NsPage) && (32'(wr_addr[7:4]) < NumNs);
+  assign wr_idx = NsIdxW'(wr_addr[7:4]);
+  assign fmt_old = fmt_reg[wr_idx];
+  assign fmt_new = ((fmt_old & ~wr_mask) | (wr_data & wr_mask)) & FmtBits;
+  assign ms_new = fmt_new[14:8];
+
+  // Metadata must be 0 or 8 to 64 bytes in steps of 4, and PI needs at least 8 bytes.
+  assign fmt_ok  = ((ms_new == '0) || ((ms_new >= 7'd8) && (ms_new <= 7'd64) && (ms_new[1:0] == 2'b00)))
+                 && ((fmt_new[18:17] == 2'b00) || (ms_new >= 7'd8));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nsze    <= '0;
+      fmt_reg <= '0;
+    end else if (wr_go && wr_ns) begin
+      case (wr_addr[3:2])
+        NsSzeLow:  nsze[wr_idx][31:0] <= (nsze[wr_idx][31:0] & ~wr_mask) | (wr_data & wr_mask);
+        NsSzeHigh: nsze[wr_idx][63:32] <= (nsze[wr_idx][63:32] & ~wr_mask) | (wr_data & wr_mask);
+        NsFmt: begin
+          if (fmt_ok) fmt_reg[wr_idx] <= fmt_new;
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    mbox_if.ns_fmt = '0;
+    for (int unsigned n = 0; n < NumNs; n++) begin
+      mbox_if.ns_fmt[n] = '{
+          active: fmt_reg[n][0],
+          nsze: nsze[n],
+          lba4k: fmt_reg[n][1],
+          ms: fmt_reg[n][14:8],
+          ext: fmt_reg[n][16],
+          pit: fmt_reg[n][18:17],
+          pi_first: fmt_reg[n][19]
+      };
+    end
+  end
+
+  // READ CHANNEL
+  logic              rd_pending;
+  logic              rvalid;
+  logic [      13:2] rd_addr;
+  logic [      31:0] rd_value;
+  logic [      31:0] rdata;
+  logic              rd_ns;
+  logic [NsIdxW-1:0] rd_idx;
+
+  assign s_fw_arready = live && !rd_pending && !rvalid;
+  assign rd_ns = (rd_addr[13:8] == NsPage) && (32'(rd_addr[7:4]) < NumNs);
+  assign rd_idx = NsIdxW'(rd_addr[7:4]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_pending <= 1'b0;
+      rvalid     <= 1'b0;
+    end else begin
+      rd_pending <= s_fw_arvalid && s_fw_arready;
+      if (rd_pending) rvalid <= 1'b1;
+      else if (s_fw_rready) rvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_fw_arvalid && s_fw_arready) rd_addr <= s_fw_araddr[13:2];
+  end
+
+  always_comb begin
+    rd_value = '0;
+    if (rd_addr == RegId[13:2]) begin
+      rd_value = MbId;
+    end else if (rd_addr == RegCfg[13:2]) begin
+      rd_value = {8'd0, 8'(NumVec), 8'(NumNs), 8'(NumIoq)};
+    end else if (rd_ns) begin
+      case (rd_addr[3:2])
+        NsSzeLow:  rd_value = nsze[rd_idx][31:0];
+        NsSzeHigh: rd_value = nsze[rd_idx][63:32];
+        NsFmt:     rd_value = fmt_reg[rd_idx];
+        default:   rd_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_pending) rdata <= rd_value;
+  end
+
+  assign s_fw_rvalid = rvalid;
+  assign s_fw_rdata  = rdata;
+  assign s_fw_rresp  = AXI_RESP_OKAY;
+
+  // FORWARDED COMMANDS
+  // Until the firmware queue is built, every forwarded command completes at
+  // once with Invalid Command Opcode.
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+  } fwd_t;
+
+  fwd_t fwd_in;
+  fwd_t fwd_out;
+
+  assign fwd_in = '{ctx: mbox_if.fwd_ctx, sqid: mbox_if.fwd_sqid, cid: mbox_if.fwd_cid};
+
+  pln_skid #(
+      .Width($bits(fwd_t))
+  ) u_fwd_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (ctrl_if.init_req),
+      .in_valid (mbox_if.fwd_valid),
+      .in_ready (mbox_if.fwd_ready),
+      .in_data  (fwd_in),
+      .out_valid(cpl_if.mbx_valid),
+      .out_ready(cpl_if.mbx_ready),
+      .out_data (fwd_out)
+  );
+
+  assign cpl_if.mbx_req = '{
+          ctx: fwd_out.ctx,
+          sqid: fwd_out.sqid,
+          cid: fwd_out.cid,
+          status: ST_INVALID_OPCODE,
+          dw0: 32'd0
+      };
+
+endmodule

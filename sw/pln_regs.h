@@ -1,0 +1,111 @@
+#ifndef PLN_REGS_H
+#define PLN_REGS_H
+
+/* BAR0 CONTROLLER REGISTERS */
+#define PLN_CAP            0x0000u /* 64 bits */
+#define PLN_VS             0x0008u
+#define PLN_INTMS          0x000Cu /* reads 0, writes ignored */
+#define PLN_INTMC          0x0010u /* reads 0, writes ignored */
+#define PLN_CC             0x0014u
+#define PLN_CSTS           0x001Cu
+#define PLN_NSSR           0x0020u /* reads 0, writes ignored */
+#define PLN_AQA            0x0024u
+#define PLN_ASQ            0x0028u /* 64 bits */
+#define PLN_ACQ            0x0030u /* 64 bits */
+
+#define PLN_VS_VALUE       0x00010300u
+
+/* CAP fields, as bit positions in the 64-bit register */
+#define PLN_CAP_MQES_SHIFT   0
+#define PLN_CAP_MQES_MASK    0xFFFFull
+#define PLN_CAP_CQR          (1ull << 16)
+#define PLN_CAP_AMS_SHIFT    17
+#define PLN_CAP_AMS_MASK     0x3ull
+#define PLN_CAP_TO_SHIFT     24
+#define PLN_CAP_TO_MASK      0xFFull
+#define PLN_CAP_DSTRD_SHIFT  32
+#define PLN_CAP_DSTRD_MASK   0xFull
+#define PLN_CAP_NSSRS        (1ull << 36)
+#define PLN_CAP_CSS_SHIFT    37
+#define PLN_CAP_CSS_MASK     0xFFull
+#define PLN_CAP_BPS          (1ull << 45)
+#define PLN_CAP_MPSMIN_SHIFT 48
+#define PLN_CAP_MPSMIN_MASK  0xFull
+#define PLN_CAP_MPSMAX_SHIFT 52
+#define PLN_CAP_MPSMAX_MASK  0xFull
+
+/* CC fields */
+#define PLN_CC_EN            (1u << 0)
+#define PLN_CC_CSS_SHIFT     4
+#define PLN_CC_CSS_MASK      0x7u
+#define PLN_CC_MPS_SHIFT     7
+#define PLN_CC_MPS_MASK      0xFu
+#define PLN_CC_AMS_SHIFT     11
+#define PLN_CC_AMS_MASK      0x7u
+#define PLN_CC_SHN_SHIFT     14
+#define PLN_CC_SHN_MASK      0x3u
+#define PLN_CC_IOSQES_SHIFT  16
+#define PLN_CC_IOSQES_MASK   0xFu
+#define PLN_CC_IOCQES_SHIFT  20
+#define PLN_CC_IOCQES_MASK   0xFu
+
+/* CSTS fields */
+#define PLN_CSTS_RDY         (1u << 0)
+#define PLN_CSTS_CFS         (1u << 1)
+#define PLN_CSTS_SHST_SHIFT  2
+#define PLN_CSTS_SHST_MASK   0x3u
+
+/* AQA fields */
+#define PLN_AQA_ASQS_SHIFT   0
+#define PLN_AQA_ASQS_MASK    0xFFFu
+#define PLN_AQA_ACQS_SHIFT   16
+#define PLN_AQA_ACQS_MASK    0xFFFu
+
+/* BAR0 DOORBELLS, stride 8 bytes (DSTRD 0) */
+#define PLN_DB_BASE          0x1000u
+#define PLN_DB_QUEUES        128u
+#define PLN_SQ_TAIL_DB(qid)  (PLN_DB_BASE + 8u * (unsigned)(qid))
+#define PLN_CQ_HEAD_DB(qid)  (PLN_DB_BASE + 8u * (unsigned)(qid) + 4u)
+
+/* BAR0 MSI-X TABLE AND PBA */
+#define PLN_MSIX_TABLE       0x2000u
+#define PLN_MSIX_ENTRY_BYTES 16u
+#define PLN_MSIX_ADDR_LO(v)  (PLN_MSIX_TABLE + PLN_MSIX_ENTRY_BYTES * (unsigned)(v) + 0x0u)
+#define PLN_MSIX_ADDR_HI(v)  (PLN_MSIX_TABLE + PLN_MSIX_ENTRY_BYTES * (unsigned)(v) + 0x4u)
+#define PLN_MSIX_DATA(v)     (PLN_MSIX_TABLE + PLN_MSIX_ENTRY_BYTES * (unsigned)(v) + 0x8u)
+#define PLN_MSIX_VCTRL(v)    (PLN_MSIX_TABLE + PLN_MSIX_ENTRY_BYTES * (unsigned)(v) + 0xCu)
+#define PLN_MSIX_VCTRL_MASK  (1u << 0)
+#define PLN_MSIX_PBA         0x3000u
+#define PLN_MSIX_PBA_WORD(v) (PLN_MSIX_PBA + 4u * ((unsigned)(v) >> 5))
+#define PLN_MSIX_PBA_BIT(v)  (1u << ((unsigned)(v) & 31u))
+
+/* FIRMWARE MAILBOX */
+#define PLN_MB_ID            0x0000u
+#define PLN_MB_CFG           0x0004u
+#define PLN_MB_ID_VALUE      0x504C4E01u
+
+#define PLN_MB_CFG_NUMIOQ_SHIFT 0
+#define PLN_MB_CFG_NUMIOQ_MASK  0xFFu
+#define PLN_MB_CFG_NUMNS_SHIFT  8
+#define PLN_MB_CFG_NUMNS_MASK   0xFFu
+#define PLN_MB_CFG_NUMVEC_SHIFT 16
+#define PLN_MB_CFG_NUMVEC_MASK  0xFFu
+
+/* Namespace n has NSID n + 1. */
+#define PLN_MB_NS_BASE       0x0100u
+#define PLN_MB_NS_STRIDE     0x10u
+#define PLN_MB_NSZE_LO(n)    (PLN_MB_NS_BASE + PLN_MB_NS_STRIDE * (unsigned)(n) + 0x0u)
+#define PLN_MB_NSZE_HI(n)    (PLN_MB_NS_BASE + PLN_MB_NS_STRIDE * (unsigned)(n) + 0x4u)
+#define PLN_MB_NS_FMT(n)     (PLN_MB_NS_BASE + PLN_MB_NS_STRIDE * (unsigned)(n) + 0x8u)
+
+/* FMT fields. A write with an unsupported MS, or with PI and MS below 8, is ignored. */
+#define PLN_MB_FMT_ACTIVE    (1u << 0)
+#define PLN_MB_FMT_LBA4K     (1u << 1)
+#define PLN_MB_FMT_MS_SHIFT  8
+#define PLN_MB_FMT_MS_MASK   0x7Fu
+#define PLN_MB_FMT_EXT       (1u << 16)
+#define PLN_MB_FMT_PIT_SHIFT 17
+#define PLN_MB_FMT_PIT_MASK  0x3u
+#define PLN_MB_FMT_PIFIRST   (1u << 19)
+
+#endif /* PLN_REGS_H */
