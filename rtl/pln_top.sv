@@ -407,7 +407,9 @@ module pln_top
 
   // FIRMWARE MAILBOX
   pln_mbox #(
-      .NumNs(NumNs)
+      .NumNs (NumNs),
+      .NumIoq(NumIoq),
+      .NumVec(NumVec)
   ) u_mbox (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -165,7 +165,7 @@ module pln_dma_chk
 
   // B AND R
   a_bready :
-  assert property (m_axi_bready);
+  assert property ($past(rst_n) |-> m_axi_bready);
   a_r_known :
   assert property (!$isunknown(m_axi_rready));
 

@@ -125,6 +125,9 @@ module pln_dma
   logic             dv_blk_end;
   logic             dv_err;
   logic             rd_track_idle;
+  logic             r_ready;
+  logic             b_ready;
+  logic             live;
 
   pln_dma_rd_track u_rd_track (
       .clk           (clk),
@@ -138,8 +141,8 @@ module pln_dma
       .alloc_hi      (alloc_hi),
       .alloc_req_last(alloc_req_last),
       .alloc_blk_last(alloc_blk_last),
-      .r_valid       (m_axi_rvalid),
-      .r_ready       (m_axi_rready),
+      .r_valid       (m_axi_rvalid && live),
+      .r_ready       (r_ready),
       .r_id          (m_axi_rid),
       .r_data        (m_axi_rdata),
       .r_resp        (m_axi_rresp),
@@ -268,8 +271,8 @@ module pln_dma
       .cqe_acc_cqid (cqe_acc_cqid),
       .cqe_space    (cqe_space),
       .aw_done      (m_axi_awvalid && m_axi_awready),
-      .b_valid      (m_axi_bvalid),
-      .b_ready      (m_axi_bready),
+      .b_valid      (m_axi_bvalid && live),
+      .b_ready      (b_ready),
       .b_id         (m_axi_bid),
       .b_resp       (m_axi_bresp),
       .wdone_valid  (dma_if.wdone_valid),
@@ -279,6 +282,16 @@ module pln_dma
       .cdone_err    (dma_if.cdone_err),
       .idle         (b_idle)
   );
+
+  // RESPONSE READY
+  // No ready while in reset or in its release cycle, as the port rules require.
+  always_ff @(posedge clk) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign m_axi_rready = r_ready && live;
+  assign m_axi_bready = b_ready && live;
 
   // IDLE
   always_ff @(posedge clk) begin

@@ -14,6 +14,8 @@ interface pln_ctrl_if;
   logic [63:0] acq;
   logic [ 3:0] mps;  // CC.MPS
   logic [ 2:0] ams;  // CC.AMS
+  logic        shutdown;  // CC.SHN accepted, fetching stopped for a shutdown
+  logic        fw_reset_ack;  // firmware dropped its forwarded commands
 
   // INIT DONE, one per unit with state to clear
   logic        queue_init_done;
@@ -50,6 +52,8 @@ interface pln_ctrl_if;
       output acq,
       output mps,
       output ams,
+      output shutdown,
+      input fw_reset_ack,
       input queue_init_done,
       input ctx_init_done,
       input xfer_init_done,
@@ -78,6 +82,7 @@ interface pln_ctrl_if;
       input acqs,
       input asq,
       input acq,
+      input shutdown,
       output queue_init_done
   );
 
@@ -130,5 +135,5 @@ interface pln_ctrl_if;
 
   modport intr(input init_req, input run, input halt, output intr_init_done, output intr_idle);
 
-  modport mbox(input init_req, input run, input halt);
+  modport mbox(input init_req, input run, input halt, output fw_reset_ack);
 endinterface

@@ -10,7 +10,7 @@ interface pln_decode_if;
 
   // INTERRUPT COALESCING, feature 08h
   logic [7:0] coal_thr;  // zero based count
-  logic [7:0] coal_time;  // 100 us units, zero disables the timer
+  logic [7:0] coal_time;  // 100 us units, zero means no coalescing delay
 
   modport decode(
       output arb_burst,

@@ -115,6 +115,7 @@ package pln_pkg;
       sct: SCT_GENERIC,
       sc: 8'h08
   };
+  localparam status_t ST_CMD_SEQ_ERROR = '{dnr: 1'b1, more: 1'b0, sct: SCT_GENERIC, sc: 8'h0C};
   localparam status_t ST_INVALID_NAMESPACE = '{
       dnr: 1'b1,
       more: 1'b0,
@@ -194,6 +195,12 @@ package pln_pkg;
       more: 1'b0,
       sct: SCT_CMD_SPECIFIC,
       sc: 8'h0C
+  };
+  localparam status_t ST_FEAT_NOT_SAVEABLE = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      sct: SCT_CMD_SPECIFIC,
+      sc: 8'h0D
   };
   localparam status_t ST_FEAT_NOT_CHANGEABLE = '{
       dnr: 1'b1,

@@ -1,0 +1,1 @@
+-f rtl/pln_files.f
