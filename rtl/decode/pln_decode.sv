@@ -210,6 +210,11 @@ module pln_decode
             end
             default: s1_cmd.route = ROUTE_FWD;
           endcase
+          // Hardware features have no saved values.
+          if (s1_sqe.cdw10[31] && (s1_cmd.route != ROUTE_FWD)) begin
+            s1_cmd.route  = ROUTE_CPL;
+            s1_cmd.status = ST_FEAT_NOT_SAVEABLE;
+          end
         end
         OPC_ADM_GET_FEAT: begin
           if (s1_sqe.cdw10[10:8] != 3'b000) begin
