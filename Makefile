@@ -5,6 +5,10 @@ include tools/tools.mk
 BUILDS := large small
 BUILD_DIR := build
 
+# Width casts that are needed at other parameter values look useless at one,
+# and a default in a unique case is kept on purpose for unknown selects.
+SLANG_WARN := -Wextra -Wno-useless-cast -Wno-case-redundant-default --error-limit=50 -Werror
+
 .PHONY: all lint test elab ci $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
@@ -13,17 +17,22 @@ ci: lint test elab
 
 lint: $(BUILDS:%=lint-%)
 
-lint-%:
-	verilator --lint-only -Wall -Wno-fatal --assert -f rtl/pln_$*.f --top-module pln_top 2>&1 | tee $(BUILD_DIR)/lint-$*.verilator.txt; \
-	  ! grep -q '^%\(Warning\|Error\)' $(BUILD_DIR)/lint-$*.verilator.txt
-	slang -f rtl/pln_$*.f --top pln_top -Weverything -Wno-unused-but-set-variable --error-limit=50 -q
+$(BUILDS:%=lint-%): lint-%:
+	verilator --lint-only -Wall --assert rtl/lint.vlt -f rtl/pln_$*.f --top-module pln_top
+	slang -f rtl/pln_$*.f --top pln_top $(SLANG_WARN)
 
 test:
 	dv/regress.sh
 
 elab: $(BUILDS:%=elab-%)
 
-elab-%:
+$(BUILDS:%=elab-%): elab-%:
 	$(call elab_cmd,rtl/pln_$*.f)
 
 $(shell mkdir -p $(BUILD_DIR))
+
+# SYNTHESIS
+include tools/synth.mk
+
+.PHONY: synth
+synth: $(BUILDS:%=synth-%)

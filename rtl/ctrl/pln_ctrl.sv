@@ -224,14 +224,12 @@ module pln_ctrl (
       ctrl_if.acqs <= '0;
       ctrl_if.asq  <= '0;
       ctrl_if.acq  <= '0;
-      ctrl_if.mps  <= '0;
       ctrl_if.ams  <= '0;
     end else if (state == ST_OFF && cc_en && settings_ok) begin
       ctrl_if.asqs <= bar_if.aqa_asqs;
       ctrl_if.acqs <= bar_if.aqa_acqs;
       ctrl_if.asq  <= bar_if.asq;
       ctrl_if.acq  <= bar_if.acq;
-      ctrl_if.mps  <= cc_mps;
       ctrl_if.ams  <= cc_ams;
     end
   end

@@ -119,8 +119,7 @@ module pln_ctx
     end
   end
 
-  assign ctrl_if.ctx_idle = all_free;
-  assign ctrl_if.io_idle  = all_free;
+  assign ctrl_if.io_idle = all_free;
 
   // ENTRY RAM
   // Writes and the two readers share the single port in round robin. The read

@@ -12,7 +12,6 @@ interface pln_ctrl_if;
   logic [11:0] acqs;
   logic [63:0] asq;
   logic [63:0] acq;
-  logic [ 3:0] mps;  // CC.MPS
   logic [ 2:0] ams;  // CC.AMS
   logic        shutdown;  // CC.SHN accepted, fetching stopped for a shutdown
   logic        fw_reset_ack;  // firmware dropped its forwarded commands
@@ -27,7 +26,6 @@ interface pln_ctrl_if;
 
   // IDLE, one per unit with traffic in flight
   logic        fetch_idle;
-  logic        ctx_idle;  // no context allocated
   logic        xfer_idle;
   logic        dma_idle;  // no AXI transaction outstanding
   logic        pi_idle;
@@ -50,7 +48,6 @@ interface pln_ctrl_if;
       output acqs,
       output asq,
       output acq,
-      output mps,
       output ams,
       output shutdown,
       input fw_reset_ack,
@@ -61,7 +58,6 @@ interface pln_ctrl_if;
       input cpl_init_done,
       input intr_init_done,
       input fetch_idle,
-      input ctx_idle,
       input xfer_idle,
       input dma_idle,
       input pi_idle,
@@ -98,23 +94,9 @@ interface pln_ctrl_if;
 
   modport decode(input init_req, input run, input halt);
 
-  modport ctx(
-      input init_req,
-      input run,
-      input halt,
-      output ctx_init_done,
-      output ctx_idle,
-      output io_idle
-  );
+  modport ctx(input init_req, input run, input halt, output ctx_init_done, output io_idle);
 
-  modport xfer(
-      input init_req,
-      input run,
-      input halt,
-      input mps,
-      output xfer_init_done,
-      output xfer_idle
-  );
+  modport xfer(input init_req, input run, input halt, output xfer_init_done, output xfer_idle);
 
   modport dma(input init_req, input run, input halt, output dma_idle);
 

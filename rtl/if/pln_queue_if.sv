@@ -12,7 +12,6 @@ interface pln_queue_if;
   // SQ STATE FOR ARBITRATION (pln_fetch)
   logic     [MaxQ-1:0]           sq_ready;  // entries to fetch, and its CQ has credit for one more
   logic     [MaxQ-1:0][     1:0] sq_prio;  // QPRIO of Create I/O SQ
-  logic     [MaxQ-1:0]           sq_deleting;  // Delete I/O SQ in progress
 
   // FETCH CLAIM (pln_fetch)
   // A claim reserves up to claim_max entries of one SQ. The grant gives the
@@ -63,7 +62,6 @@ interface pln_queue_if;
       input db_value,
       output sq_ready,
       output sq_prio,
-      output sq_deleting,
       input claim_valid,
       output claim_ready,
       input claim_sqid,
@@ -132,7 +130,6 @@ interface pln_queue_if;
   );
 
   modport decode(
-      input sq_deleting,
       output qop_valid,
       input qop_ready,
       output qop,

@@ -763,17 +763,15 @@ module pln_queue
   end
 
   always_comb begin
-    queue_if.sq_ready    = '0;
-    queue_if.sq_prio     = '0;
-    queue_if.sq_deleting = '0;
-    queue_if.sq_cqid     = '0;
-    queue_if.cq_room     = '0;
+    queue_if.sq_ready = '0;
+    queue_if.sq_prio  = '0;
+    queue_if.sq_cqid  = '0;
+    queue_if.cq_room  = '0;
     for (int unsigned q = 0; q < NumQ; q++) begin
-      queue_if.sq_ready[q]    = sq_ready_r[q];
-      queue_if.sq_prio[q]     = sq_prio_r[q];
-      queue_if.sq_deleting[q] = sq_del[q];
-      queue_if.sq_cqid[q]     = sq_cqid_r[q];
-      queue_if.cq_room[q]     = cq_room_r[q];
+      queue_if.sq_ready[q] = sq_ready_r[q];
+      queue_if.sq_prio[q]  = sq_prio_r[q];
+      queue_if.sq_cqid[q]  = sq_cqid_r[q];
+      queue_if.cq_room[q]  = cq_room_r[q];
     end
   end
 

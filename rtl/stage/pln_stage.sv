@@ -44,7 +44,10 @@ module pln_stage
   logic [   PageW-1:0] fill_page;
   logic                free_push;
   logic [   PageW-1:0] free_push_page;
+  // Never full when pushed: the list holds every page once (asserted in pln_stage_chk).
+  // verilator lint_off UNUSEDSIGNAL
   logic                free_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic                free_pop;
   logic                free_avail;
   logic [   PageW-1:0] free_head;
@@ -94,13 +97,11 @@ module pln_stage
   logic [    PageW-1:0] link_page;
   logic                 rsv_fire;
   logic                 rq_fire;
-  logic [    ChanW-1:0] rq_fire_chan;
 
   assign stage_if.rsv_ready = init_done && (link_left == '0) &&
       (free_count >= FreeCntW'(stage_if.rsv_pages));
   assign rsv_fire = stage_if.rsv_valid && stage_if.rsv_ready;
   assign rq_fire = stage_if.rd_req_valid && stage_if.rd_req_ready;
-  assign rq_fire_chan = stage_if.rd_req_chan;
   assign link_fire = (link_left != '0) && free_avail;
   assign link_page = free_head;
   assign free_pop = link_fire;
@@ -347,7 +348,10 @@ module pln_stage
   logic [  BankW-1:0] rd_bank_q;
   logic               rd_last_q;
   logic [OutCntW-1:0] out_count;
+  // Never full when pushed: reads are issued against the FIFO's free space (asserted in pln_stage_chk).
+  // verilator lint_off UNUSEDSIGNAL
   logic               out_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic [  DataW-1:0] bank_rdata    [StageBanks];
 
   assign stage_if.rd_req_ready = init_done && !rq_valid;
