@@ -444,6 +444,10 @@ When CC.EN goes from 1 to 0 the controller resets itself. In order:
    MSI-X table keeps its contents, because it belongs to the PCI function.
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST fall.
 
+On an idle controller the reset takes at most 1,000 cycles in the large build,
+not counting the time the backend and the firmware take to answer. The host
+polls CSTS until RDY and CFS are both 0.
+
 Commands in flight get no completion. Doorbell writes during the reset are
 accepted on the bus and ignored. A write of CC.EN = 1 while CSTS.RDY is still 1
 is ignored until the reset has finished.
@@ -465,7 +469,8 @@ Controller fatal status
 
 An error response to an SQ entry fetch or to a CQE write sets CSTS.CFS. The
 controller then stops fetching and stops posting completions, and the host
-must reset it.
+must reset it. The entries of a failed fetch are dropped. A CQE whose write
+failed sends no MSI-X message.
 
 Queues
 ------
@@ -572,14 +577,14 @@ the first that fails gives the status:
      - Invalid Field in Command (0h/02h)
    * - NSID is not 1 to ``NumNs``, or the namespace is not active
      - Invalid Namespace or Format (0h/0Bh)
-   * - PSDT is 11b (not Write Zeroes)
+   * - PSDT is not 00b (not Write Zeroes)
      - Invalid Field in Command (0h/02h)
    * - PRP1 is not dword aligned, PSDT 00b (not Write Zeroes)
      - PRP Offset Invalid (0h/13h)
    * - SLBA + NLB + 1 is more than NSZE, or the sum overflows
      - LBA Out of Range (0h/80h)
    * - (NLB + 1) times the data size is more than 128 KiB (MDTS 5), not Write
-       Zeroes
+       Zeroes; metadata is not counted
      - Invalid Field in Command (0h/02h)
    * - PRACT or PRCHK set on a namespace whose metadata holds no protection
        information, or PRACT set with ``PI type`` 0 in Write Zeroes
@@ -588,8 +593,10 @@ the first that fails gives the status:
 Flush needs a valid and active NSID, and NSID FFFF_FFFFh is Invalid Namespace
 or Format. Every failed check completes the command at once with DNR set.
 
-SGL transfers (PSDT 01b and 10b) are not yet built and complete with Invalid
-Field in Command.
+FUSE is not checked on Flush. SGL transfers (PSDT 01b and 10b) are not yet
+built and complete with Invalid Field in Command, as does PSDT 11b. For a
+namespace without protection information the descriptor carries PRACT and
+PRCHK as 0.
 
 Features
 ~~~~~~~~
