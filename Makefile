@@ -20,6 +20,7 @@ lint: $(BUILDS:%=lint-%)
 $(BUILDS:%=lint-%): lint-%:
 	verilator --lint-only -Wall --assert rtl/lint.vlt -f rtl/pln_$*.f --top-module pln_top
 	slang -f rtl/pln_$*.f --top pln_top $(SLANG_WARN)
+	slang -f rtl/pln_$*.f -f rtl/pln_chk.f --top pln_top -q
 
 test:
 	dv/regress.sh

@@ -17,5 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_cpl_if.sv" -match "*'err_ready'*"
 // List reads have a fixed length, so the walker counts beats instead.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_dma_if.sv" -match "*'lrsp_last'*"
 
-// The block pipe counts the beats of each block it asked for.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_stage_if.sv" -match "*'rd_last'*"
+// Identifier fields are sized for the large build, so the small build leaves
+// their upper bits and the entries of absent queues unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_queue_if.sv" -match "*'cq_room'[64:9]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_ctx_if.sv" -match "*_ctx'[8:6]*"

@@ -155,6 +155,12 @@ module pln_pi
   // Beats past the staged ones (the PI beat of an insert, the frame of a
   // nodata job) enter as zeros.
   logic [BeatsW-1:0] beat;
+  // Read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic              rd_take;
+  logic              rd_end;
+  logic              rd_last;
+  // verilator lint_on UNUSEDSIGNAL
   logic              from_stage;
   logic              beat_avail;
   logic              load;
@@ -166,6 +172,9 @@ module pln_pi
   assign beat_last = (beat == feed.all_beats - 1'b1);
   assign feed_take = load && beat_last;
   assign stage_if.rd_ready = en && feed_valid && from_stage;
+  assign rd_take = stage_if.rd_valid && stage_if.rd_ready;
+  assign rd_end = (beat == feed.in_beats - 1'b1);
+  assign rd_last = stage_if.rd_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) beat <= '0;

@@ -97,11 +97,16 @@ module pln_stage
   logic [    PageW-1:0] link_page;
   logic                 rsv_fire;
   logic                 rq_fire;
+  // Read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    ChanW-1:0] rq_fire_chan;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign stage_if.rsv_ready = init_done && (link_left == '0) &&
       (free_count >= FreeCntW'(stage_if.rsv_pages));
   assign rsv_fire = stage_if.rsv_valid && stage_if.rsv_ready;
   assign rq_fire = stage_if.rd_req_valid && stage_if.rd_req_ready;
+  assign rq_fire_chan = stage_if.rd_req_chan;
   assign link_fire = (link_left != '0) && free_avail;
   assign link_page = free_head;
   assign free_pop = link_fire;
