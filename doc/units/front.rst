@@ -77,7 +77,7 @@ shutdown.
      - CC.EN is 0
    * - DRAIN (controller reset)
      - halt, ``abort_req``
-     - every idle input except ``ctx_idle`` and ``io_idle``, and ``abort_ack``
+     - every idle input except ``io_idle``, ``abort_ack`` and ``fw_reset_ack``
 
 A controller reset goes DRAIN, INIT, INIT_GAP, INIT_WAIT and back to OFF, and
 clears RDY, CFS and SHST when the last ``init_done`` arrives. INIT_GAP gives the
@@ -98,6 +98,11 @@ Notes for verification:
   ``flush_done`` sets SHST to 10b. SHN back to 00b sets SHST to 00b at once. A
   flush already sent is still waited for, and its ``flush_done`` then leaves
   SHST at 00b.
+- ``shutdown`` rises in the cycle after the accepted SHN write, together with
+  SHST 01b, and stays high when SHN returns to 00b. It falls with RDY at the
+  end of the next controller reset. ``fetch_en`` is low whenever it is high.
+- ``fw_reset_ack``, ``abort_ack`` and the idle inputs are sampled as levels in
+  DRAIN. The reset goes on in the first cycle in which all of them are high.
 
 pln_queue
 ---------
@@ -119,7 +124,7 @@ the fields it changes.
 
 Flops hold what is needed every cycle: SQ valid, deleting, drained, entries
 pending (fetch pointer behind the tail), priority and CQ id, CQ valid, room,
-and the 12-bit credit of every CQ.
+post in the pipeline, and the 12-bit credit of every CQ.
 
 Every request passes one four-stage pipeline.
 
@@ -150,6 +155,14 @@ or a post occupies its port until it reaches P3, so ``claim_ready`` and
 ``post_ready`` are low for 5 cycles per request. ``grant_valid`` follows the
 claim handshake by 5 cycles at the least, and ``post_rsp_valid`` follows the
 post handshake in the same way.
+
+``cq_room`` of a CQ is low from the post handshake until that post reaches P3,
+because the room flag is only updated there. Without this, pln_cpl could show
+a second post for the last free slot, and it would wait for a head doorbell.
+With it, a post that is shown while its CQ has room is taken once the port is
+free. ``post_ready`` does not depend on ``run`` or ``halt``, which matters in a
+reset drain, where pln_cpl keeps a shown post until it is taken and head
+doorbells are dropped.
 
 Operations:
 
@@ -187,6 +200,24 @@ pointer equals its tail and no claimed command is waiting for its post, which
 is checked at the mark and after every claim and post of that SQ. A second
 pass then makes the SQ invalid, and ``qop_done`` follows.
 
+A shutdown stops the fetch that a drain may still need, so a Delete I/O SQ
+cannot wait through it:
+
+- While ``shutdown`` is high, a Delete waiting for its drain takes its second
+  pass as an unmark instead. The SQ stays valid and is no longer deleting, and
+  the Delete completes with Command Sequence Error (0h/0Ch). Entries that were
+  not fetched stay in the SQ, and the tail is the one written before the
+  Delete, because tail doorbells were dropped while it was deleting.
+- A Delete that arrives during a shutdown is marked as usual. If the mark finds
+  the SQ drained, the Delete completes with success and the SQ is released.
+  Otherwise it is unmarked at once and completes with Command Sequence Error.
+- When the drain and the shutdown are seen in the same cycle, the drain wins
+  and the Delete succeeds.
+
+At most one Delete waits at a time, because the sequence takes one ``qop`` at
+a time. The unmark passes the pipeline like any SQ update, so claims issued
+before it still get ``grant_deleting`` and claims after it do not.
+
 ``adm_load`` writes row 0 of both arrays (CQ 0 phase 1, vector 0, IEN 1),
 makes all I/O queues invalid and sets the CQ 0 credit to ACQS. ``init_req``
 clears every flop, slot and the pipeline. The arrays are not cleared, because
@@ -208,8 +239,10 @@ Checkers
 - pln_bar_chk: ready low in and after reset, B and R held until taken, OKAY
   responses, doorbell and window requests held until taken.
 - pln_ctrl_chk: pulses, run only with RDY, ``fetch_en`` only while running and
-  not fatal, ``init_req`` only while halted, SHST never 11b.
+  not fatal and not shut down, ``shutdown`` falls only while halted,
+  ``init_req`` only while halted, SHST never 11b.
 - pln_queue_chk: input handshakes, one grant per claim and one response per
   post and qop, the fetch pointer never passes the tail, no claim above the
-  credit, no credit above the CQ size minus one, no post to a full CQ, and
-  ``sq_ready`` only for valid SQs.
+  credit, no credit above the CQ size minus one, no post to a full CQ,
+  ``sq_ready`` only for valid SQs, room kept for a shown post that waits, and
+  Command Sequence Error only during a shutdown.

@@ -6,6 +6,7 @@ module pln_ctrl_chk (
     input logic       run,
     input logic       fetch_en,
     input logic       halt,
+    input logic       shutdown,
     input logic       adm_load,
     input logic       abort_req,
     input logic       flush_req,
@@ -34,6 +35,10 @@ module pln_ctrl_chk (
   assert property (adm_load |-> run);
   a_abort_halted :
   assert property (abort_req |-> halt);
+  a_shutdown_stops_fetch :
+  assert property (shutdown |-> !fetch_en);
+  a_shutdown_held :
+  assert property (shutdown && !halt |=> shutdown);
   a_fatal_stops_fetch :
   assert property (csts[1] |-> !fetch_en);
   a_shst_onehot :
@@ -50,6 +55,7 @@ bind pln_ctrl pln_ctrl_chk u_pln_ctrl_chk (
     .run             (ctrl_if.run),
     .fetch_en        (ctrl_if.fetch_en),
     .halt            (ctrl_if.halt),
+    .shutdown        (ctrl_if.shutdown),
     .adm_load        (ctrl_if.adm_load),
     .abort_req       (be_if.abort_req),
     .flush_req       (be_if.flush_req),

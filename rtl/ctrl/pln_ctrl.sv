@@ -20,7 +20,7 @@ module pln_ctrl (
     ST_OFF,        // disabled, waiting for CC.EN
     ST_FAILED,     // bad enable settings, waiting for CC.EN to clear
     ST_RUN,
-    ST_DRAIN       // controller reset: wait for idle and the backend abort
+    ST_DRAIN       // controller reset: wait for idle, the backend abort and firmware
   } state_e;
 
   typedef enum logic [1:0] {
@@ -130,7 +130,7 @@ module pln_ctrl (
           end
         end
         ST_DRAIN: begin
-          if (all_idle && be_if.abort_ack) state <= ST_INIT;
+          if (all_idle && be_if.abort_ack && ctrl_if.fw_reset_ack) state <= ST_INIT;
         end
         default:     state <= ST_INIT;
       endcase
@@ -239,6 +239,7 @@ module pln_ctrl (
   assign ctrl_if.adm_load = adm_load;
   assign ctrl_if.run = (state == ST_RUN);
   assign ctrl_if.fetch_en = (state == ST_RUN) && !cfs && !shut_seen;
+  assign ctrl_if.shutdown = shut_seen;
   // A fatal status also halts the units, which stops CQE writes and messages
   // until the host resets the controller.
   assign ctrl_if.halt = resetting || boot || cfs;

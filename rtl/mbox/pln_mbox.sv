@@ -276,4 +276,7 @@ module pln_mbox
           dw0: 32'd0
       };
 
+  // Forwarded commands complete at once, so nothing is left to drop until the forward queue exists.
+  assign ctrl_if.fw_reset_ack = 1'b1;
+
 endmodule

@@ -49,6 +49,7 @@ module pln_queue
     OP_DEL_CQ,
     OP_DEL_SQ,
     OP_FREE_SQ,
+    OP_KEEP_SQ,
     OP_SQ_DB,
     OP_CQ_DB,
     OP_CLAIM,
@@ -86,6 +87,7 @@ module pln_queue
   idx_t     [          NumQ-1:0]           credit;
   logic     [          NumQ-1:0]           cq_has_credit;
   logic     [          NumQ-1:0]           sq_ready_r;
+  logic     [          NumQ-1:0]           post_held;  // a post to this CQ is in the pipeline
 
   // INPUT SLOTS
   logic                                    adm_pend;
@@ -115,6 +117,7 @@ module pln_queue
   logic                                    adm_issue_valid;
   qop_e                                    adm_issue_op;
   logic                                    adm_issue_free;
+  logic                                    adm_issue_keep;
   logic                                    adm_done;
 
   // ARBITRATION
@@ -243,7 +246,7 @@ module pln_queue
   endfunction
 
   function automatic logic sq_touch(input op_e kind, input logic ok);
-    return ok && (sq_reads(kind) || kind inside {OP_ADM, OP_NEW_SQ, OP_FREE_SQ});
+    return ok && (sq_reads(kind) || kind inside {OP_ADM, OP_NEW_SQ, OP_FREE_SQ, OP_KEEP_SQ});
   endfunction
 
   function automatic logic cq_touch(input op_e kind, input logic ok);
@@ -532,7 +535,7 @@ module pln_queue
         c_size       <= cq_row.size;
         c_cq_head    <= cq_row.head;
       end
-      OP_ADM, OP_NEW_CQ, OP_NEW_SQ, OP_DEL_CQ, OP_DEL_SQ, OP_FREE_SQ: ;
+      OP_ADM, OP_NEW_CQ, OP_NEW_SQ, OP_DEL_CQ, OP_DEL_SQ, OP_FREE_SQ, OP_KEEP_SQ: ;
       default: ;
     endcase
   end
@@ -620,7 +623,7 @@ module pln_queue
           cq_wr_data.tail     = c_next_tail;
           cq_wr_data.phase    = (c_next_tail == '0) ? !c_phase : c_phase;
         end
-        OP_DEL_CQ, OP_DEL_SQ, OP_FREE_SQ: ;
+        OP_DEL_CQ, OP_DEL_SQ, OP_FREE_SQ, OP_KEEP_SQ: ;
         default: ;
       endcase
     end
@@ -679,6 +682,10 @@ module pln_queue
           sq_del[row(p3_op.sq)]      <= 1'b0;
           sq_del_done[row(p3_op.sq)] <= 1'b0;
           sq_pend[row(p3_op.sq)]     <= 1'b0;
+        end
+        OP_KEEP_SQ: begin
+          sq_del[row(p3_op.sq)]      <= 1'b0;
+          sq_del_done[row(p3_op.sq)] <= 1'b0;
         end
         OP_SQ_DB: begin
           if (!c_bad_value) sq_pend[row(p3_op.sq)] <= c_db_pend;
@@ -762,6 +769,22 @@ module pln_queue
     end
   end
 
+  // Room of a CQ is hidden while a post to it is in the pipeline. The room
+  // flag is only updated in P3, so pln_cpl could otherwise show a second post
+  // for the last free slot, and that post would wait for a head doorbell,
+  // which is dropped during a reset drain.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl_if.init_req) begin
+      post_held <= '0;
+    end else if (queue_if.post_valid && queue_if.post_ready) begin
+      for (int unsigned q = 0; q < NumQ; q++) begin
+        post_held[q] <= queue_if.post_cqid == QidW'(q);
+      end
+    end else if (p3_valid && p3_op.kind == OP_POST) begin
+      post_held <= '0;
+    end
+  end
+
   always_comb begin
     queue_if.sq_ready = '0;
     queue_if.sq_prio  = '0;
@@ -771,7 +794,7 @@ module pln_queue
       queue_if.sq_ready[q] = sq_ready_r[q];
       queue_if.sq_prio[q]  = sq_prio_r[q];
       queue_if.sq_cqid[q]  = sq_cqid_r[q];
-      queue_if.cq_room[q]  = cq_room_r[q];
+      queue_if.cq_room[q]  = cq_room_r[q] && !post_held[q];
     end
   end
 
@@ -783,6 +806,7 @@ module pln_queue
       .clk            (clk),
       .rst_n          (rst_n),
       .init_req       (ctrl_if.init_req),
+      .shutdown       (ctrl_if.shutdown),
       .qop_valid      (queue_if.qop_valid),
       .qop_ready      (queue_if.qop_ready),
       .qop            (queue_if.qop),
@@ -795,20 +819,25 @@ module pln_queue
       .issue_valid    (adm_issue_valid),
       .issue_op       (adm_issue_op),
       .issue_free     (adm_issue_free),
+      .issue_keep     (adm_issue_keep),
       .issue_taken    (gnt_valid && src_gnt[SrcQop]),
       .issue_done     (adm_done),
       .req            (qop_q)
   );
 
   assign adm_done = p3_valid && p3_op.kind inside {OP_NEW_CQ, OP_NEW_SQ, OP_DEL_CQ, OP_DEL_SQ,
-                                                   OP_FREE_SQ};
+                                                   OP_FREE_SQ, OP_KEEP_SQ};
 
   always_comb begin
     case (adm_issue_op)
       QOP_CREATE_CQ: qe_kind = OP_NEW_CQ;
       QOP_CREATE_SQ: qe_kind = OP_NEW_SQ;
       QOP_DELETE_CQ: qe_kind = OP_DEL_CQ;
-      QOP_DELETE_SQ: qe_kind = adm_issue_free ? OP_FREE_SQ : OP_DEL_SQ;
+      QOP_DELETE_SQ: begin
+        if (adm_issue_keep) qe_kind = OP_KEEP_SQ;
+        else if (adm_issue_free) qe_kind = OP_FREE_SQ;
+        else qe_kind = OP_DEL_SQ;
+      end
       default: qe_kind = OP_DEL_SQ;
     endcase
   end

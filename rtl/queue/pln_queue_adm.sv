@@ -10,6 +10,7 @@ module pln_queue_adm
     input logic clk,
     input logic rst_n,
     input logic init_req,
+    input logic shutdown,
     input logic qop_valid,
     output logic qop_ready,
     input qop_req_t qop,
@@ -22,6 +23,7 @@ module pln_queue_adm
     output logic issue_valid,  // an update waits for the state pipeline
     output qop_e issue_op,
     output logic issue_free,  // release of a drained SQ
+    output logic issue_keep,  // a Delete I/O SQ stopped by a shutdown
     input logic issue_taken,
     input logic issue_done,  // the update left the pipeline
     output qop_req_t req
@@ -42,6 +44,7 @@ module pln_queue_adm
   logic               attached;
   logic    [RowW-1:0] qid_row;
   logic    [RowW-1:0] cqid_row;
+  logic               keep_go;
 
   assign qid_row  = req.qid[RowW-1:0];
   assign cqid_row = req.cqid[RowW-1:0];
@@ -92,13 +95,17 @@ module pln_queue_adm
 
   // SEQUENCE
   // A Delete I/O SQ passes the pipeline twice: once to mark the SQ, and once
-  // to release it after its last command has posted.
+  // to release it after its last command has posted. A shutdown stops the
+  // fetch that the drain needs, so a Delete still waiting then takes its
+  // second pass to unmark the SQ and completes with Command Sequence Error.
   assign qop_ready = (state == QE_IDLE) && !init_req;
+  assign keep_go   = (state == QE_DRAIN) && !sq_del_done[qid_row] && shutdown;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init_req) begin
       state      <= QE_IDLE;
       issue_free <= 1'b0;
+      issue_keep <= 1'b0;
     end else begin
       case (state)
         QE_IDLE: begin
@@ -106,6 +113,7 @@ module pln_queue_adm
         end
         QE_CHECK: begin
           issue_free <= 1'b0;
+          issue_keep <= 1'b0;
           state      <= (check_status != ST_SUCCESS) ? QE_DONE : QE_ISSUE;
         end
         QE_ISSUE: begin
@@ -113,12 +121,15 @@ module pln_queue_adm
         end
         QE_WAIT: begin
           if (issue_done) begin
-            state <= (req.op == QOP_DELETE_SQ && !issue_free) ? QE_DRAIN : QE_DONE;
+            state <= (req.op == QOP_DELETE_SQ && !issue_free && !issue_keep) ? QE_DRAIN : QE_DONE;
           end
         end
         QE_DRAIN: begin
           if (sq_del_done[qid_row]) begin
             issue_free <= 1'b1;
+            state      <= QE_ISSUE;
+          end else if (keep_go) begin
+            issue_keep <= 1'b1;
             state      <= QE_ISSUE;
           end
         end
@@ -131,6 +142,7 @@ module pln_queue_adm
   always_ff @(posedge clk) begin
     if (qop_valid && qop_ready) req <= qop;
     if (state == QE_CHECK) status <= check_status;
+    else if (keep_go) status <= ST_CMD_SEQ_ERROR;
   end
 
   assign issue_valid     = (state == QE_ISSUE);
