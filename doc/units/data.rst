@@ -135,6 +135,11 @@ job has ``flag`` or ``nodata`` set. After such a block, later write jobs of the
 same channel are still read from staging but are discarded, until a job with
 ``first`` = 1 arrives. Read blocks go to ``dma_if.hw``.
 
+While ``halt`` is high, read blocks are dropped at the output instead of being
+offered on ``dma_if.hw``. The DMA engine starts no host write then and ends a
+started burst with empty strobes, so without the drop the pipe would never
+empty and a controller reset would not finish.
+
 Results
 ~~~~~~~
 
@@ -160,6 +165,13 @@ P is a multiple of 4, so the PI may straddle two beats when P % 16 = 12.
 - Stage 1 computes the CRC of the beat's covered dwords alone (they are moved
   behind leading zeros, which leave a zero CRC unchanged). Stage 2 advances the
   running CRC over the same number of zero bytes and adds the beat's value.
+- Both stages are written as XOR trees. Each CRC bit is the XOR of the input
+  bits under a constant mask, and constant functions build the masks at
+  elaboration by running the bit-serial CRC on masks instead of bits. Stage 1
+  has one mask per CRC bit over the 128 data bits, and stage 2 one set of 16
+  masks over the running CRC for each of 4, 8, 12 and 16 zero bytes. A
+  bit-serial loop in the RTL would be kept by synthesis as a chain of some 60
+  cells, which does not fit the clock.
 - Generation (insert, overwrite): guard = CRC, application tag = ``lbat``,
   reference tag = ``reftag`` of the job.
 - Checks (check, strip), enabled by ``prchk``: bit 2 guard, bit 1
@@ -211,6 +223,24 @@ while ``rst_n`` is low and until the second rising edge of ``clk`` at which
 ``be_if.abort_req`` and ``be_abort_ack``. ``be_idle`` is high, one cycle late,
 when no descriptor, flush request, credit or beat is held.
 
+Abort and reset
+~~~~~~~~~~~~~~~
+
+While ``be_if.abort_req`` is high, descriptors, cancels, the flush-all
+request, credits and write beats are taken from the other units and dropped,
+because the backend drops their commands. The descriptor register, the credit
+register and the write slice are cleared on the edge at which
+``be_abort_req`` rises, so none of them is offered while it is high.
+
+The backend is not reset with the block. After ``rst_n`` it can still send
+read data and statuses of commands from before the reset, until it
+acknowledges the abort. Every read beat and status taken from ``rst_n`` up to
+and including the first cycle with both ``be_abort_req`` and ``be_abort_ack``
+high is marked stale in its register slice and dropped. Stale read beats
+never reach staging, and stale statuses make no MEDIA event and no
+``flush_done``. After that cycle a read beat without a bound channel is an
+error again.
+
 Checks
 ------
 
@@ -222,8 +252,10 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
   overflow, no read request for a block that is not yet written;
 - block pipe: the staged block ends exactly on the requested beat count, every
   result has a job, and statuses are known;
-- backend port: quiet during and after reset, at most one channel per tag, and
-  no read beat without a bound channel.
+- backend port: quiet during and after reset and while ``be_abort_req`` is
+  high, at most one channel per tag, no read beat without a bound channel
+  unless it is stale, and a stale window that ends with the abort
+  acknowledgement and does not come back before the next reset.
 
 The unit testbench ``dv/unit/pi`` (top ``tb_pi``) drives random jobs of every
 operation, both directions, 512 and 4096-byte blocks, metadata of 0 and 8 to

@@ -48,8 +48,8 @@ module pln_be
 );
 
   localparam int unsigned WrW = CtxW + DataW + 2;
-  localparam int unsigned RdW = CtxW + DataW + 1;
-  localparam int unsigned StW = CtxW + 3 + BlkW;
+  localparam int unsigned RdW = CtxW + DataW + 2;
+  localparam int unsigned StW = CtxW + 3 + BlkW + 1;
 
   // Outputs and readies stay low through reset and the cycle after it.
   logic wake;
@@ -65,6 +65,27 @@ module pln_be
     end
   end
 
+  // STALE TRAFFIC
+  // The backend is not reset with the block, so read data and statuses of
+  // commands from before rst_n can arrive until it acknowledges the abort.
+  // Everything taken in up to and including the acknowledgement cycle is marked
+  // stale and dropped.
+  logic stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stale <= 1'b1;
+    else if (be_abort_req && be_abort_ack) stale <= 1'b0;
+  end
+
+  // ABORT GATE
+  // While the abort is requested, descriptors, cancels, flushes, credits and
+  // write data are taken from the units and dropped, because the backend drops
+  // their commands anyway. The port outputs fall one cycle ahead of
+  // be_abort_req, so none of them is presented while it is high.
+  logic aborting;
+
+  assign aborting = be_if.abort_req;
+
   // DESCRIPTORS
   // Commands go ahead of cancels, so a cancel never passes its own command.
   be_desc_t desc_q;
@@ -76,7 +97,7 @@ module pln_be
   logic     take_cancel;
   logic     take_flush;
 
-  assign desc_load = live && (!be_desc_valid || be_desc_ready);
+  assign desc_load = live && (aborting || !be_desc_valid || be_desc_ready);
   assign take_cmd = desc_load && be_if.cmd_valid;
   assign take_cancel = desc_load && !be_if.cmd_valid && be_if.cancel_valid;
   assign take_flush = desc_load && !be_if.cmd_valid && !be_if.cancel_valid && flush_pend;
@@ -97,7 +118,7 @@ module pln_be
       be_desc_valid <= 1'b0;
       flush_pend    <= 1'b0;
     end else begin
-      if (desc_load) be_desc_valid <= take_cmd || take_cancel || take_flush;
+      if (desc_load) be_desc_valid <= !aborting && (take_cmd || take_cancel || take_flush);
       if (be_if.flush_req) flush_pend <= 1'b1;
       else if (take_flush) flush_pend <= 1'b0;
     end
@@ -127,7 +148,7 @@ module pln_be
 
   always_ff @(posedge clk) begin
     if (!rst_n) be_credit_valid <= 1'b0;
-    else be_credit_valid <= live && be_if.credit_valid;
+    else be_credit_valid <= live && !aborting && be_if.credit_valid;
   end
 
   always_ff @(posedge clk) begin
@@ -139,14 +160,14 @@ module pln_be
   logic           wr_out_valid;
   logic [WrW-1:0] wr_out_data;
 
-  assign be_if.wr_ready = live && wr_in_ready;
+  assign be_if.wr_ready = live && (aborting || wr_in_ready);
 
   pln_skid #(
       .Width(WrW)
   ) u_wr_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clr      (1'b0),
+      .clr      (aborting),
       .in_valid (live && be_if.wr_valid),
       .in_ready (wr_in_ready),
       .in_data  ({be_if.wr_tag, be_if.wr_data, be_if.wr_last, be_if.wr_err}),
@@ -163,6 +184,7 @@ module pln_be
   logic               rd_out_valid;
   logic               rd_out_ready;
   logic [    RdW-1:0] rd_out_data;
+  logic               rd_stale;
   logic [   CtxW-1:0] rd_tag;
   logic [  DataW-1:0] rd_data;
   logic               rd_last;
@@ -180,13 +202,13 @@ module pln_be
       .clr      (1'b0),
       .in_valid (live && be_rd_valid),
       .in_ready (rd_in_ready),
-      .in_data  ({be_rd_tag, be_rd_data, be_rd_last}),
+      .in_data  ({stale, be_rd_tag, be_rd_data, be_rd_last}),
       .out_valid(rd_out_valid),
       .out_ready(rd_out_ready),
       .out_data (rd_out_data)
   );
 
-  assign {rd_tag, rd_data, rd_last} = rd_out_data;
+  assign {rd_stale, rd_tag, rd_data, rd_last} = rd_out_data;
 
   // channel lookup
   always_comb begin
@@ -199,19 +221,20 @@ module pln_be
 
   assign rd_found = (rd_hit != '0);
 
-  // A beat with no bound channel is dropped so that the port cannot hang;
-  // the checker flags it.
-  assign stage_if.bw_valid = rd_out_valid && rd_found;
+  // A fresh beat with no bound channel is dropped as well so that the port
+  // cannot hang, and the checker flags it.
+  assign stage_if.bw_valid = rd_out_valid && !rd_stale && rd_found;
   assign stage_if.bw_chan = rd_chan;
   assign stage_if.bw_data = rd_data;
   assign stage_if.bw_last = rd_last;
-  assign rd_out_ready = stage_if.bw_ready || !rd_found;
+  assign rd_out_ready = stage_if.bw_ready || rd_stale || !rd_found;
 
   // STATUS
   logic               st_in_ready;
   logic               st_out_valid;
   logic               st_out_ready;
   logic    [ StW-1:0] st_out_data;
+  logic               st_stale;
   logic    [CtxW-1:0] st_tag;
   logic    [     2:0] st_code;
   logic    [BlkW-1:0] st_blk;
@@ -228,13 +251,13 @@ module pln_be
       .clr      (1'b0),
       .in_valid (live && be_status_valid),
       .in_ready (st_in_ready),
-      .in_data  ({be_status_tag, be_status_code, be_status_blk}),
+      .in_data  ({stale, be_status_tag, be_status_code, be_status_blk}),
       .out_valid(st_out_valid),
       .out_ready(st_out_ready),
       .out_data (st_out_data)
   );
 
-  assign {st_tag, st_code, st_blk} = st_out_data;
+  assign {st_stale, st_tag, st_code, st_blk} = st_out_data;
   assign st_flush = (st_tag == BeTagFlushAll);
 
   // ABORTED keeps the transfer status, so it merges as a success.
@@ -255,12 +278,12 @@ module pln_be
     ctx_if.mev.blk    = st_blk;
   end
 
-  assign ctx_if.mev_valid = st_out_valid && !st_flush;
-  assign st_out_ready = st_flush || ctx_if.mev_ready;
+  assign ctx_if.mev_valid = st_out_valid && !st_stale && !st_flush;
+  assign st_out_ready = st_stale || st_flush || ctx_if.mev_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) be_if.flush_done <= 1'b0;
-    else be_if.flush_done <= st_out_valid && st_flush;
+    else be_if.flush_done <= st_out_valid && !st_stale && st_flush;
   end
 
   // ABORT

@@ -1,4 +1,4 @@
-// Reset quiet period and read steering rules of pln_be.
+// Reset quiet period, stale traffic window and read steering rules of pln_be.
 module pln_be_chk
   import pln_pkg::*;
 (
@@ -10,7 +10,11 @@ module pln_be_chk
     input logic               be_wr_valid,
     input logic               be_rd_ready,
     input logic               be_status_ready,
+    input logic               be_abort_req,
+    input logic               be_abort_ack,
+    input logic               stale,
     input logic               rd_out_valid,
+    input logic               rd_stale,
     input logic [NumChan-1:0] rd_hit
 );
 
@@ -20,10 +24,16 @@ module pln_be_chk
   a_quiet_in_reset :
   assert property (!live |-> !be_desc_valid && !be_credit_valid && !be_wr_valid && !be_rd_ready &&
                    !be_status_ready);
+  a_quiet_in_abort :
+  assert property (be_abort_req |-> !be_desc_valid && !be_credit_valid && !be_wr_valid);
   a_one_channel :
   assert property (disable iff (!rst_n) $onehot0(rd_hit));
   a_read_bound :
-  assert property (disable iff (!rst_n) rd_out_valid |-> rd_hit != '0);
+  assert property (disable iff (!rst_n) rd_out_valid && !rd_stale |-> rd_hit != '0);
+  a_stale_ends :
+  assert property (disable iff (!rst_n) be_abort_req && be_abort_ack |=> !stale);
+  a_stale_once :
+  assert property (disable iff (!rst_n) !stale |=> !stale);
 
 endmodule
 

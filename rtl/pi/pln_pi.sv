@@ -351,13 +351,16 @@ module pln_pi
       .out_data (out_beat)
   );
 
-  assign out_ready = out_beat.to_media ? be_if.wr_ready : dma_if.hw_ready;
+  // Under halt the DMA engine takes no new host writes and ends a started
+  // burst with empty strobes, so host beats are dropped here to let the pipe
+  // empty. Backend beats are dropped by pln_be during the abort.
+  assign out_ready = out_beat.to_media ? be_if.wr_ready : (dma_if.hw_ready || ctrl_if.halt);
   assign be_if.wr_valid = out_valid && out_beat.to_media;
   assign be_if.wr_tag = out_beat.ctx;
   assign be_if.wr_data = out_beat.data;
   assign be_if.wr_last = out_beat.last;
   assign be_if.wr_err = out_beat.err;
-  assign dma_if.hw_valid = out_valid && !out_beat.to_media;
+  assign dma_if.hw_valid = out_valid && !out_beat.to_media && !ctrl_if.halt;
   assign dma_if.hw_data = out_beat.data;
   assign dma_if.hw_last = out_beat.last;
 

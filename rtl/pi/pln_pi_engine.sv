@@ -58,24 +58,53 @@ module pln_pi_engine
     logic [UserW-1:0] user;
   } side_t;
 
-  // Bytes go in stream order, byte 0 first, each most significant bit first.
-  function automatic logic [15:0] crc_beat(input logic [15:0] crc_in, input logic [DataW-1:0] data);
-    logic [15:0] crc;
-    crc = crc_in;
+  typedef logic [15:0][DataW-1:0] beat_masks_t;
+  typedef logic [15:0][15:0] crc_masks_t;
+
+  // CRC MASKS
+  // Each function runs the bit-serial CRC on masks instead of bits, so bit k of
+  // the result is the set of inputs whose XOR gives CRC bit k. Bytes go in
+  // stream order, byte 0 first, each most significant bit first.
+  function automatic beat_masks_t beat_masks();
+    beat_masks_t crc;
+    logic [DataW-1:0] feedback;
+    crc = '0;
     for (int unsigned i = 0; i < DataW / 8; i++) begin
       for (int j = 7; j >= 0; j--) begin
-        crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ data[8*i+j]) ? CrcPoly : 16'h0000);
+        feedback = crc[15];
+        feedback[8*i+j] = !feedback[8*i+j];
+        crc = {crc[14:0], {DataW{1'b0}}};
+        for (int unsigned k = 0; k < 16; k++) begin
+          if (CrcPoly[k]) crc[k] = crc[k] ^ feedback;
+        end
       end
     end
     return crc;
   endfunction
 
-  function automatic logic [15:0] crc_zeros(input logic [15:0] crc_in, input int unsigned bytes);
-    logic [15:0] crc;
-    crc = crc_in;
+  function automatic crc_masks_t zero_masks(input int unsigned bytes);
+    crc_masks_t crc;
+    logic [15:0] feedback;
+    for (int unsigned k = 0; k < 16; k++) crc[k] = 16'(1) << k;
     for (int unsigned i = 0; i < 8 * bytes; i++) begin
-      crc = {crc[14:0], 1'b0} ^ (crc[15] ? CrcPoly : 16'h0000);
+      feedback = crc[15];
+      crc = {crc[14:0], 16'h0000};
+      for (int unsigned k = 0; k < 16; k++) begin
+        if (CrcPoly[k]) crc[k] = crc[k] ^ feedback;
+      end
     end
+    return crc;
+  endfunction
+
+  localparam beat_masks_t BeatMask = beat_masks();
+  localparam crc_masks_t Zeros4Mask = zero_masks(4);
+  localparam crc_masks_t Zeros8Mask = zero_masks(8);
+  localparam crc_masks_t Zeros12Mask = zero_masks(12);
+  localparam crc_masks_t Zeros16Mask = zero_masks(16);
+
+  function automatic logic [15:0] crc_zeros(input logic [15:0] crc_in, input crc_masks_t mask);
+    logic [15:0] crc;
+    for (int unsigned k = 0; k < 16; k++) crc[k] = ^(crc_in & mask[k]);
     return crc;
   endfunction
 
@@ -101,7 +130,9 @@ module pln_pi_engine
     endcase
   end
 
-  assign part = crc_beat(16'h0000, shifted);
+  always_comb begin
+    for (int unsigned k = 0; k < 16; k++) part[k] = ^(shifted & BeatMask[k]);
+  end
 
   assign in_side = '{
           first: in_first,
@@ -151,10 +182,10 @@ module pln_pi_engine
 
   always_comb begin
     case (s1_side.dwords)
-      3'd1: crc_next = crc_zeros(crc_prev, 4) ^ s1_part;
-      3'd2: crc_next = crc_zeros(crc_prev, 8) ^ s1_part;
-      3'd3: crc_next = crc_zeros(crc_prev, 12) ^ s1_part;
-      3'd4: crc_next = crc_zeros(crc_prev, 16) ^ s1_part;
+      3'd1: crc_next = crc_zeros(crc_prev, Zeros4Mask) ^ s1_part;
+      3'd2: crc_next = crc_zeros(crc_prev, Zeros8Mask) ^ s1_part;
+      3'd3: crc_next = crc_zeros(crc_prev, Zeros12Mask) ^ s1_part;
+      3'd4: crc_next = crc_zeros(crc_prev, Zeros16Mask) ^ s1_part;
       default: crc_next = crc_prev;
     endcase
   end
