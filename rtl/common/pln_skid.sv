@@ -42,7 +42,8 @@ module pln_skid #(
     if (!main_valid || out_ready) begin
       main_data <= spare_valid ? spare_data : in_data;
     end
-    if (in_valid && in_ready && main_valid && !out_ready) begin
+    // The spare is loaded whenever it is empty, which keeps out_ready off its enable.
+    if (in_ready) begin
       spare_data <= in_data;
     end
   end
