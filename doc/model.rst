@@ -1,0 +1,232 @@
+Reference model
+===============
+
+The reference model is a transaction-level C model of the controller's
+command behaviour, written from doc/interface.rst and the NVMe Base
+Specification. The testbench calls it over DPI-C. Each command is executed
+at once on the model's own images of host memory and media, and the model
+returns the completion status and DW0 that the controller must post. The
+testbench then compares the CQE, host memory and the backend's media image
+against the model, skipping bytes that the model marks as don't care.
+
+The model knows nothing of cycles, queues in flight or arbitration. The
+testbench only runs commands concurrently when they touch disjoint host
+buffers and LBAs, so the order in which the model executes them does not
+matter.
+
+Structure
+---------
+
+All state sits in one ``struct pm_model``. Host memory is a hash of 4 KiB
+pages and media is a hash of blocks keyed by NSID and LBA, each with a
+don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/model/pln_model.h``
+     - the API, status codes and switches
+   * - ``dv/model/pln_model_dpi.svh``
+     - the DPI-C import lines for the testbench
+   * - ``dv/model/pln_model.c``
+     - model state, host memory, media, queue queries
+   * - ``dv/model/pln_model_admin.c``
+     - queue management, features, firmware commands
+   * - ``dv/model/pln_model_io.c``
+     - NVM command set, PRP and SGL walks, protection information
+   * - ``dv/model/pln_model_selftest.c``
+     - stand-alone self-test
+
+The three model sources are plain C99 and are given to the simulator on its
+command line next to the testbench file list. The include path must hold
+``dv/model`` for ``pln_model_dpi.svh``.
+
+Functions
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``pm_reset()``
+     - clear every image, queue, namespace, feature and switch; call first
+   * - ``pm_controller_reset()``
+     - CC.EN cleared: delete the I/O queues and return features to reset values
+   * - ``pm_config(num_ioq, num_io_ctx, num_vec, num_ns)``
+     - build parameters, large build by default, kept by ``pm_reset``
+   * - ``pm_feature(name, value)``
+     - model switch (table below)
+   * - ``pm_set_ns(nsid, nsze, lba4k, ms, ext, pit, pi_first, active)``
+     - namespace format, as written to the mailbox FMT register
+   * - ``pm_host_write32/8(addr, data)``, ``pm_host_read32/8(addr)``
+     - host memory image, little endian; a write clears the don't-care mark
+   * - ``pm_host_err_window(addr, len, on)``
+     - host accesses touching the window get an error response
+   * - ``pm_host_dontcare(addr)``, ``pm_host_clear_dontcare()``
+     - don't-care marks of host bytes
+   * - ``pm_media_write32(nsid, lba, offset, data)``, ``pm_media_read32(...)``
+     - media image; offset counts data bytes, then metadata bytes
+   * - ``pm_media_error(nsid, lba, kind)``
+     - 1 unrecovered read, 2 write fault, 0 clears
+   * - ``pm_media_written(nsid, lba)``
+     - 1 once the block was written by a command or the testbench
+   * - ``pm_media_dontcare(nsid, lba, offset)``, ``pm_media_clear_dontcare()``
+     - don't-care marks of media bytes
+   * - ``pm_submit(sqid, sqe[16], status, dw0)``
+     - execute one entry, return status (15 bits) and DW0
+   * - ``pm_alt_status()``
+     - a second status the controller may return for the last command, or -1
+   * - ``pm_last_fail_block()``
+     - the block that decided the last status, or -1
+   * - ``pm_sq_exists``, ``pm_cq_exists``, ``pm_cq_of_sq``, ``pm_sq_size``,
+       ``pm_cq_size``, ``pm_sq_base``, ``pm_cq_base``
+     - queue table after the commands so far
+   * - ``pm_vector_of_cq(cqid)``, ``pm_cq_ien(cqid)``
+     - interrupt vector and IEN of a CQ
+   * - ``pm_admin_queues(asqs, acqs, asq, acq)``
+     - record the admin pair from AQA, ASQ and ACQ
+   * - ``pm_feature_value(fid, vector)``
+     - current Get Features DW0 of FID 01h, 07h, 08h or 09h
+
+The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
+[12:11], SCT [10:8], SC [7:0]). ``pm_submit`` returns -1 for a command that
+stays outstanding (Asynchronous Event Request, and firmware commands when the
+``mbox`` switch is set).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Switch
+     - 0 (after reset)
+     - 1
+   * - ``sgl``
+     - PSDT 01b and 10b complete with Invalid Field in Command
+     - SGL transfers are executed
+   * - ``mdts_meta``
+     - MDTS counts data bytes only
+     - MDTS counts extended metadata as well, as in the NVMe Base
+       Specification
+   * - ``mbox``
+     - firmware commands complete with Invalid Command Opcode
+     - firmware commands get no completion from the model
+
+Commands
+--------
+
+Admin commands follow the check order of doc/interface.rst. Create I/O CQ and
+SQ record the queue, Delete I/O SQ and CQ remove it. Set and Get Features
+handle FID 01h, 07h, 08h and 09h with SEL 000b, and everything else goes to
+the firmware, which today means Invalid Command Opcode. Abort completes
+successfully with DW0 bit 0 set, because the model has always finished the
+target already.
+
+I/O commands are checked in the order of doc/interface.rst: FUSE, NSID,
+PSDT, PRP1 alignment, LBA range, MDTS and then the type 1 ILBRT check. Flush
+checks the NSID alone. Read, Write and Compare then walk their host buffer and
+run block by block in LBA order.
+
+Data path
+~~~~~~~~~
+
+We turn the host buffer into one address per byte, for the data stream and
+for the separate metadata buffer. PRP1 keeps its offset. PRP2 as a page
+pointer and every list entry lose their low 12 bits. PRP2 as a list pointer
+keeps its offset, as the NVMe Base Specification allows, so a list may start
+inside a page. A list entry at offset 4,088 chains to the next list page when
+more than one page is still needed. With ``sgl`` set, data
+blocks, bit buckets (reads only), segments and last segments are walked, and
+the total length must equal the transfer.
+
+The host format of a block is data then metadata, with the metadata either in
+the data stream (extended) or at MPTR + i x ms. With PRACT 1, PI and 8 bytes
+of metadata, the host block is the data alone.
+
+Protection information
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - PRACT 0
+     - PRACT 1
+   * - Write
+     - check the host PI per PRCHK, write as is
+     - generate the PI and insert it (ms 8) or overwrite it (ms above 8)
+   * - Compare
+     - check the host PI, compare the whole media block
+     - generate the PI as for Write, then compare
+   * - Read
+     - check the media PI, pass
+     - check the media PI, strip it (ms 8) or pass it
+   * - Write Zeroes
+     - zero data and metadata
+     - zero data, generated PI (guard 0000h)
+
+The guard is the T10-DIF CRC over the data bytes, plus the metadata before
+the PI when the PI is last. The reference tag of block i is ILBRT + i for
+types 1 and 2 and ILBRT for type 3. The application tag FFFFh (with reference
+tag FFFF_FFFFh for type 3) turns off every check of that block.
+
+Errors
+~~~~~~
+
+The first failing block in LBA order decides the status. Within a block the
+order is Data Transfer Error, the media error (Unrecovered Read Error, Write
+Fault, Compare Failure), then the guard, application tag and reference tag.
+
+- A Data Transfer Error comes from an error window touching a host byte that
+  the block moves, or a list entry that the block needs. Each run of
+  contiguous host bytes is taken to extend to the next 16-byte boundary,
+  because bursts end on whole beats.
+- Write, Compare and Write Zeroes stop at the failing block. The media holds
+  the blocks before it and is unchanged from it on, except after a Write
+  Fault, where the failing block and every later one are don't care.
+- A Read delivers every block. A block with an Unrecovered Read Error or a
+  failed host write is don't care in host memory, and the other blocks hold
+  their media data. A failed list read leaves the whole host buffer don't care,
+  because blocks already granted may or may not have been delivered.
+
+Some outcomes depend on timing or on burst shapes that the specification
+leaves free. The model then returns the status it predicts from LBA order and
+sets ``pm_alt_status`` to the other status the controller may give, and it
+marks the affected bytes as don't care.
+
+- A list read fails for an entry the command needs only because the
+  controller reads whole 64-byte groups of entries (alternative Data Transfer
+  Error).
+- An error window lies in the beat below the first host byte of a run, which
+  a burst with an aligned start address would touch (alternative Data
+  Transfer Error).
+- A Compare block differs from the media and also fails its PI check. The
+  failed block is flagged to the backend, which may skip the compare
+  (alternative PI status).
+
+Not covered
+-----------
+
+- Queue flow: SQ head, phase tags, CQ fullness, doorbell errors,
+  Command Aborted due to SQ Deletion and shutdown ordering are checked by the
+  testbench's host driver.
+- Interrupt timing and coalescing. The model only stores features 08h and 09h
+  and reports each CQ's vector and IEN.
+- The firmware mailbox, Abort of a command in flight and Asynchronous Event
+  Requests that complete.
+- Controller registers, CSTS.CFS after fetch or CQE errors, and controller
+  reset.
+
+Self-test
+---------
+
+``pln_model_selftest.c`` checks the CRC against the T10 reference codewords
+and runs hand-worked cases of every command, check and error above. It is
+built and run with::
+
+   cc -O2 -std=c99 -o build/model/selftest dv/model/*.c
+   build/model/selftest
+
+and prints ``model: N passed, N failed``. The exit code is 0 only when
+nothing failed.

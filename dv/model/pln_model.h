@@ -1,0 +1,164 @@
+#ifndef PLN_MODEL_H
+#define PLN_MODEL_H
+
+/* STATUS ENCODING
+ * Statuses are 15-bit values as in CQE DW3 bits 31:17: DNR [14], M [13],
+ * CRD [12:11], SCT [10:8], SC [7:0]. */
+#define PM_ST(sct, sc) ((((sct) & 7) << 8) | ((sc) & 0xff))
+#define PM_DNR 0x4000
+
+#define PM_SUCCESS PM_ST(0, 0x00)
+#define PM_INVALID_OPCODE (PM_DNR | PM_ST(0, 0x01))
+#define PM_INVALID_FIELD (PM_DNR | PM_ST(0, 0x02))
+#define PM_DATA_XFER_ERROR PM_ST(0, 0x04)
+#define PM_ABORT_SQ_DELETED PM_ST(0, 0x08)
+#define PM_INVALID_NAMESPACE (PM_DNR | PM_ST(0, 0x0b))
+#define PM_SGL_SEG_INVALID (PM_DNR | PM_ST(0, 0x0d))
+#define PM_SGL_DATA_LEN_INVALID (PM_DNR | PM_ST(0, 0x0f))
+#define PM_SGL_META_LEN_INVALID (PM_DNR | PM_ST(0, 0x10))
+#define PM_SGL_TYPE_INVALID (PM_DNR | PM_ST(0, 0x11))
+#define PM_PRP_OFFSET_INVALID (PM_DNR | PM_ST(0, 0x13))
+#define PM_LBA_OUT_OF_RANGE (PM_DNR | PM_ST(0, 0x80))
+
+#define PM_CQ_INVALID (PM_DNR | PM_ST(1, 0x00))
+#define PM_INVALID_QID (PM_DNR | PM_ST(1, 0x01))
+#define PM_INVALID_QSIZE (PM_DNR | PM_ST(1, 0x02))
+#define PM_INVALID_VECTOR (PM_DNR | PM_ST(1, 0x08))
+#define PM_INVALID_QDELETE (PM_DNR | PM_ST(1, 0x0c))
+#define PM_FEAT_NOT_SAVEABLE (PM_DNR | PM_ST(1, 0x0d))
+#define PM_INVALID_PI (PM_DNR | PM_ST(1, 0x81))
+
+#define PM_WRITE_FAULT PM_ST(2, 0x80)
+#define PM_UNRECOVERED_READ PM_ST(2, 0x81)
+#define PM_GUARD_CHECK PM_ST(2, 0x82)
+#define PM_APPTAG_CHECK PM_ST(2, 0x83)
+#define PM_REFTAG_CHECK PM_ST(2, 0x84)
+#define PM_COMPARE_FAILURE PM_ST(2, 0x85)
+
+/* pm_submit returns this status for a command that stays outstanding
+ * (Asynchronous Event Request). */
+#define PM_NO_COMPLETION (-1)
+
+/* pm_alt_status returns this when the model's status is the only one. */
+#define PM_NO_ALT (-1)
+
+/* Media error kinds of pm_media_error. */
+#define PM_MEDIA_OK 0
+#define PM_MEDIA_UNRECOVERED 1
+#define PM_MEDIA_WRITE_FAULT 2
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SETUP */
+
+/* Clear every image, queue, namespace, feature and switch. Call it before
+ * any other function. The admin pair exists afterwards (CQ 0 on vector 0
+ * with interrupts enabled). */
+void pm_reset(void);
+
+/* Controller reset (CC.EN 1 to 0): delete every I/O queue and return the
+ * features to their reset values. Images, namespaces and switches stay. */
+void pm_controller_reset(void);
+
+/* Build parameters: NumIoq, NumIoCtx, NumVec, NumNs. pm_reset keeps them.
+ * The default is the large build (64, 256, 65, 16). */
+void pm_config(int num_ioq, int num_io_ctx, int num_vec, int num_ns);
+
+/* Model switches, all 0 after pm_reset:
+ *   "sgl"        1: execute SGL transfers (PSDT 01b and 10b) instead of
+ *                completing them with Invalid Field in Command.
+ *   "mdts_meta"  1: count extended metadata in the MDTS check, as the NVMe
+ *                Base Specification does, instead of data bytes alone.
+ *   "mbox"       1: firmware commands are not answered by the model
+ *                (pm_submit returns PM_NO_COMPLETION) instead of Invalid
+ *                Command Opcode.
+ * Unknown names are ignored and reported on stderr. */
+void pm_feature(const char *name, int value);
+
+/* Namespace NSID 1 to NumNs. lba4k selects 4096 data bytes a block (else
+ * 512), ms is 0 or 8 to 64, ext selects extended LBAs, pit is the PI type,
+ * pi_first puts the PI in the first 8 metadata bytes. Changing the format
+ * keeps the media bytes by LBA and offset. */
+void pm_set_ns(int nsid, long long nsze, int lba4k, int ms, int ext, int pit,
+               int pi_first, int active);
+
+/* HOST MEMORY
+ * Unwritten bytes read as 0. A write by the testbench clears the byte's
+ * don't-care mark. */
+void pm_host_write32(long long addr, int data);
+int pm_host_read32(long long addr);
+void pm_host_write8(long long addr, int data);
+int pm_host_read8(long long addr);
+
+/* Every host read or write that touches [addr, addr + len) gets an error
+ * response. on 0 removes the window with the same addr and len. */
+void pm_host_err_window(long long addr, long long len, int on);
+
+/* 1 when the controller may leave the byte in any state, so the testbench
+ * must not compare it. */
+int pm_host_dontcare(long long addr);
+void pm_host_clear_dontcare(void);
+
+/* MEDIA
+ * offset is the byte offset in the media format of the block: data bytes,
+ * then metadata bytes. Unwritten blocks read as 0. */
+void pm_media_write32(int nsid, long long lba, int offset, int data);
+int pm_media_read32(int nsid, long long lba, int offset);
+
+/* Mark a block: PM_MEDIA_UNRECOVERED fails reads and compares of it,
+ * PM_MEDIA_WRITE_FAULT fails writes and write zeroes of it, PM_MEDIA_OK
+ * clears the mark. The backend model must use the same marks. */
+void pm_media_error(int nsid, long long lba, int kind);
+
+/* 1 when the block was written by pm_media_write32 or by a command. */
+int pm_media_written(int nsid, long long lba);
+
+/* 1 when the backend may leave the byte in any state. */
+int pm_media_dontcare(int nsid, long long lba, int offset);
+void pm_media_clear_dontcare(void);
+
+/* COMMANDS */
+
+/* Execute one submission queue entry from SQ sqid on the images and return
+ * the expected completion status and DW0. sqe[0] is CDW0. Queue commands
+ * change the model's queue table at once. */
+void pm_submit(int sqid, const int sqe[16], int *status, int *dw0);
+
+/* A second status that the controller may also return for the last command,
+ * or PM_NO_ALT. Set when the outcome depends on timing that the
+ * specification leaves free (a PRP list read that fails while earlier blocks
+ * are in flight, a list prefetch past the last used entry). */
+int pm_alt_status(void);
+
+/* The block (from SLBA) that decided the last status, or -1. */
+int pm_last_fail_block(void);
+
+/* QUEUES AND INTERRUPTS
+ * Queue sizes are entries (not zero based). Unknown queues return 0. */
+int pm_sq_exists(int sqid);
+int pm_cq_exists(int cqid);
+int pm_cq_of_sq(int sqid);
+int pm_sq_size(int sqid);
+int pm_cq_size(int cqid);
+long long pm_sq_base(int sqid);
+long long pm_cq_base(int cqid);
+int pm_vector_of_cq(int cqid);
+int pm_cq_ien(int cqid);
+
+/* Admin queue sizes (zero based, as in AQA) and bases, for the testbench's
+ * record only. */
+void pm_admin_queues(int asqs, int acqs, long long asq, long long acq);
+
+/* Current feature values as the Get Features DW0 would return them. */
+int pm_feature_value(int fid, int vector);
+
+/* T10-DIF guard of a byte string. */
+int pm_crc16(const unsigned char *bytes, int len);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,127 @@
+#ifndef PLN_MODEL_INT_H
+#define PLN_MODEL_INT_H
+
+#include <stdint.h>
+#include <stddef.h>
+
+#include "pln_model.h"
+
+/* LIMITS */
+#define PM_MAX_Q 129          /* doorbell identifiers 0 to 127, plus slack */
+#define PM_MAX_NS 16
+#define PM_MAX_VEC 128
+#define PM_MAX_WINDOWS 64
+#define PM_HASH_BUCKETS 4096
+#define PM_PAGE_BYTES 4096
+#define PM_MAX_BLOCK_BYTES (4096 + 64)
+#define PM_MDTS_BYTES 131072
+#define PM_MQES 4095
+
+/* SPARSE MEMORIES */
+struct pm_host_page {
+  struct pm_host_page *next;
+  uint64_t number;
+  uint8_t bytes[PM_PAGE_BYTES];
+  uint8_t dontcare[PM_PAGE_BYTES / 8];
+};
+
+struct pm_media_block {
+  struct pm_media_block *next;
+  int nsid;
+  uint64_t lba;
+  int written;
+  int error;
+  uint8_t bytes[PM_MAX_BLOCK_BYTES];
+  uint8_t dontcare[PM_MAX_BLOCK_BYTES / 8];
+};
+
+struct pm_window {
+  uint64_t addr;
+  uint64_t len;
+};
+
+/* QUEUES AND NAMESPACES */
+struct pm_sq {
+  int exists;
+  int size;
+  int cqid;
+  int qprio;
+  uint64_t base;
+};
+
+struct pm_cq {
+  int exists;
+  int size;
+  int vector;
+  int ien;
+  uint64_t base;
+};
+
+struct pm_ns {
+  int active;
+  uint64_t nsze;
+  int lba4k;
+  int ms;
+  int ext;
+  int pit;
+  int pi_first;
+};
+
+struct pm_switches {
+  int sgl;
+  int mdts_meta;
+  int mbox;
+};
+
+struct pm_features {
+  uint32_t arbitration;
+  uint32_t coalescing;
+  int vector_cd[PM_MAX_VEC];
+};
+
+/* MODEL STATE */
+struct pm_model {
+  int num_ioq;
+  int num_io_ctx;
+  int num_vec;
+  int num_ns;
+
+  struct pm_host_page *host[PM_HASH_BUCKETS];
+  struct pm_media_block *media[PM_HASH_BUCKETS];
+  struct pm_window windows[PM_MAX_WINDOWS];
+  int num_windows;
+
+  struct pm_sq sq[PM_MAX_Q];
+  struct pm_cq cq[PM_MAX_Q];
+  struct pm_ns ns[PM_MAX_NS + 1];
+  struct pm_switches sw;
+  struct pm_features feat;
+
+  int alt_status;
+  int fail_block;
+};
+
+extern struct pm_model pm;
+
+/* HOST MEMORY ACCESS */
+uint8_t pm_host_get(uint64_t addr);
+void pm_host_put(uint64_t addr, uint8_t value);
+void pm_host_mark(uint64_t addr, uint64_t len);
+uint64_t pm_host_get64(uint64_t addr);
+int pm_window_hit(uint64_t addr, uint64_t len);
+
+/* MEDIA ACCESS */
+struct pm_media_block *pm_media_find(int nsid, uint64_t lba, int create);
+void pm_media_get(int nsid, uint64_t lba, uint8_t *bytes, int len);
+void pm_media_put(int nsid, uint64_t lba, const uint8_t *bytes, int len);
+void pm_media_mark(int nsid, uint64_t lba, int len);
+int pm_media_error_of(int nsid, uint64_t lba);
+
+/* COMMAND SETS */
+int pm_admin_command(const uint32_t *sqe, uint32_t *dw0);
+int pm_io_command(const uint32_t *sqe, uint32_t *dw0);
+
+/* PROTECTION INFORMATION */
+uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len);
+
+#endif

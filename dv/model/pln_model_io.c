@@ -1,0 +1,802 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "pln_model_int.h"
+
+#define OPC_FLUSH 0x00
+#define OPC_WRITE 0x01
+#define OPC_READ 0x02
+#define OPC_COMPARE 0x05
+#define OPC_WRITE_ZEROES 0x08
+
+#define PRCHK_GUARD 4
+#define PRCHK_APPTAG 2
+#define PRCHK_REFTAG 1
+
+#define NO_LOSS ((size_t)-1)
+#define BIT_BUCKET ((uint64_t)-1)
+#define LIST_GROUP_BYTES 64
+#define SGL_MAX_SEGMENTS 4096
+
+#define SGL_DATA_BLOCK 0x0
+#define SGL_BIT_BUCKET 0x1
+#define SGL_SEGMENT 0x2
+#define SGL_LAST_SEGMENT 0x3
+
+/* A command's host buffer as one address per byte, in stream order. The
+ * stream loses its addresses from loss_exact on when a list read that the
+ * command needs fails, and may lose them from loss_group on when the
+ * controller reads list entries in 64-byte groups. */
+struct host_stream {
+  uint64_t *addr;
+  size_t len;
+  size_t loss_exact;
+  size_t loss_group;
+};
+
+struct io_cmd {
+  int opcode;
+  int nsid;
+  const struct pm_ns *ns;
+  uint64_t slba;
+  int nblk;
+  int psdt;
+  uint64_t dptr1;
+  uint64_t dptr2;
+  uint64_t mptr;
+  int pract;
+  int prchk;
+  uint32_t ilbrt;
+  uint16_t lbat;
+  uint16_t lbatm;
+
+  int data_bytes;
+  int media_bytes;
+  int pi_on;
+  int insert;
+  int host_data;   /* bytes a block in the data stream */
+  int host_meta;   /* bytes a block in the separate metadata buffer */
+
+  struct host_stream data;
+  struct host_stream meta;
+};
+
+/* Outcome of a command, first failing block in LBA order. */
+struct io_result {
+  int status;
+  int block;
+  int alt_status;
+};
+
+/* CRC-16 T10-DIF */
+uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len)
+{
+  size_t i;
+  int bit;
+
+  for (i = 0; i < len; i++) {
+    crc ^= (uint16_t)(bytes[i] << 8);
+    for (bit = 0; bit < 8; bit++)
+      crc = (crc & 0x8000) ? (uint16_t)((crc << 1) ^ 0x8bb7) : (uint16_t)(crc << 1);
+  }
+  return crc;
+}
+
+int pm_crc16(const unsigned char *bytes, int len)
+{
+  return pm_crc16_update(0, bytes, (size_t)len);
+}
+
+/* PROTECTION INFORMATION */
+static int pi_offset(const struct io_cmd *cmd)
+{
+  return cmd->data_bytes + (cmd->ns->pi_first ? 0 : cmd->ns->ms - 8);
+}
+
+static uint32_t expected_reftag(const struct io_cmd *cmd, int index)
+{
+  return cmd->ns->pit == 3 ? cmd->ilbrt : cmd->ilbrt + (uint32_t)index;
+}
+
+static uint16_t block_guard(const struct io_cmd *cmd, const uint8_t *block)
+{
+  return pm_crc16_update(0, block, (size_t)pi_offset(cmd));
+}
+
+static void pi_generate(const struct io_cmd *cmd, uint8_t *block, int index)
+{
+  uint8_t *pi = block + pi_offset(cmd);
+  uint16_t guard = block_guard(cmd, block);
+  uint32_t reftag = expected_reftag(cmd, index);
+
+  pi[0] = (uint8_t)(guard >> 8);
+  pi[1] = (uint8_t)guard;
+  pi[2] = (uint8_t)(cmd->lbat >> 8);
+  pi[3] = (uint8_t)cmd->lbat;
+  pi[4] = (uint8_t)(reftag >> 24);
+  pi[5] = (uint8_t)(reftag >> 16);
+  pi[6] = (uint8_t)(reftag >> 8);
+  pi[7] = (uint8_t)reftag;
+}
+
+static int pi_check(const struct io_cmd *cmd, const uint8_t *block, int index)
+{
+  const uint8_t *pi = block + pi_offset(cmd);
+  uint16_t guard = (uint16_t)((pi[0] << 8) | pi[1]);
+  uint16_t apptag = (uint16_t)((pi[2] << 8) | pi[3]);
+  uint32_t reftag = ((uint32_t)pi[4] << 24) | ((uint32_t)pi[5] << 16) | ((uint32_t)pi[6] << 8) | pi[7];
+
+  if (!cmd->pi_on || cmd->prchk == 0)
+    return PM_SUCCESS;
+
+  if (apptag == 0xffff && (cmd->ns->pit != 3 || reftag == 0xffffffffu))
+    return PM_SUCCESS;
+
+  if ((cmd->prchk & PRCHK_GUARD) && guard != block_guard(cmd, block))
+    return PM_GUARD_CHECK;
+  if ((cmd->prchk & PRCHK_APPTAG) && ((apptag ^ cmd->lbat) & cmd->lbatm))
+    return PM_APPTAG_CHECK;
+  if ((cmd->prchk & PRCHK_REFTAG) && reftag != expected_reftag(cmd, index))
+    return PM_REFTAG_CHECK;
+  return PM_SUCCESS;
+}
+
+/* HOST STREAMS */
+static int stream_alloc(struct host_stream *stream, size_t len)
+{
+  stream->len = len;
+  stream->loss_exact = NO_LOSS;
+  stream->loss_group = NO_LOSS;
+  stream->addr = len ? malloc(len * sizeof(uint64_t)) : NULL;
+  return len == 0 || stream->addr != NULL;
+}
+
+static void stream_free(struct host_stream *stream)
+{
+  free(stream->addr);
+  stream->addr = NULL;
+}
+
+static void stream_fill(struct host_stream *stream, size_t *pos, uint64_t addr, size_t len)
+{
+  size_t i;
+
+  for (i = 0; i < len && *pos < stream->len; i++)
+    stream->addr[(*pos)++] = addr == BIT_BUCKET ? BIT_BUCKET : addr + i;
+}
+
+/* Record a list read at slot of bytes length, on which the stream depends
+ * from position pos on. The read takes the rest of its last beat too. */
+static void stream_list_read(struct host_stream *stream, uint64_t slot, uint64_t bytes, size_t pos)
+{
+  uint64_t group = slot & ~(uint64_t)(LIST_GROUP_BYTES - 1);
+  uint64_t beat_end = (slot + bytes + 15) & ~(uint64_t)15;
+
+  if (pm_window_hit(slot, beat_end - slot) && pos < stream->loss_exact)
+    stream->loss_exact = pos;
+  if (pm_window_hit(group, LIST_GROUP_BYTES) && pos < stream->loss_group)
+    stream->loss_group = pos;
+}
+
+static void stream_contiguous(struct host_stream *stream, uint64_t base)
+{
+  size_t pos = 0;
+
+  stream_fill(stream, &pos, base, stream->len);
+}
+
+/* PRP WALK */
+static void prp_walk(const struct io_cmd *cmd, struct host_stream *stream)
+{
+  size_t pos = 0;
+  size_t first = PM_PAGE_BYTES - (size_t)(cmd->dptr1 & 0xfff);
+  size_t remaining;
+  uint64_t slot;
+
+  stream_fill(stream, &pos, cmd->dptr1, first);
+  if (pos >= stream->len)
+    return;
+
+  remaining = stream->len - pos;
+  if (remaining <= PM_PAGE_BYTES) {
+    stream_fill(stream, &pos, cmd->dptr2 & ~(uint64_t)0xfff, remaining);
+    return;
+  }
+
+  slot = cmd->dptr2 & ~(uint64_t)7;
+  while (pos < stream->len) {
+    size_t pages = (stream->len - pos + PM_PAGE_BYTES - 1) / PM_PAGE_BYTES;
+    uint64_t slot_offset = slot & 0xfff;
+    int last_slot = slot_offset == PM_PAGE_BYTES - 8;
+
+    if (last_slot && pages > 1) {
+      stream_list_read(stream, slot, 8, pos);
+      slot = pm_host_get64(slot) & ~(uint64_t)0xfff;
+      continue;
+    }
+
+    stream_list_read(stream, slot, 8, pos);
+    stream_fill(stream, &pos, pm_host_get64(slot) & ~(uint64_t)0xfff, PM_PAGE_BYTES);
+    slot += 8;
+  }
+}
+
+/* SGL WALK */
+struct sgl_desc {
+  uint64_t addr;
+  uint32_t len;
+  int type;
+  int subtype;
+};
+
+static void sgl_decode(const uint8_t *raw, struct sgl_desc *desc)
+{
+  int i;
+
+  desc->addr = 0;
+  for (i = 7; i >= 0; i--)
+    desc->addr = (desc->addr << 8) | raw[i];
+  desc->len = (uint32_t)raw[8] | ((uint32_t)raw[9] << 8) | ((uint32_t)raw[10] << 16) |
+              ((uint32_t)raw[11] << 24);
+  desc->type = raw[15] >> 4;
+  desc->subtype = raw[15] & 0xf;
+}
+
+static void sgl_read(uint64_t addr, struct sgl_desc *desc)
+{
+  uint8_t raw[16];
+  int i;
+
+  for (i = 0; i < 16; i++)
+    raw[i] = pm_host_get(addr + (uint64_t)i);
+  sgl_decode(raw, desc);
+}
+
+static int sgl_segment_type(int type)
+{
+  return type == SGL_SEGMENT || type == SGL_LAST_SEGMENT;
+}
+
+static int sgl_data(const struct sgl_desc *desc, int to_host, int length_status,
+                    struct host_stream *stream, size_t *pos)
+{
+  if (desc->subtype != 0)
+    return PM_SGL_TYPE_INVALID;
+  if (desc->type != SGL_DATA_BLOCK && !(desc->type == SGL_BIT_BUCKET && to_host))
+    return PM_SGL_TYPE_INVALID;
+  if (desc->len > stream->len - *pos)
+    return length_status;
+  stream_fill(stream, pos, desc->type == SGL_DATA_BLOCK ? desc->addr : BIT_BUCKET, desc->len);
+  return PM_SUCCESS;
+}
+
+static int sgl_walk(const struct sgl_desc *first, int to_host, int length_status,
+                    struct host_stream *stream)
+{
+  struct sgl_desc desc = *first;
+  size_t pos = 0;
+  int segments = 0;
+  int status;
+
+  while (sgl_segment_type(desc.type)) {
+    uint32_t count = desc.len / 16;
+    int last = desc.type == SGL_LAST_SEGMENT;
+    uint64_t base = desc.addr;
+    uint32_t i;
+
+    if (desc.subtype != 0)
+      return PM_SGL_TYPE_INVALID;
+    if (count == 0 || desc.len % 16 != 0 || ++segments > SGL_MAX_SEGMENTS)
+      return PM_SGL_SEG_INVALID;
+
+    stream_list_read(stream, base, desc.len, pos);
+    for (i = 0; i < count; i++) {
+      sgl_read(base + 16u * i, &desc);
+      if (sgl_segment_type(desc.type)) {
+        if (last || i != count - 1)
+          return PM_SGL_SEG_INVALID;
+        break;
+      }
+      status = sgl_data(&desc, to_host, length_status, stream, &pos);
+      if (status != PM_SUCCESS)
+        return status;
+    }
+    if (!sgl_segment_type(desc.type))
+      return pos == stream->len ? PM_SUCCESS : length_status;
+  }
+
+  status = sgl_data(&desc, to_host, length_status, stream, &pos);
+  if (status != PM_SUCCESS)
+    return status;
+  return pos == stream->len ? PM_SUCCESS : length_status;
+}
+
+static int map_sgl(struct io_cmd *cmd, int to_host)
+{
+  struct sgl_desc desc;
+  uint8_t raw[16];
+  int i;
+  int status;
+
+  for (i = 0; i < 8; i++) {
+    raw[i] = (uint8_t)(cmd->dptr1 >> (8 * i));
+    raw[8 + i] = (uint8_t)(cmd->dptr2 >> (8 * i));
+  }
+  sgl_decode(raw, &desc);
+  status = sgl_walk(&desc, to_host, PM_SGL_DATA_LEN_INVALID, &cmd->data);
+  if (status != PM_SUCCESS || cmd->meta.len == 0)
+    return status;
+
+  if (cmd->psdt == 1) {
+    stream_contiguous(&cmd->meta, cmd->mptr);
+    return PM_SUCCESS;
+  }
+  stream_list_read(&cmd->meta, cmd->mptr, 16, 0);
+  sgl_read(cmd->mptr, &desc);
+  return sgl_walk(&desc, to_host, PM_SGL_META_LEN_INVALID, &cmd->meta);
+}
+
+/* Build the host streams of a data command. Returns a status found in the
+ * descriptors themselves, before any block moves. */
+static int map_host(struct io_cmd *cmd, int to_host)
+{
+  size_t blocks = (size_t)cmd->nblk;
+
+  if (!stream_alloc(&cmd->data, blocks * (size_t)cmd->host_data) ||
+      !stream_alloc(&cmd->meta, blocks * (size_t)cmd->host_meta)) {
+    fprintf(stderr, "pln_model: out of memory\n");
+    abort();
+  }
+
+  if (cmd->psdt != 0)
+    return map_sgl(cmd, to_host);
+
+  prp_walk(cmd, &cmd->data);
+  stream_contiguous(&cmd->meta, cmd->mptr);
+  return PM_SUCCESS;
+}
+
+/* BLOCK ACCESS */
+struct block_span {
+  size_t data_pos;
+  size_t meta_pos;
+};
+
+static struct block_span block_span(const struct io_cmd *cmd, int index)
+{
+  struct block_span span;
+
+  span.data_pos = (size_t)index * (size_t)cmd->host_data;
+  span.meta_pos = (size_t)index * (size_t)cmd->host_meta;
+  return span;
+}
+
+static int span_lost(const struct io_cmd *cmd, int index, int group)
+{
+  struct block_span span = block_span(cmd, index);
+  size_t data_loss = group ? cmd->data.loss_group : cmd->data.loss_exact;
+  size_t meta_loss = group ? cmd->meta.loss_group : cmd->meta.loss_exact;
+
+  return (data_loss != NO_LOSS && data_loss < span.data_pos + (size_t)cmd->host_data) ||
+         (meta_loss != NO_LOSS && meta_loss < span.meta_pos + (size_t)cmd->host_meta);
+}
+
+/* Window hits of a block's host bytes. Every contiguous run [a, b) of them
+ * is moved in bursts that start at a and end on a beat boundary, so bytes up
+ * to the next 16-byte boundary take part (WINDOW_HIT). A controller that
+ * also aligns the start of a burst would touch the bytes from the beat
+ * boundary below a as well (WINDOW_MAYBE). */
+enum window_result { WINDOW_NONE, WINDOW_MAYBE, WINDOW_HIT };
+
+static enum window_result run_window(uint64_t start, uint64_t end)
+{
+  uint64_t beat_end = (end + 15) & ~(uint64_t)15;
+
+  if (pm_window_hit(start, beat_end - start))
+    return WINDOW_HIT;
+  if (pm_window_hit(start & ~(uint64_t)15, beat_end - (start & ~(uint64_t)15)))
+    return WINDOW_MAYBE;
+  return WINDOW_NONE;
+}
+
+static enum window_result stream_window(const struct host_stream *stream, size_t pos, int len)
+{
+  enum window_result worst = WINDOW_NONE;
+  int i = 0;
+
+  while (i < len) {
+    uint64_t start = stream->addr[pos + (size_t)i];
+    uint64_t end = start + 1;
+    enum window_result hit;
+
+    i++;
+    if (start == BIT_BUCKET)
+      continue;
+    while (i < len && stream->addr[pos + (size_t)i] == end) {
+      end++;
+      i++;
+    }
+    hit = run_window(start, end);
+    if (hit > worst)
+      worst = hit;
+  }
+  return worst;
+}
+
+static enum window_result span_window(const struct io_cmd *cmd, int index)
+{
+  struct block_span span = block_span(cmd, index);
+  enum window_result data = stream_window(&cmd->data, span.data_pos, cmd->host_data);
+  enum window_result meta = stream_window(&cmd->meta, span.meta_pos, cmd->host_meta);
+
+  return data > meta ? data : meta;
+}
+
+static void stream_gather(const struct host_stream *stream, size_t pos, int len, uint8_t *bytes)
+{
+  int i;
+
+  for (i = 0; i < len; i++) {
+    uint64_t addr = stream->addr[pos + (size_t)i];
+
+    bytes[i] = addr == BIT_BUCKET ? 0 : pm_host_get(addr);
+  }
+}
+
+static void stream_scatter(const struct host_stream *stream, size_t pos, int len,
+                           const uint8_t *bytes, int mark)
+{
+  int i;
+
+  for (i = 0; i < len; i++) {
+    uint64_t addr = stream->addr[pos + (size_t)i];
+
+    if (addr == BIT_BUCKET)
+      continue;
+    if (mark)
+      pm_host_mark(addr, 1);
+    else
+      pm_host_put(addr, bytes[i]);
+  }
+}
+
+/* Host format of a block into media format: data then metadata, with the PI
+ * generated for PRACT. */
+static void host_to_media(const struct io_cmd *cmd, int index, uint8_t *block)
+{
+  struct block_span span = block_span(cmd, index);
+
+  memset(block, 0, PM_MAX_BLOCK_BYTES);
+  stream_gather(&cmd->data, span.data_pos, cmd->host_data, block);
+  if (cmd->host_meta)
+    stream_gather(&cmd->meta, span.meta_pos, cmd->host_meta, block + cmd->data_bytes);
+  if (cmd->pi_on && cmd->pract)
+    pi_generate(cmd, block, index);
+}
+
+static void media_to_host(const struct io_cmd *cmd, int index, const uint8_t *block, int mark)
+{
+  struct block_span span = block_span(cmd, index);
+  int meta_in_data = cmd->host_data - cmd->data_bytes;
+
+  stream_scatter(&cmd->data, span.data_pos, cmd->data_bytes, block, mark);
+  if (meta_in_data)
+    stream_scatter(&cmd->data, span.data_pos + (size_t)cmd->data_bytes, meta_in_data,
+                   block + cmd->data_bytes, mark);
+  if (cmd->host_meta)
+    stream_scatter(&cmd->meta, span.meta_pos, cmd->host_meta, block + cmd->data_bytes, mark);
+}
+
+static void mark_all_host(const struct io_cmd *cmd)
+{
+  int index;
+
+  for (index = 0; index < cmd->nblk; index++)
+    media_to_host(cmd, index, NULL, 1);
+}
+
+static void mark_media_from(const struct io_cmd *cmd, int first, int end)
+{
+  int index;
+
+  for (index = first; index < end; index++)
+    pm_media_mark(cmd->nsid, cmd->slba + (uint64_t)index, cmd->media_bytes);
+}
+
+/* RESULTS */
+static void result_init(struct io_result *result)
+{
+  result->status = PM_SUCCESS;
+  result->block = -1;
+  result->alt_status = PM_NO_ALT;
+}
+
+static int result_failed(const struct io_result *result)
+{
+  return result->block >= 0;
+}
+
+static void result_fail(struct io_result *result, int index, int status)
+{
+  if (status == PM_SUCCESS || result_failed(result))
+    return;
+  result->status = status;
+  result->block = index;
+}
+
+/* The first block whose transfer may fail or not, depending on how the
+ * controller groups its list reads and aligns its bursts, or nblk. */
+static int uncertain_block(const struct io_cmd *cmd)
+{
+  int index;
+
+  for (index = 0; index < cmd->nblk; index++)
+    if (span_lost(cmd, index, 1) || span_window(cmd, index) == WINDOW_MAYBE)
+      return index;
+  return cmd->nblk;
+}
+
+static void allow_transfer_error(struct io_result *result, int index)
+{
+  if (result->status == PM_DATA_XFER_ERROR)
+    return;
+  if (!result_failed(result) || index <= result->block)
+    result->alt_status = PM_DATA_XFER_ERROR;
+}
+
+/* READ */
+static void do_read(struct io_cmd *cmd, struct io_result *result)
+{
+  uint8_t block[PM_MAX_BLOCK_BYTES];
+  int list_failed = 0;
+  int list_maybe = 0;
+  int index;
+
+  for (index = 0; index < cmd->nblk; index++) {
+    uint64_t lba = cmd->slba + (uint64_t)index;
+    int lost = span_lost(cmd, index, 0);
+    enum window_result window = lost ? WINDOW_NONE : span_window(cmd, index);
+    int unrecovered = pm_media_error_of(cmd->nsid, lba) == PM_MEDIA_UNRECOVERED;
+    int status;
+
+    pm_media_get(cmd->nsid, lba, block, cmd->media_bytes);
+    if (lost || window == WINDOW_HIT)
+      status = PM_DATA_XFER_ERROR;
+    else if (unrecovered)
+      status = PM_UNRECOVERED_READ;
+    else
+      status = pi_check(cmd, block, index);
+    result_fail(result, index, status);
+    list_failed |= lost;
+    list_maybe |= span_lost(cmd, index, 1);
+    if (window == WINDOW_MAYBE)
+      allow_transfer_error(result, index);
+
+    if (!lost)
+      media_to_host(cmd, index, block, window != WINDOW_NONE || unrecovered);
+  }
+
+  /* A failed list read cancels the backend command while earlier blocks may
+     still be in flight, so neither their delivery nor their status is fixed. */
+  if (list_failed || list_maybe) {
+    mark_all_host(cmd);
+    allow_transfer_error(result, 0);
+  }
+}
+
+/* WRITE AND COMPARE */
+static int blocks_differ(const struct io_cmd *cmd, const uint8_t *host, const uint8_t *media)
+{
+  return memcmp(host, media, (size_t)cmd->media_bytes) != 0;
+}
+
+static void do_write(struct io_cmd *cmd, struct io_result *result, int compare)
+{
+  uint8_t block[PM_MAX_BLOCK_BYTES];
+  uint8_t media[PM_MAX_BLOCK_BYTES];
+  int uncertain = uncertain_block(cmd);
+  int write_fault = 0;
+  int index;
+
+  for (index = 0; index < cmd->nblk && !result_failed(result); index++) {
+    uint64_t lba = cmd->slba + (uint64_t)index;
+    int error = pm_media_error_of(cmd->nsid, lba);
+    int pi_status = PM_SUCCESS;
+    int status = PM_SUCCESS;
+
+    host_to_media(cmd, index, block);
+    if (!cmd->pract)
+      pi_status = pi_check(cmd, block, index);
+
+    if (span_lost(cmd, index, 0) || span_window(cmd, index) == WINDOW_HIT) {
+      status = PM_DATA_XFER_ERROR;
+    } else if (compare) {
+      pm_media_get(cmd->nsid, lba, media, cmd->media_bytes);
+      if (error == PM_MEDIA_UNRECOVERED)
+        status = PM_UNRECOVERED_READ;
+      else if (blocks_differ(cmd, block, media))
+        status = PM_COMPARE_FAILURE;
+      else
+        status = pi_status;
+      /* A block that fails its PI check is flagged to the backend, which
+         may then skip the compare. */
+      if (status == PM_COMPARE_FAILURE && pi_status != PM_SUCCESS)
+        result->alt_status = pi_status;
+    } else if (error == PM_MEDIA_WRITE_FAULT) {
+      status = PM_WRITE_FAULT;
+      write_fault = 1;
+    } else {
+      status = pi_status;
+    }
+    result_fail(result, index, status);
+
+    if (!compare && !result_failed(result))
+      pm_media_put(cmd->nsid, lba, block, cmd->media_bytes);
+  }
+
+  /* The backend may or may not have written the blocks after a fault. */
+  if (write_fault)
+    mark_media_from(cmd, result->block, cmd->nblk);
+
+  if (uncertain < cmd->nblk && (!result_failed(result) || uncertain <= result->block)) {
+    if (!compare)
+      mark_media_from(cmd, uncertain, result_failed(result) ? result->block : cmd->nblk);
+    allow_transfer_error(result, uncertain);
+  }
+}
+
+/* WRITE ZEROES */
+static void do_write_zeroes(struct io_cmd *cmd, struct io_result *result)
+{
+  uint8_t block[PM_MAX_BLOCK_BYTES];
+  int index;
+
+  for (index = 0; index < cmd->nblk; index++) {
+    uint64_t lba = cmd->slba + (uint64_t)index;
+
+    if (pm_media_error_of(cmd->nsid, lba) == PM_MEDIA_WRITE_FAULT) {
+      result_fail(result, index, PM_WRITE_FAULT);
+      mark_media_from(cmd, index, cmd->nblk);
+      return;
+    }
+    memset(block, 0, sizeof(block));
+    if (cmd->pi_on && cmd->pract)
+      pi_generate(cmd, block, index);
+    pm_media_put(cmd->nsid, lba, block, cmd->media_bytes);
+  }
+}
+
+/* FIELD CHECKS */
+static void decode(const uint32_t *sqe, struct io_cmd *cmd)
+{
+  uint32_t cdw12 = sqe[12];
+
+  memset(cmd, 0, sizeof(*cmd));
+  cmd->opcode = (int)(sqe[0] & 0xff);
+  cmd->psdt = (int)((sqe[0] >> 14) & 3);
+  cmd->mptr = sqe[4] | ((uint64_t)sqe[5] << 32);
+  cmd->dptr1 = sqe[6] | ((uint64_t)sqe[7] << 32);
+  cmd->dptr2 = sqe[8] | ((uint64_t)sqe[9] << 32);
+  cmd->slba = sqe[10] | ((uint64_t)sqe[11] << 32);
+  cmd->nblk = (int)(cdw12 & 0xffff) + 1;
+  cmd->pract = (int)((cdw12 >> 29) & 1);
+  cmd->prchk = (int)((cdw12 >> 26) & 7);
+  cmd->ilbrt = sqe[14];
+  cmd->lbat = (uint16_t)(sqe[15] & 0xffff);
+  cmd->lbatm = (uint16_t)(sqe[15] >> 16);
+}
+
+static void derive_format(struct io_cmd *cmd)
+{
+  const struct pm_ns *ns = cmd->ns;
+
+  cmd->data_bytes = ns->lba4k ? 4096 : 512;
+  cmd->media_bytes = cmd->data_bytes + ns->ms;
+  cmd->pi_on = ns->pit != 0 && ns->ms >= 8;
+  cmd->insert = cmd->pi_on && cmd->pract && ns->ms == 8;
+
+  if (cmd->insert) {
+    cmd->host_data = cmd->data_bytes;
+    cmd->host_meta = 0;
+  } else if (ns->ext) {
+    cmd->host_data = cmd->media_bytes;
+    cmd->host_meta = 0;
+  } else {
+    cmd->host_data = cmd->data_bytes;
+    cmd->host_meta = ns->ms;
+  }
+}
+
+static int nsid_ok(uint32_t nsid)
+{
+  return nsid >= 1 && nsid <= (uint32_t)pm.num_ns && nsid <= PM_MAX_NS && pm.ns[nsid].active;
+}
+
+static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
+{
+  int data_command = cmd->opcode != OPC_WRITE_ZEROES;
+  uint64_t last;
+  uint64_t bytes;
+
+  if ((sqe[0] >> 8) & 3)
+    return PM_INVALID_FIELD;
+  if (!nsid_ok(sqe[1]))
+    return PM_INVALID_NAMESPACE;
+  cmd->nsid = (int)sqe[1];
+  cmd->ns = &pm.ns[cmd->nsid];
+  derive_format(cmd);
+
+  if (data_command && (cmd->psdt == 3 || (cmd->psdt != 0 && !pm.sw.sgl)))
+    return PM_INVALID_FIELD;
+  if (data_command && cmd->psdt == 0 && (cmd->dptr1 & 3))
+    return PM_PRP_OFFSET_INVALID;
+
+  last = cmd->slba + (uint64_t)cmd->nblk;
+  if (last < cmd->slba || last > cmd->ns->nsze)
+    return PM_LBA_OUT_OF_RANGE;
+
+  bytes = (uint64_t)cmd->nblk * (uint64_t)(pm.sw.mdts_meta ? cmd->host_data : cmd->data_bytes);
+  if (data_command && bytes > PM_MDTS_BYTES)
+    return PM_INVALID_FIELD;
+
+  if (cmd->ns->pit == 1 && cmd->ns->ms >= 8 && (cmd->prchk & PRCHK_REFTAG) &&
+      cmd->ilbrt != (uint32_t)cmd->slba)
+    return PM_INVALID_PI;
+  return PM_SUCCESS;
+}
+
+/* NVM COMMAND SET */
+static int flush(const uint32_t *sqe)
+{
+  if (!nsid_ok(sqe[1]))
+    return PM_INVALID_NAMESPACE;
+  return PM_SUCCESS;
+}
+
+int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
+{
+  struct io_cmd cmd;
+  struct io_result result;
+  int status;
+
+  *dw0 = 0;
+  decode(sqe, &cmd);
+  switch (cmd.opcode) {
+  case OPC_FLUSH:
+    return flush(sqe);
+  case OPC_WRITE:
+  case OPC_READ:
+  case OPC_COMPARE:
+  case OPC_WRITE_ZEROES:
+    break;
+  default:
+    return PM_INVALID_OPCODE;
+  }
+
+  status = check_fields(sqe, &cmd);
+  if (status != PM_SUCCESS)
+    return status;
+
+  result_init(&result);
+  if (cmd.opcode == OPC_WRITE_ZEROES) {
+    do_write_zeroes(&cmd, &result);
+  } else {
+    status = map_host(&cmd, cmd.opcode == OPC_READ);
+    if (status != PM_SUCCESS) {
+      stream_free(&cmd.data);
+      stream_free(&cmd.meta);
+      return status;
+    }
+    if (cmd.opcode == OPC_READ)
+      do_read(&cmd, &result);
+    else
+      do_write(&cmd, &result, cmd.opcode == OPC_COMPARE);
+    stream_free(&cmd.data);
+    stream_free(&cmd.meta);
+  }
+
+  pm.fail_block = result.block;
+  pm.alt_status = result.alt_status;
+  return result.status;
+}

@@ -1,0 +1,850 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "pln_model.h"
+
+static int passed;
+static int failed;
+
+static void expect(const char *name, long long got, long long want)
+{
+  if (got == want) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAIL %s: got %llx, expected %llx\n", name, got, want);
+}
+
+/* HOST BUFFERS */
+#define DATA_BUF 0x100000LL
+#define READ_BUF 0x200000LL
+#define META_BUF 0x300000LL
+#define LIST_BUF 0x400000LL
+#define LIST_BUF2 0x480000LL
+
+static void host_fill(long long addr, int len, unsigned seed)
+{
+  int i;
+
+  for (i = 0; i < len; i++)
+    pm_host_write8(addr + i, (int)((seed + (unsigned)i * 7u + ((unsigned)i >> 8)) & 0xff));
+}
+
+static int host_equal(long long a, long long b, int len)
+{
+  int i;
+
+  for (i = 0; i < len; i++)
+    if (pm_host_read8(a + i) != pm_host_read8(b + i))
+      return 0;
+  return 1;
+}
+
+static void host_write64(long long addr, long long value)
+{
+  pm_host_write32(addr, (int)value);
+  pm_host_write32(addr + 4, (int)(value >> 32));
+}
+
+/* COMMAND BUILDERS */
+static void sqe_clear(int *sqe, int opcode, int cid)
+{
+  memset(sqe, 0, 16 * sizeof(int));
+  sqe[0] = opcode | (cid << 16);
+}
+
+static void sqe_rw(int *sqe, int opcode, int nsid, long long slba, int nblk, long long prp1,
+                   long long prp2)
+{
+  sqe_clear(sqe, opcode, 1);
+  sqe[1] = nsid;
+  sqe[6] = (int)prp1;
+  sqe[7] = (int)(prp1 >> 32);
+  sqe[8] = (int)prp2;
+  sqe[9] = (int)(prp2 >> 32);
+  sqe[10] = (int)slba;
+  sqe[11] = (int)(slba >> 32);
+  sqe[12] = nblk - 1;
+}
+
+static void sqe_pi(int *sqe, int pract, int prchk, unsigned ilbrt, int lbat, int lbatm)
+{
+  sqe[12] |= (pract << 29) | (prchk << 26);
+  sqe[14] = (int)ilbrt;
+  sqe[15] = (int)(((unsigned)lbat & 0xffff) | ((unsigned)lbatm << 16));
+}
+
+static int submit(int sqid, const int *sqe, int *dw0)
+{
+  int status;
+  int result;
+
+  pm_submit(sqid, sqe, &status, &result);
+  if (dw0)
+    *dw0 = result;
+  return status;
+}
+
+static int io(const int *sqe)
+{
+  return submit(1, sqe, NULL);
+}
+
+static void setup(void)
+{
+  int sqe[16];
+
+  pm_config(64, 256, 65, 16);
+  pm_reset();
+  pm_set_ns(1, 1000, 0, 0, 0, 0, 0, 1);
+
+  sqe_clear(sqe, 0x05, 1);
+  sqe[6] = 0x10000;
+  sqe[10] = 1 | (63 << 16);
+  sqe[11] = 1 | 2 | (1 << 16);
+  submit(0, sqe, NULL);
+
+  sqe_clear(sqe, 0x01, 2);
+  sqe[6] = 0x20000;
+  sqe[10] = 1 | (63 << 16);
+  sqe[11] = 1 | (1 << 16);
+  submit(0, sqe, NULL);
+}
+
+/* CRC */
+static void test_crc(void)
+{
+  unsigned char bytes[512];
+  int i;
+
+  expect("crc ascii", pm_crc16((const unsigned char *)"123456789", 9), 0xd0db);
+
+  memset(bytes, 0, sizeof(bytes));
+  expect("crc zero 32", pm_crc16(bytes, 32), 0x0000);
+  expect("crc zero 512", pm_crc16(bytes, 512), 0x0000);
+
+  memset(bytes, 0xff, 32);
+  expect("crc ones 32", pm_crc16(bytes, 32), 0xa293);
+
+  for (i = 0; i < 32; i++)
+    bytes[i] = (unsigned char)i;
+  expect("crc incrementing 32", pm_crc16(bytes, 32), 0x0224);
+
+  for (i = 0; i < 32; i++)
+    bytes[i] = (unsigned char)(0xff - i);
+  expect("crc decrementing 32", pm_crc16(bytes, 32), 0xa0b7);
+
+  memset(bytes, 0, 32);
+  bytes[0] = 0xff;
+  bytes[1] = 0xff;
+  expect("crc leading ones 32", pm_crc16(bytes, 32), 0x21b8);
+}
+
+/* ADMIN */
+static void test_queues(void)
+{
+  int sqe[16];
+
+  setup();
+  expect("cq 1 exists", pm_cq_exists(1), 1);
+  expect("cq 1 vector", pm_vector_of_cq(1), 1);
+  expect("cq 1 ien", pm_cq_ien(1), 1);
+  expect("cq 1 size", pm_cq_size(1), 64);
+  expect("sq 1 cq", pm_cq_of_sq(1), 1);
+
+  sqe_clear(sqe, 0x05, 3);
+  sqe[6] = 0x30000;
+  sqe[10] = 1 | (15 << 16);
+  sqe[11] = 1;
+  expect("create cq existing", submit(0, sqe, NULL), 0x4101);
+  sqe[10] = 65 | (15 << 16);
+  expect("create cq above NumIoq", submit(0, sqe, NULL), 0x4101);
+  sqe[10] = 0 | (15 << 16);
+  expect("create cq 0", submit(0, sqe, NULL), 0x4101);
+  sqe[10] = 2 | (4096 << 16);
+  expect("create cq size 4097", submit(0, sqe, NULL), 0x4102);
+  sqe[10] = 2;
+  expect("create cq size 1", submit(0, sqe, NULL), 0x4102);
+  sqe[10] = 2 | (15 << 16);
+  sqe[11] = 0;
+  expect("create cq pc 0", submit(0, sqe, NULL), 0x4002);
+  sqe[11] = 1;
+  sqe[6] = 0x30800;
+  expect("create cq unaligned", submit(0, sqe, NULL), 0x4002);
+  sqe[6] = 0x30000;
+  sqe[11] = 1 | (65 << 16);
+  expect("create cq vector 65", submit(0, sqe, NULL), 0x4108);
+  sqe[11] = 1 | (64 << 16);
+  expect("create cq vector 64", submit(0, sqe, NULL), 0x0000);
+  expect("cq 2 ien off", pm_cq_ien(2), 0);
+
+  sqe_clear(sqe, 0x01, 4);
+  sqe[6] = 0x40000;
+  sqe[10] = 3 | (15 << 16);
+  sqe[11] = 1 | (5 << 16);
+  expect("create sq missing cq", submit(0, sqe, NULL), 0x4100);
+  sqe[11] = 0 | (5 << 16);
+  expect("create sq pc before cq", submit(0, sqe, NULL), 0x4002);
+  sqe[11] = 1 | (2 << 16);
+  expect("create sq", submit(0, sqe, NULL), 0x0000);
+
+  sqe_clear(sqe, 0x04, 5);
+  sqe[10] = 2;
+  expect("delete cq in use", submit(0, sqe, NULL), 0x410c);
+  sqe_clear(sqe, 0x00, 6);
+  sqe[10] = 3;
+  expect("delete sq", submit(0, sqe, NULL), 0x0000);
+  expect("delete sq again", submit(0, sqe, NULL), 0x4101);
+  sqe_clear(sqe, 0x04, 7);
+  sqe[10] = 2;
+  expect("delete cq", submit(0, sqe, NULL), 0x0000);
+  expect("cq 2 gone", pm_cq_exists(2), 0);
+
+  pm_controller_reset();
+  expect("reset deletes sq", pm_sq_exists(1), 0);
+  expect("reset deletes cq", pm_cq_exists(1), 0);
+  expect("reset keeps admin", pm_cq_ien(0), 1);
+}
+
+static void test_features(void)
+{
+  int sqe[16];
+  int dw0 = 0;
+
+  setup();
+  sqe_clear(sqe, 0x09, 1);
+  sqe[10] = 0x07;
+  sqe[11] = 0x00030003;
+  expect("set queues", submit(0, sqe, &dw0), 0);
+  expect("set queues dw0", dw0, 0x003f003f);
+  sqe[11] = 0x0003ffff;
+  expect("set queues ffff", submit(0, sqe, NULL), 0x4002);
+
+  sqe[10] = (int)(0x08 | (1u << 31));
+  sqe[11] = 0x0105;
+  expect("set coalescing saved", submit(0, sqe, NULL), 0x410d);
+  sqe[10] = 0x08;
+  expect("set coalescing", submit(0, sqe, NULL), 0);
+
+  sqe[10] = 0x09;
+  sqe[11] = 0 | (1 << 16);
+  expect("set cd on vector 0", submit(0, sqe, NULL), 0x4002);
+  sqe[11] = 65;
+  expect("set ivc vector 65", submit(0, sqe, NULL), 0x4002);
+  sqe[11] = 7 | (1 << 16);
+  expect("set ivc", submit(0, sqe, NULL), 0);
+
+  sqe_clear(sqe, 0x0a, 2);
+  sqe[10] = 0x09;
+  sqe[11] = 7;
+  expect("get ivc", submit(0, sqe, &dw0), 0);
+  expect("get ivc dw0", dw0, 0x10007);
+  sqe[10] = 0x08;
+  expect("get coalescing", submit(0, sqe, &dw0), 0);
+  expect("get coalescing dw0", dw0, 0x0105);
+  sqe[10] = 0x08 | (1 << 8);
+  expect("get default to firmware", submit(0, sqe, NULL), 0x4001);
+  sqe[10] = 0x02;
+  expect("get power to firmware", submit(0, sqe, NULL), 0x4001);
+
+  sqe_clear(sqe, 0x06, 3);
+  expect("identify to firmware", submit(0, sqe, NULL), 0x4001);
+  sqe_clear(sqe, 0x0c, 4);
+  expect("aer outstanding", submit(0, sqe, NULL), PM_NO_COMPLETION);
+  sqe_clear(sqe, 0x08, 5);
+  expect("abort", submit(0, sqe, &dw0), 0);
+  expect("abort not aborted", dw0, 1);
+
+  pm_controller_reset();
+  expect("reset coalescing", pm_feature_value(0x08, 0), 0);
+  expect("reset vector config", pm_feature_value(0x09, 7), 7);
+}
+
+/* I/O FIELD CHECKS */
+static void test_io_checks(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(2, 100, 1, 0, 0, 0, 0, 0);
+
+  sqe_rw(sqe, 0x02, 1, 0, 1, READ_BUF, 0);
+  sqe[0] |= 1 << 8;
+  sqe[1] = 0;
+  expect("fuse before nsid", io(sqe), 0x4002);
+  sqe[0] &= ~(3 << 8);
+  expect("nsid 0", io(sqe), 0x400b);
+  sqe[1] = 2;
+  expect("nsid inactive", io(sqe), 0x400b);
+  sqe[1] = 17;
+  expect("nsid 17", io(sqe), 0x400b);
+  sqe[1] = 1;
+  sqe[0] |= 3 << 14;
+  expect("psdt 11b", io(sqe), 0x4002);
+  sqe[0] &= ~(3 << 14);
+  sqe[0] |= 1 << 14;
+  expect("sgl off", io(sqe), 0x4002);
+  sqe[0] &= ~(3 << 14);
+  sqe[6] = (int)READ_BUF + 2;
+  sqe[10] = 1000;
+  expect("prp1 offset before lba", io(sqe), 0x4013);
+  sqe[6] = (int)READ_BUF + 4;
+  expect("lba 1000", io(sqe), 0x4080);
+  sqe[10] = 999;
+  expect("lba 999", io(sqe), 0);
+  sqe[10] = 999;
+  sqe[12] = 1;
+  expect("lba 999 two blocks", io(sqe), 0x4080);
+  sqe[10] = -1;
+  sqe[11] = -1;
+  expect("lba wraps", io(sqe), 0x4080);
+
+  sqe_rw(sqe, 0x02, 1, 0, 257, READ_BUF, LIST_BUF);
+  expect("mdts 257", io(sqe), 0x4002);
+  sqe_rw(sqe, 0x08, 1, 0, 1000, 0, 0);
+  sqe[0] |= 3 << 14;
+  sqe[6] = 3;
+  expect("write zeroes no mdts psdt prp", io(sqe), 0);
+
+  sqe_clear(sqe, 0x00, 1);
+  sqe[1] = 1;
+  expect("flush", io(sqe), 0);
+  sqe[0] |= 1 << 8;
+  expect("flush ignores fuse", io(sqe), 0);
+  sqe[1] = -1;
+  expect("flush all ns", io(sqe), 0x400b);
+  sqe_clear(sqe, 0x09, 1);
+  sqe[1] = 1;
+  expect("dsm opcode", io(sqe), 0x4001);
+  sqe_clear(sqe, 0x04, 1);
+  expect("unknown opcode", io(sqe), 0x4001);
+}
+
+/* DATA PATH */
+static void test_prp(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 1, 0, 0, 0, 0, 1);
+
+  /* PRP1 with an offset, PRP2 as the second page. */
+  host_fill(DATA_BUF + 0x200, 4096, 11);
+  sqe_rw(sqe, 0x01, 1, 5, 1, DATA_BUF + 0x200, DATA_BUF + 0x3000);
+  host_fill(DATA_BUF + 0x3000, 0x200, 0);
+  {
+    int i;
+
+    for (i = 0; i < 0x200; i++)
+      pm_host_write8(DATA_BUF + 0x3000 + i, pm_host_read8(DATA_BUF + 0x1000 + i));
+  }
+  expect("write two pages", io(sqe), 0);
+  expect("media first byte", pm_media_read32(1, 5, 0), pm_host_read32(DATA_BUF + 0x200));
+  expect("media after page", pm_media_read32(1, 5, 0xe00), pm_host_read32(DATA_BUF + 0x3000));
+  expect("media written", pm_media_written(1, 5), 1);
+  expect("media not written", pm_media_written(1, 6), 0);
+
+  /* A list with one entry before the page end and one chained page. */
+  host_fill(DATA_BUF, 4 * 4096, 3);
+  host_write64(LIST_BUF + 4080, DATA_BUF + 0x1000);
+  host_write64(LIST_BUF + 4088, LIST_BUF2);
+  host_write64(LIST_BUF2, DATA_BUF + 0x2000);
+  host_write64(LIST_BUF2 + 8, DATA_BUF + 0x3000 + 0x123);
+  sqe_rw(sqe, 0x01, 1, 10, 4, DATA_BUF, LIST_BUF + 4080);
+  expect("write chained list", io(sqe), 0);
+  expect("chained block 3", pm_media_read32(1, 13, 100), pm_host_read32(DATA_BUF + 0x3000 + 100));
+
+  sqe_rw(sqe, 0x02, 1, 10, 4, READ_BUF, LIST_BUF + 4080);
+  host_write64(LIST_BUF + 4080, READ_BUF + 0x1000);
+  host_write64(LIST_BUF2, READ_BUF + 0x2000);
+  host_write64(LIST_BUF2 + 8, READ_BUF + 0x3000);
+  expect("read chained list", io(sqe), 0);
+  expect("read back", host_equal(DATA_BUF, READ_BUF, 4 * 4096), 1);
+}
+
+static void test_metadata(void)
+{
+  int sqe[16];
+
+  setup();
+
+  /* Extended LBAs: 520-byte host blocks. */
+  pm_set_ns(1, 1000, 0, 8, 1, 0, 0, 1);
+  host_fill(DATA_BUF, 2 * 520, 5);
+  sqe_rw(sqe, 0x01, 1, 0, 2, DATA_BUF, 0);
+  expect("write ext", io(sqe), 0);
+  expect("ext block 1 meta", pm_media_read32(1, 1, 512), pm_host_read32(DATA_BUF + 520 + 512));
+  sqe_rw(sqe, 0x02, 1, 0, 2, READ_BUF, 0);
+  expect("read ext", io(sqe), 0);
+  expect("read ext back", host_equal(DATA_BUF, READ_BUF, 1040), 1);
+
+  /* Separate buffer: 16 bytes a block at MPTR. */
+  pm_set_ns(1, 1000, 0, 16, 0, 0, 0, 1);
+  host_fill(DATA_BUF, 1024, 9);
+  host_fill(META_BUF, 32, 77);
+  sqe_rw(sqe, 0x01, 1, 20, 2, DATA_BUF, 0);
+  sqe[4] = (int)META_BUF;
+  expect("write separate", io(sqe), 0);
+  expect("separate block 1 data", pm_media_read32(1, 21, 0), pm_host_read32(DATA_BUF + 512));
+  expect("separate block 1 meta", pm_media_read32(1, 21, 524), pm_host_read32(META_BUF + 28));
+}
+
+static void set_pi(unsigned char *pi, unsigned guard, unsigned apptag, unsigned reftag)
+{
+  pi[0] = (unsigned char)(guard >> 8);
+  pi[1] = (unsigned char)guard;
+  pi[2] = (unsigned char)(apptag >> 8);
+  pi[3] = (unsigned char)apptag;
+  pi[4] = (unsigned char)(reftag >> 24);
+  pi[5] = (unsigned char)(reftag >> 16);
+  pi[6] = (unsigned char)(reftag >> 8);
+  pi[7] = (unsigned char)reftag;
+}
+
+static void host_write_bytes(long long addr, const unsigned char *bytes, int len)
+{
+  int i;
+
+  for (i = 0; i < len; i++)
+    pm_host_write8(addr + i, bytes[i]);
+}
+
+static unsigned media_byte(int nsid, long long lba, int offset)
+{
+  return (unsigned)pm_media_read32(nsid, lba, offset & ~3) >> (8 * (offset & 3)) & 0xff;
+}
+
+static unsigned media_be32(int nsid, long long lba, int offset)
+{
+  return media_byte(nsid, lba, offset) << 24 | media_byte(nsid, lba, offset + 1) << 16 |
+         media_byte(nsid, lba, offset + 2) << 8 | media_byte(nsid, lba, offset + 3);
+}
+
+static void test_protection(void)
+{
+  unsigned char block[520];
+  int sqe[16];
+  int i;
+
+  setup();
+
+  /* Type 1, 8-byte PI: insert on write, check and strip on read. */
+  pm_set_ns(1, 1000, 0, 8, 1, 1, 0, 1);
+  host_fill(DATA_BUF, 2 * 512, 21);
+  sqe_rw(sqe, 0x01, 1, 100, 2, DATA_BUF, 0);
+  sqe_pi(sqe, 1, 7, 100, 0x1234, 0xffff);
+  expect("insert", io(sqe), 0);
+  for (i = 0; i < 512; i++)
+    block[i] = (unsigned char)pm_host_read8(DATA_BUF + 512 + i);
+  expect("insert guard", media_be32(1, 101, 512) >> 16, pm_crc16(block, 512));
+  expect("insert apptag", media_be32(1, 101, 512) & 0xffff, 0x1234);
+  expect("insert reftag", media_be32(1, 101, 516), 101);
+
+  sqe_rw(sqe, 0x02, 1, 100, 2, READ_BUF, 0);
+  sqe_pi(sqe, 1, 7, 100, 0x1234, 0xffff);
+  expect("strip", io(sqe), 0);
+  expect("strip data", host_equal(DATA_BUF, READ_BUF, 1024), 1);
+
+  sqe_pi(sqe, 0, 0, 0, 0, 0);
+  sqe_pi(sqe, 1, 7, 101, 0x1234, 0xffff);
+  expect("ilbrt mismatch", io(sqe), 0x4181);
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 1, 6, 101, 0x1234, 0xffff);
+  expect("ilbrt unchecked", io(sqe), 0);
+
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 1, 7, 100, 0x1235, 0x00ff);
+  expect("apptag mask", io(sqe), 0x0283);
+  expect("apptag block", pm_last_fail_block(), 0);
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 1, 7, 100, 0x1235, 0xff00);
+  expect("apptag masked out", io(sqe), 0);
+
+  /* Block 1 carries a bad reference tag and block 0 a bad guard. */
+  pm_media_write32(1, 101, 516, 0x07000000);
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 1, 1, 100, 0, 0);
+  expect("reftag", io(sqe), 0x0284);
+  expect("reftag block", pm_last_fail_block(), 1);
+  pm_media_write32(1, 100, 0, pm_media_read32(1, 100, 0) ^ 1);
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 1, 7, 100, 0x1234, 0xffff);
+  expect("first block wins", io(sqe), 0x0282);
+  expect("first block", pm_last_fail_block(), 0);
+  expect("failed read still delivers", pm_host_dontcare(READ_BUF + 600), 0);
+
+  /* Application tag FFFFh turns the checks off for type 1. */
+  pm_media_write32(1, 100, 512, (int)0xffff0000u);
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 1, 7, 100, 0x1234, 0xffff);
+  expect("escape", io(sqe), 0x0284);
+  expect("escape skips block 0", pm_last_fail_block(), 1);
+
+  /* Write with PRACT 0 checks the host PI. */
+  pm_set_ns(1, 1000, 0, 8, 1, 2, 0, 1);
+  for (i = 0; i < 512; i++)
+    block[i] = (unsigned char)i;
+  set_pi(block + 512, pm_crc16(block, 512), 0x55aa, 7);
+  host_write_bytes(DATA_BUF, block, 520);
+  set_pi(block + 512, pm_crc16(block, 512), 0x55aa, 9);
+  host_write_bytes(DATA_BUF + 520, block, 520);
+  sqe_rw(sqe, 0x01, 1, 200, 2, DATA_BUF, 0);
+  sqe_pi(sqe, 0, 7, 7, 0x55aa, 0xffff);
+  expect("type 2 reftag sequence", io(sqe), 0x0284);
+  expect("written before failure", pm_media_written(1, 200), 1);
+  expect("failed block not written", pm_media_written(1, 201), 0);
+
+  /* Type 3: the reference tag does not count up. */
+  pm_set_ns(1, 1000, 0, 8, 1, 3, 0, 1);
+  set_pi(block + 512, pm_crc16(block, 512), 0x55aa, 7);
+  host_write_bytes(DATA_BUF + 520, block, 520);
+  sqe_rw(sqe, 0x01, 1, 300, 2, DATA_BUF, 0);
+  sqe_pi(sqe, 0, 7, 7, 0x55aa, 0xffff);
+  expect("type 3 reftag fixed", io(sqe), 0);
+
+  /* PI last in 16 bytes of metadata: the guard covers the first 8. */
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  host_fill(DATA_BUF, 528, 40);
+  sqe_rw(sqe, 0x01, 1, 400, 1, DATA_BUF, 0);
+  sqe_pi(sqe, 1, 0, 400, 0x0102, 0);
+  expect("overwrite", io(sqe), 0);
+  {
+    unsigned char full[520];
+
+    for (i = 0; i < 520; i++)
+      full[i] = (unsigned char)pm_host_read8(DATA_BUF + i);
+    expect("guard covers metadata", media_be32(1, 400, 520) >> 16, pm_crc16(full, 520));
+  }
+  expect("overwrite keeps metadata", pm_media_read32(1, 400, 512), pm_host_read32(DATA_BUF + 512));
+  expect("overwrite reftag", media_be32(1, 400, 524), 400);
+
+  /* PI first: the guard covers the data only. */
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 1, 1);
+  sqe_rw(sqe, 0x01, 1, 401, 1, DATA_BUF, 0);
+  sqe_pi(sqe, 1, 0, 401, 0x0102, 0);
+  expect("overwrite first", io(sqe), 0);
+  for (i = 0; i < 512; i++)
+    block[i] = (unsigned char)pm_host_read8(DATA_BUF + i);
+  expect("guard of data", media_be32(1, 401, 512) >> 16, pm_crc16(block, 512));
+  expect("pi first keeps tail", pm_media_read32(1, 401, 520), pm_host_read32(DATA_BUF + 520));
+
+  /* Write Zeroes with PRACT generates PI over zero data. */
+  pm_set_ns(1, 1000, 0, 8, 0, 1, 0, 1);
+  sqe_rw(sqe, 0x08, 1, 500, 3, 0, 0);
+  sqe_pi(sqe, 1, 0, 500, 0xbeef, 0);
+  expect("write zeroes", io(sqe), 0);
+  expect("zeroes guard and tag", media_be32(1, 502, 512), 0x0000beef);
+  expect("zeroes reftag", media_be32(1, 502, 516), 502);
+}
+
+static void test_protection_more(void)
+{
+  unsigned char block[520];
+  int sqe[16];
+  int i;
+
+  setup();
+  pm_set_ns(1, 1000, 0, 8, 1, 1, 0, 1);
+  for (i = 0; i < 512; i++)
+    block[i] = (unsigned char)(i * 3);
+  set_pi(block + 512, pm_crc16(block, 512), 0x0001, 10);
+  host_write_bytes(DATA_BUF, block, 520);
+  sqe_rw(sqe, 0x01, 1, 10, 1, DATA_BUF, 0);
+  sqe_pi(sqe, 0, 7, 10, 0x0001, 0xffff);
+  expect("pass through", io(sqe), 0);
+
+  /* Compare: a block that differs and also fails its guard. */
+  pm_host_write8(DATA_BUF + 5, pm_host_read8(DATA_BUF + 5) ^ 0x80);
+  sqe_rw(sqe, 0x05, 1, 10, 1, DATA_BUF, 0);
+  sqe_pi(sqe, 0, 7, 10, 0x0001, 0xffff);
+  expect("compare before guard", io(sqe), 0x0285);
+  expect("compare guard alt", pm_alt_status(), 0x0282);
+  pm_host_write8(DATA_BUF + 5, pm_host_read8(DATA_BUF + 5) ^ 0x80);
+  expect("compare same", io(sqe), 0);
+
+  /* Compare with PRACT 1: the inserted PI takes part. */
+  sqe_rw(sqe, 0x05, 1, 10, 1, DATA_BUF, 0);
+  sqe_pi(sqe, 1, 0, 10, 0x0001, 0);
+  expect("compare inserted", io(sqe), 0);
+  sqe[15] = 2;
+  expect("compare inserted apptag", io(sqe), 0x0285);
+
+  /* Write Zeroes without PRACT zeroes the PI too. */
+  pm_media_write32(1, 10, 512, -1);
+  sqe_rw(sqe, 0x08, 1, 10, 1, 0, 0);
+  expect("zeroes plain", io(sqe), 0);
+  expect("zeroes pi", pm_media_read32(1, 10, 516), 0);
+
+  /* Strip with a separate buffer leaves MPTR alone. */
+  pm_set_ns(1, 1000, 0, 8, 0, 1, 0, 1);
+  pm_host_write32(META_BUF, 0x5a5a5a5a);
+  sqe_rw(sqe, 0x01, 1, 20, 1, DATA_BUF, 0);
+  sqe[4] = (int)META_BUF;
+  sqe_pi(sqe, 1, 0, 20, 0, 0);
+  expect("insert separate", io(sqe), 0);
+  sqe_rw(sqe, 0x02, 1, 20, 1, READ_BUF, 0);
+  sqe[4] = (int)META_BUF;
+  sqe_pi(sqe, 1, 7, 20, 0, 0);
+  expect("strip separate", io(sqe), 0);
+  expect("mptr untouched", pm_host_read32(META_BUF), 0x5a5a5a5a);
+  sqe_pi(sqe, 0, 0, 0, 0, 0);
+  sqe[12] &= 0xffff;
+  sqe_pi(sqe, 0, 7, 20, 0, 0);
+  expect("read separate", io(sqe), 0);
+  expect("mptr reftag", pm_host_read32(META_BUF + 4), 0x14000000);
+  pm_host_err_window(META_BUF + 4, 4, 1);
+  expect("metadata window", io(sqe), 0x0004);
+  pm_host_err_window(META_BUF + 4, 4, 0);
+}
+
+static void test_small_build(void)
+{
+  int sqe[16];
+  int dw0 = 0;
+
+  pm_config(8, 32, 9, 4);
+  pm_reset();
+  sqe_clear(sqe, 0x05, 1);
+  sqe[6] = 0x10000;
+  sqe[10] = 9 | (15 << 16);
+  sqe[11] = 1;
+  expect("small qid 9", submit(0, sqe, NULL), 0x4101);
+  sqe[10] = 8 | (15 << 16);
+  sqe[11] = 1 | (9 << 16);
+  expect("small vector 9", submit(0, sqe, NULL), 0x4108);
+  sqe[11] = 1 | (8 << 16);
+  expect("small cq 8", submit(0, sqe, NULL), 0);
+  sqe_clear(sqe, 0x0a, 2);
+  sqe[10] = 0x07;
+  expect("small queues", submit(0, sqe, &dw0), 0);
+  expect("small queues dw0", dw0, 0x00070007);
+  pm_set_ns(5, 100, 0, 0, 0, 0, 0, 1);
+  sqe_rw(sqe, 0x02, 5, 0, 1, READ_BUF, 0);
+  expect("small nsid 5", io(sqe), 0x400b);
+  pm_config(64, 256, 65, 16);
+}
+
+static void test_media_errors(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 0, 0, 0, 0, 0, 1);
+  host_fill(DATA_BUF, 4096, 1);
+
+  sqe_rw(sqe, 0x01, 1, 0, 4, DATA_BUF, 0);
+  expect("write", io(sqe), 0);
+
+  pm_media_error(1, 2, PM_MEDIA_UNRECOVERED);
+  sqe_rw(sqe, 0x02, 1, 0, 4, READ_BUF, 0);
+  expect("unrecovered", io(sqe), 0x0281);
+  expect("unrecovered block", pm_last_fail_block(), 2);
+  expect("bad block dont care", pm_host_dontcare(READ_BUF + 1024), 1);
+  expect("later block delivered", pm_host_dontcare(READ_BUF + 1536), 0);
+  expect("later block data", pm_host_read32(READ_BUF + 1536), pm_host_read32(DATA_BUF + 1536));
+
+  sqe_rw(sqe, 0x05, 1, 0, 4, DATA_BUF, 0);
+  expect("compare unrecovered", io(sqe), 0x0281);
+  pm_media_error(1, 2, PM_MEDIA_OK);
+  expect("compare equal", io(sqe), 0);
+  pm_host_write8(DATA_BUF + 1600, pm_host_read8(DATA_BUF + 1600) ^ 0x10);
+  expect("compare failure", io(sqe), 0x0285);
+  expect("compare block", pm_last_fail_block(), 3);
+
+  pm_media_error(1, 11, PM_MEDIA_WRITE_FAULT);
+  sqe_rw(sqe, 0x01, 1, 10, 4, DATA_BUF, 0);
+  expect("write fault", io(sqe), 0x0280);
+  expect("before fault written", pm_media_dontcare(1, 10, 0), 0);
+  expect("fault block dont care", pm_media_dontcare(1, 11, 0), 1);
+  expect("after fault dont care", pm_media_dontcare(1, 13, 511), 1);
+
+  sqe_rw(sqe, 0x08, 1, 10, 4, 0, 0);
+  pm_media_clear_dontcare();
+  expect("write zeroes fault", io(sqe), 0x0280);
+  expect("zeroes before fault", pm_media_read32(1, 10, 0), 0);
+}
+
+static void test_transfer_errors(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 0, 0, 0, 0, 0, 1);
+  host_fill(DATA_BUF, 4096, 2);
+
+  pm_host_err_window(DATA_BUF + 1030, 2, 1);
+  sqe_rw(sqe, 0x01, 1, 0, 4, DATA_BUF, 0);
+  expect("write data error", io(sqe), 0x0004);
+  expect("write data error block", pm_last_fail_block(), 2);
+  expect("blocks before written", pm_media_written(1, 1), 1);
+  expect("failed block unchanged", pm_media_written(1, 2), 0);
+  pm_host_err_window(DATA_BUF + 1030, 2, 0);
+
+  pm_host_err_window(READ_BUF + 600, 1, 1);
+  sqe_rw(sqe, 0x02, 1, 0, 2, READ_BUF, 0);
+  expect("read data error", io(sqe), 0x0004);
+  expect("read error block dont care", pm_host_dontcare(READ_BUF + 512), 1);
+  expect("read block 0 delivered", pm_host_dontcare(READ_BUF + 0), 0);
+  pm_host_err_window(READ_BUF + 600, 1, 0);
+  pm_host_clear_dontcare();
+
+  /* Bursts end on a beat boundary, so the window at the start of block 1
+     also fails the read of block 0 in 520-byte extended blocks. */
+  pm_set_ns(1, 1000, 0, 8, 1, 0, 0, 1);
+  host_fill(DATA_BUF, 3 * 520, 4);
+  pm_host_err_window(DATA_BUF + 520, 4, 1);
+  sqe_rw(sqe, 0x01, 1, 30, 3, DATA_BUF, 0);
+  expect("beat tail", io(sqe), 0x0004);
+  expect("beat tail block", pm_last_fail_block(), 0);
+  expect("beat tail media", pm_media_written(1, 30), 0);
+  pm_host_err_window(DATA_BUF + 520, 4, 0);
+
+  /* A window below an unaligned PRP1 in the same beat may be touched. */
+  pm_host_err_window(DATA_BUF, 4, 1);
+  sqe_rw(sqe, 0x01, 1, 30, 3, DATA_BUF + 4, 0);
+  expect("beat head", io(sqe), 0);
+  expect("beat head alt", pm_alt_status(), 0x0004);
+  expect("beat head media", pm_media_dontcare(1, 32, 0), 1);
+  pm_host_err_window(DATA_BUF, 4, 0);
+  pm_media_clear_dontcare();
+
+  /* A failing list entry for the third page of a write. */
+  pm_set_ns(1, 1000, 1, 0, 0, 0, 0, 1);
+  host_write64(LIST_BUF, DATA_BUF + 0x1000);
+  host_write64(LIST_BUF + 8, DATA_BUF + 0x2000);
+  pm_host_err_window(LIST_BUF + 8, 8, 1);
+  sqe_rw(sqe, 0x01, 1, 50, 3, DATA_BUF, LIST_BUF);
+  expect("list error", io(sqe), 0x0004);
+  expect("list error shares a beat", pm_last_fail_block(), 1);
+  expect("list error media before", pm_media_written(1, 50), 1);
+  expect("list error media", pm_media_written(1, 51), 0);
+  pm_host_err_window(LIST_BUF + 8, 8, 0);
+
+  /* An entry in the second beat: block 3 fails, blocks 1 and 2 may. */
+  host_write64(LIST_BUF + 16, DATA_BUF + 0x3000);
+  host_write64(LIST_BUF + 24, DATA_BUF + 0x4000);
+  pm_host_err_window(LIST_BUF + 16, 8, 1);
+  sqe_rw(sqe, 0x01, 1, 60, 5, DATA_BUF, LIST_BUF);
+  expect("list beat 1", io(sqe), 0x0004);
+  expect("list beat 1 block", pm_last_fail_block(), 3);
+  expect("list beat 1 block 0", pm_media_dontcare(1, 60, 0), 0);
+  expect("list beat 1 block 2", pm_media_dontcare(1, 62, 0), 1);
+  expect("list beat 1 block 3", pm_media_written(1, 63), 0);
+  pm_host_err_window(LIST_BUF + 16, 8, 0);
+  pm_media_clear_dontcare();
+  sqe_rw(sqe, 0x01, 1, 50, 3, DATA_BUF, LIST_BUF);
+
+  /* An error on an unused entry in the last 64-byte group may or may not be seen. */
+  pm_host_err_window(LIST_BUF + 32, 8, 1);
+  expect("prefetch", io(sqe), 0);
+  expect("prefetch alt", pm_alt_status(), 0x0004);
+  expect("prefetch media", pm_media_dontcare(1, 51, 0), 1);
+  expect("prefetch block 0", pm_media_dontcare(1, 50, 0), 0);
+
+  /* The same on a read leaves the whole buffer undefined. */
+  sqe_rw(sqe, 0x02, 1, 50, 3, READ_BUF, LIST_BUF);
+  host_write64(LIST_BUF, READ_BUF + 0x1000);
+  host_write64(LIST_BUF + 8, READ_BUF + 0x2000);
+  expect("prefetch read", io(sqe), 0);
+  expect("prefetch read alt", pm_alt_status(), 0x0004);
+  expect("prefetch read host", pm_host_dontcare(READ_BUF + 5), 1);
+  pm_host_err_window(LIST_BUF + 32, 8, 0);
+  pm_host_clear_dontcare();
+  expect("no alt", io(sqe), 0);
+  expect("no alt value", pm_alt_status(), PM_NO_ALT);
+}
+
+static void test_sgl(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 0, 0, 0, 0, 0, 1);
+  pm_feature("sgl", 1);
+  host_fill(DATA_BUF, 2048, 8);
+
+  /* One data block descriptor in the command. */
+  sqe_rw(sqe, 0x01, 1, 0, 2, DATA_BUF + 3, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 1024;
+  sqe[9] = 0x00 << 24;
+  expect("sgl data block", io(sqe), 0);
+  expect("sgl byte offset", pm_media_read32(1, 0, 0), pm_host_read32(DATA_BUF + 3));
+  sqe[8] = 1000;
+  expect("sgl short", io(sqe), 0x400f);
+
+  /* A last segment of two data blocks and a bit bucket on a read. */
+  host_write64(LIST_BUF, READ_BUF);
+  pm_host_write32(LIST_BUF + 8, 100);
+  pm_host_write32(LIST_BUF + 12, 0);
+  host_write64(LIST_BUF + 16, 0);
+  pm_host_write32(LIST_BUF + 24, 412);
+  pm_host_write32(LIST_BUF + 28, 0x10 << 24);
+  host_write64(LIST_BUF + 32, READ_BUF + 0x1000);
+  pm_host_write32(LIST_BUF + 40, 512);
+  pm_host_write32(LIST_BUF + 44, 0);
+  sqe_rw(sqe, 0x02, 1, 0, 2, LIST_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 48;
+  sqe[9] = 0x30 << 24;
+  expect("sgl last segment", io(sqe), 0);
+  expect("sgl first piece", pm_host_read32(READ_BUF + 96), pm_host_read32(DATA_BUF + 3 + 96));
+  expect("sgl after bucket", pm_host_read32(READ_BUF + 0x1000), pm_host_read32(DATA_BUF + 3 + 512));
+
+  sqe_rw(sqe, 0x01, 1, 0, 2, LIST_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 48;
+  sqe[9] = 0x30 << 24;
+  expect("sgl bucket on write", io(sqe), 0x4011);
+
+  /* A segment whose last descriptor chains to a last segment. */
+  host_write64(LIST_BUF2, DATA_BUF);
+  pm_host_write32(LIST_BUF2 + 8, 600);
+  pm_host_write32(LIST_BUF2 + 12, 0);
+  host_write64(LIST_BUF2 + 16, LIST_BUF2 + 0x100);
+  pm_host_write32(LIST_BUF2 + 24, 16);
+  pm_host_write32(LIST_BUF2 + 28, 0x30 << 24);
+  host_write64(LIST_BUF2 + 0x100, DATA_BUF + 0x1000);
+  pm_host_write32(LIST_BUF2 + 0x108, 424);
+  pm_host_write32(LIST_BUF2 + 0x10c, 0);
+  host_fill(DATA_BUF + 0x1000, 424, 99);
+  sqe_rw(sqe, 0x01, 1, 40, 2, LIST_BUF2, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 32;
+  sqe[9] = 0x20 << 24;
+  expect("sgl segment chain", io(sqe), 0);
+  expect("sgl chain tail", pm_media_read32(1, 41, 88), pm_host_read32(DATA_BUF + 0x1000));
+
+  pm_host_write32(LIST_BUF2 + 0x10c, 0x20 << 24);
+  pm_host_write32(LIST_BUF2 + 0x108, 16);
+  expect("sgl segment in last segment", io(sqe), 0x400d);
+
+  sqe_rw(sqe, 0x01, 1, 0, 2, DATA_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 2000;
+  expect("sgl long", io(sqe), 0x400f);
+  sqe[9] = 0x40 << 24;
+  sqe[8] = 1024;
+  expect("sgl keyed", io(sqe), 0x4011);
+  pm_feature("sgl", 0);
+}
+
+int main(void)
+{
+  test_crc();
+  test_queues();
+  test_features();
+  test_io_checks();
+  test_prp();
+  test_metadata();
+  test_protection();
+  test_protection_more();
+  test_small_build();
+  test_media_errors();
+  test_transfer_errors();
+  test_sgl();
+
+  printf("model: %d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
