@@ -586,8 +586,11 @@ the first that fails gives the status:
    * - (NLB + 1) times the data size is more than 128 KiB (MDTS 5), not Write
        Zeroes; metadata is not counted
      - Invalid Field in Command (0h/02h)
+   * - Type 1 namespace, PRCHK bit 0 set, and ILBRT is not the low 32 bits
+       of SLBA
+     - Invalid Protection Information (1h/81h)
    * - PRACT or PRCHK set on a namespace whose metadata holds no protection
-       information, or PRACT set with ``PI type`` 0 in Write Zeroes
+       information
      - ignored
 
 Flush needs a valid and active NSID, and NSID FFFF_FFFFh is Invalid Namespace
@@ -626,7 +629,10 @@ Features
      - IV [15:0], CD [16] of the vector in CDW11
      - CD 0
 
-Get Features with SEL other than 000b and every other FID go to the firmware.
+Set Features returns DW0 0, except for FID 07h. Get Features 09h for a vector
+that does not exist returns Invalid Field. The feature values return to their
+reset values at a controller reset. Get Features with SEL other than 000b and
+every other FID go to the firmware.
 Set Features with SV set on these FIDs returns Feature Identifier Not Saveable
 (1h/0Dh).
 
@@ -672,17 +678,22 @@ Data transfer
 PRP rules
 ~~~~~~~~~
 
-- PRP1 may have a dword offset into its 4 KiB page. Every later PRP entry must
-  be page aligned, and its low 12 bits are ignored.
+- PRP1 may have a dword offset into its 4 KiB page. Every later data page
+  entry must be page aligned, and its low 12 bits are ignored. PRP2 used as a
+  list pointer, and a list entry that points to the next list page, may have a
+  qword offset into their page, and their low 3 bits are ignored.
+- MPTR must be dword aligned; its low 2 bits are ignored.
 - PRP2 is unused when the transfer fits in the first page, is the second page
   when it fits in two, and otherwise points to a PRP list. A list entry whose
   position is the last of a list page (offset 4,088) points to the next list
   page when more entries are needed.
 - The transfer length is (NLB + 1) times the host bytes per block.
-- List entries are fetched ahead of use, in reads of at most 64 bytes that do
-  not cross a 4 KiB boundary. The controller may read list entries that the
-  command never uses, up to the end of the 64-byte aligned group that holds the
-  last used entry.
+- List entries are fetched ahead of use, in 16-byte aligned reads of at most
+  64 bytes that do not cross a 4 KiB boundary. The controller may read one
+  qword before the first entry and list entries that the command never uses,
+  up to the end of the 64-byte aligned group that holds the last used entry.
+- An error response to a list read fails the first block that needs an entry
+  from that read. Blocks before it complete normally.
 
 Block formats
 ~~~~~~~~~~~~~
@@ -710,8 +721,7 @@ each most significant byte first.
 - Reference tag: for types 1 and 2, block i of a command expects and is
   generated with ILBRT + i (modulo 2^32). For type 3, it expects and is
   generated with ILBRT. For type 1 the ILBRT must equal the low 32 bits of
-  SLBA when PRCHK bit 0 is set, and a mismatch completes the command with
-  Invalid Protection Information (1h/81h) before any transfer.
+  SLBA when PRCHK bit 0 is set (see `Field checks`_).
 - PRCHK bit 2 enables the guard check, bit 1 the application tag check, bit 0
   the reference tag check.
 - A block is not checked at all when its application tag is FFFFh (types 1
@@ -779,7 +789,12 @@ Status precedence
 A command returns one status. The first failing block in LBA order decides.
 Within one block the order is Data Transfer Error, then the media error
 (Unrecovered Read Error, Write Fault, Compare Failure), then the Guard,
-Application Tag and Reference Tag Check Errors (2h/82h, 2h/83h, 2h/84h).
+Application Tag and Reference Tag Check Errors (2h/82h, 2h/83h, 2h/84h). A
+Write or Compare block that fails its check on the way to the media is not
+written or compared, so it has no media error. Compare reports an unrecovered
+media read as Unrecovered Read Error, and Write Zeroes reports a media failure
+as Write Fault. After a Write Fault the failing block and the blocks after it
+hold undefined data. Unwritten media reads as zeros.
 
 Host memory use
 ---------------
