@@ -17,13 +17,13 @@ completed, the channel reports the data part to ``pln_ctx`` and is free again.
      - Role
    * - ``pln_xfer``
      - ``rtl/xfer/pln_xfer.sv``
-     - channel array, init and idle
+     - channel array, shared PRP ring and segment queues, init and idle
    * - ``pln_xfer_bind``
      - ``rtl/xfer/pln_xfer_bind.sv``
      - wait queue, entry read, derived command fields
    * - ``pln_xfer_prp``
      - ``rtl/xfer/pln_xfer_prp.sv``
-     - PRP walker of one channel: list prefetch ring and segment queue
+     - PRP walker of one channel: list prefetch and segment generation
    * - ``pln_xfer_chan``
      - ``rtl/xfer/pln_xfer_chan.sv``
      - block counters, error state and completion of one channel
@@ -93,16 +93,16 @@ PRP walker
 
 Each channel has its own walker. The segment generator cuts the host byte
 stream of each block at 4 KiB page boundaries and queues the segments (address,
-bytes, end of block) in an eight-entry FIFO. The metadata of a separate buffer
-is cut the same way. PRP1 and MPTR are used with their low two address bits
-cleared, and list entries with their page offset cleared.
+bytes, end of block) in the channel's eight-entry segment queue. The metadata
+of a separate buffer is cut the same way. PRP1 and MPTR are used with their low
+two address bits cleared, and list entries with their page offset cleared.
 
-List entries are prefetched into a ring of eight 128-bit rows per channel (a
-one-read one-write RAM, two entries a row). A list read covers up to four beats
-(64 bytes), starts at the list address rounded down to 16 bytes and never
-crosses the end of a list page. Ring rows are taken when the read is planned,
-so returned beats are always accepted (``lrsp_ready`` is tied high). Each
-returned beat is sorted qword by qword:
+List entries are prefetched into the channel's ring of eight 128-bit rows (two
+entries a row). A list read covers up to four beats (64 bytes), starts at the
+list address rounded down to 16 bytes and never crosses the end of a list
+page. Ring rows are taken when the read is planned, so returned beats are
+always accepted (``lrsp_ready`` is tied high). Each returned beat is sorted
+qword by qword:
 
 - the low qword of the first beat after a start or a chain is skipped when the
   list address is odd in qwords;
@@ -114,6 +114,43 @@ returned beat is sorted qword by qword:
 Prefetching stops at the end of a list page until its pointer qword returns,
 so a list page costs one host latency. A walker issues no list read and
 queues no new segment once its channel has stopped after a data error.
+
+The entry count that steers the sorting is compared only against the
+constants 0, 1 and 2, and both possible decrements are formed beside the
+compares, so the sorting and the count update fit one cycle.
+
+Shared storage
+--------------
+
+The rings and the segment queues of all channels are two one-read one-write
+RAMs in ``pln_xfer``, addressed by channel and row, so each maps onto register
+file macros. The pointers and counts stay in flops per channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits
+     - Write port
+     - Read port
+   * - PRP ring
+     - 64 x 128
+     - list beats (one channel a cycle), a mask per qword
+     - round robin over walkers that need a page, data a cycle later
+   * - Segment queues
+     - 64 x 78
+     - round robin over generators with a segment and room, written a cycle
+       later from a register
+     - round robin over channels whose head register is empty
+
+A walker reads the ring once per memory page, so waiting for the read port
+costs nothing measurable. Each channel shows its oldest segment from a head
+register, which the scheduler and the write issue stage read directly. The
+head is refilled only once it is empty, so one channel can give a segment
+every third cycle. A segment carries at least one dword and usually a whole
+page, and a 4 KiB block needs one to three of them. Segments still queued when
+a channel finishes after a failure are counted by the queue, not by the head,
+so the channel waits for all of them to be popped.
 
 Block flow
 ----------
@@ -170,7 +207,7 @@ Errors
 
 The first failing block wins. Among failures of one block a Data Transfer Error
 wins over a protection error. Failures are merged into the channel's first
-error over three cycles, and the channel waits for the merge before it sends
+error over four cycles, and the channel waits for the merge before it sends
 its event.
 
 .. list-table::
@@ -191,8 +228,9 @@ its event.
        and ``flag`` = 1, and nothing after it
    * - list read error (read)
      - the first block whose page is lost
-     - ``be_if.cancel`` after the credits of the earlier blocks; those blocks
-       complete normally
+     - ``be_if.cancel`` once every earlier block is credited and whole in
+       staging, because the backend drops credited blocks that it has not
+       started; those blocks complete normally
    * - ``pi_if.res`` failure (write)
      - ``res.blk``
      - as for ``derr``, without the flag
@@ -206,9 +244,10 @@ its event.
 Rules for verification
 ----------------------
 
-- ``pln_dma`` must raise ``derr`` for a read no later than the ``stage_if.blk``
-  pulse of the block that contains it. A ``derr`` after that pulse is charged
-  to the next block.
+- ``pln_dma`` must raise ``derr`` for a read after the ``stage_if.blk`` pulses
+  of the channel's earlier blocks and no later than the pulse of the block
+  that contains it. The failing block is found by counting these pulses, so a
+  ``derr`` outside that window is charged to a neighbouring block.
 - A list beat with ``lrsp_err`` loses both its qwords. Entries in later beats
   are not used, because the walker stops at the first missing page.
 - Blocks reserved after a write failure and never read are read out of staging

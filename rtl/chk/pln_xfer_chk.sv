@@ -1,48 +1,60 @@
 // Handshake and request-format rules at the boundary of pln_xfer.
 module pln_xfer_chk
   import pln_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    init,
-    input logic    [  NumChan-1:0] chan_busy,
-    input logic                    xrd_valid,
-    input logic                    xrd_ready,
-    input logic                    xrd_list,
-    input logic    [    AddrW-1:0] xrd_addr,
-    input logic    [     LenW-1:0] xrd_bytes,
-    input logic    [    ChanW-1:0] xrd_chan,
-    input logic                    xrd_blk_last,
-    input logic                    xwr_valid,
-    input logic                    xwr_ready,
-    input logic    [    AddrW-1:0] xwr_addr,
-    input logic    [     LenW-1:0] xwr_bytes,
-    input logic    [    ChanW-1:0] xwr_chan,
-    input logic                    xwr_blk_last,
-    input logic                    lrsp_valid,
-    input logic    [    ChanW-1:0] lrsp_chan,
-    input logic                    wdone_valid,
-    input logic    [    ChanW-1:0] wdone_chan,
-    input logic                    rsv_valid,
-    input logic                    rsv_ready,
-    input logic    [    ChanW-1:0] rsv_chan,
-    input logic    [BlkPagesW-1:0] rsv_pages,
-    input logic                    blk_valid,
-    input logic    [    ChanW-1:0] blk_chan,
-    input logic                    job_valid,
-    input logic                    job_ready,
-    input pi_job_t                 job,
-    input logic                    res_valid,
-    input logic    [    ChanW-1:0] res_chan,
-    input logic                    credit_valid,
-    input logic                    credit_ready,
-    input logic    [     CtxW-1:0] credit_tag,
-    input logic                    cancel_valid,
-    input logic                    cancel_ready,
-    input logic    [     CtxW-1:0] cancel_tag,
-    input logic                    xev_valid,
-    input logic                    xev_ready,
-    input ctx_ev_t                 xev
+#(
+    parameter  int unsigned SegDepth = 8,
+    localparam int unsigned SegCntW  = $clog2(SegDepth + 1)
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 init,
+    input logic    [  NumChan-1:0]              chan_busy,
+    input logic                                 xrd_valid,
+    input logic                                 xrd_ready,
+    input logic                                 xrd_list,
+    input logic    [    AddrW-1:0]              xrd_addr,
+    input logic    [     LenW-1:0]              xrd_bytes,
+    input logic    [    ChanW-1:0]              xrd_chan,
+    input logic                                 xrd_blk_last,
+    input logic                                 xwr_valid,
+    input logic                                 xwr_ready,
+    input logic    [    AddrW-1:0]              xwr_addr,
+    input logic    [     LenW-1:0]              xwr_bytes,
+    input logic    [    ChanW-1:0]              xwr_chan,
+    input logic                                 xwr_blk_last,
+    input logic                                 lrsp_valid,
+    input logic    [    ChanW-1:0]              lrsp_chan,
+    input logic                                 wdone_valid,
+    input logic    [    ChanW-1:0]              wdone_chan,
+    input logic                                 rsv_valid,
+    input logic                                 rsv_ready,
+    input logic    [    ChanW-1:0]              rsv_chan,
+    input logic    [BlkPagesW-1:0]              rsv_pages,
+    input logic                                 blk_valid,
+    input logic    [    ChanW-1:0]              blk_chan,
+    input logic                                 job_valid,
+    input logic                                 job_ready,
+    input pi_job_t                              job,
+    input logic                                 res_valid,
+    input logic    [    ChanW-1:0]              res_chan,
+    input logic                                 credit_valid,
+    input logic                                 credit_ready,
+    input logic    [     CtxW-1:0]              credit_tag,
+    input logic                                 cancel_valid,
+    input logic                                 cancel_ready,
+    input logic    [     CtxW-1:0]              cancel_tag,
+    input logic                                 xev_valid,
+    input logic                                 xev_ready,
+    input ctx_ev_t                              xev,
+    input logic    [  NumChan-1:0]              ring_wr,
+    input logic    [  NumChan-1:0]              ring_rd_gnt,
+    input logic    [  NumChan-1:0]              ring_rd_req,
+    input logic    [  NumChan-1:0][SegCntW-1:0] seg_count,
+    input logic    [  NumChan-1:0][SegCntW-1:0] seg_stored,
+    input logic    [  NumChan-1:0]              seg_fetch,
+    input logic    [  NumChan-1:0]              seg_writing,
+    input logic    [  NumChan-1:0]              seg_valid,
+    input logic    [  NumChan-1:0]              emit_ready
 );
 
   default clocking cb @(posedge clk);
@@ -96,9 +108,33 @@ module pln_xfer_chk
   a_job_bound :
   assert property (job_valid |-> job.nodata || !$isunknown(job));
 
+  // SHARED RING AND SEGMENT QUEUES
+  a_ring_one_writer :
+  assert property ($onehot0(ring_wr));
+  a_ring_writer_chan :
+  assert property (ring_wr != '0 |-> lrsp_valid && ring_wr[lrsp_chan]);
+  a_ring_one_reader :
+  assert property ($onehot0(ring_rd_gnt) && ((ring_rd_gnt & ~ring_rd_req) == '0));
+  a_seg_one_writer :
+  assert property ($onehot0(emit_ready));
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_seg
+    a_seg_count_bound :
+    assert property (seg_count[c] <= SegCntW'(SegDepth));
+    a_seg_count_parts :
+    assert property (seg_count[c] == seg_stored[c] + SegCntW'(seg_writing[c]) +
+                     SegCntW'(seg_fetch[c]) + SegCntW'(seg_valid[c]));
+    a_seg_head_free :
+    assert property (seg_fetch[c] |-> !seg_valid[c]);
+    a_seg_no_push_full :
+    assert property (seg_count[c] == SegCntW'(SegDepth) |-> !emit_ready[c]);
+  end
+
 endmodule
 
-bind pln_xfer pln_xfer_chk u_pln_xfer_chk (
+bind pln_xfer pln_xfer_chk #(
+    .SegDepth(SegDepth)
+) u_pln_xfer_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .init        (ctrl_if.init_req || init),
@@ -139,5 +175,14 @@ bind pln_xfer pln_xfer_chk u_pln_xfer_chk (
     .cancel_tag  (be_if.cancel_tag),
     .xev_valid   (ctx_if.xev_valid),
     .xev_ready   (ctx_if.xev_ready),
-    .xev         (ctx_if.xev)
+    .xev         (ctx_if.xev),
+    .ring_wr     (ring_wr),
+    .ring_rd_gnt (ring_rd_gnt),
+    .ring_rd_req (ring_rd_req),
+    .seg_count   (seg_count),
+    .seg_stored  (seg_stored),
+    .seg_fetch   (seg_fetch),
+    .seg_writing (seg_writing),
+    .seg_valid   (seg_valid),
+    .emit_ready  (emit_ready)
 );

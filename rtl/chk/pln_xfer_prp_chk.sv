@@ -11,7 +11,7 @@ module pln_xfer_prp_chk
     input logic [  RowW:0] rows_used,
     input logic [  RowW:0] outstanding,
     input logic            lrsp_valid,
-    input logic            seg_valid,
+    input logic            seg_valid,    // a segment is queued
     input logic [    11:0] seg_off,
     input logic [LenW-1:0] seg_bytes
 );
@@ -38,7 +38,7 @@ bind pln_xfer_prp pln_xfer_prp_chk #(
     .rows_used  (rows_used),
     .outstanding(outstanding),
     .lrsp_valid (lrsp_valid),
-    .seg_valid  (seg_valid),
-    .seg_off    (seg_addr[11:0]),
-    .seg_bytes  (seg_bytes)
+    .seg_valid  (emit),
+    .seg_off    (emit_addr[11:0]),
+    .seg_bytes  (cut)
 );

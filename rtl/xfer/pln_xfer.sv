@@ -17,6 +17,10 @@ module pln_xfer
 );
 
   localparam int unsigned EntW = 20;
+  localparam int unsigned RingRows = 8;  // rows of 128 bits per channel
+  localparam int unsigned RowW = $clog2(RingRows);
+  localparam int unsigned SegDepth = 8;  // segments per channel, a power of two
+  localparam int unsigned SegW = AddrW + LenW + 1;
 
   logic                                    init;
 
@@ -54,6 +58,18 @@ module pln_xfer
   logic     [  NumChan-1:0]                list_quiet;
   logic     [  NumChan-1:0]                list_stop;
   logic     [  NumChan-1:0]                list_fail;
+  logic     [  NumChan-1:0]                ring_rd_req;
+  logic     [  NumChan-1:0]                ring_rd_gnt;
+  logic     [  NumChan-1:0][     RowW-1:0] ring_rd_row;
+  logic     [  NumChan-1:0]                ring_wr;
+  logic     [  NumChan-1:0][     RowW-1:0] ring_wr_row;
+  logic     [  NumChan-1:0][          1:0] ring_wr_qw;
+  logic     [    DataW-1:0]                ring_rd_data;
+  logic     [  NumChan-1:0]                emit_valid;
+  logic     [  NumChan-1:0]                emit_ready;
+  logic     [  NumChan-1:0][     SegW-1:0] emit_data;
+  logic     [  NumChan-1:0]                seg_held;
+  logic     [  NumChan-1:0][     SegW-1:0] seg_data;
   logic     [  NumChan-1:0]                seg_valid;
   logic     [  NumChan-1:0]                seg_pop;
   logic     [  NumChan-1:0]                seg_flush;
@@ -153,34 +169,41 @@ module pln_xfer
     assign walker_clr[c]   = init || release_chan[c];
     assign release_chan[c] = xev_take[c];
 
-    pln_xfer_prp u_prp (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clr       (walker_clr[c]),
-        .load      (load[c]),
-        .prp1      (ld_prp1),
-        .prp2      (ld_prp2),
-        .mptr      (ld_mptr),
-        .entries   (ld_entries),
-        .prp_bytes (ld_prp_bytes),
-        .meta_bytes(ld_meta_bytes),
-        .nblk      (ld_nblk),
-        .stop      (list_stop[c]),
-        .lrd_req   (lrd_req[c]),
-        .lrd_take  (lrd_take[c]),
-        .lrd_addr  (lrd_addr[c]),
-        .lrd_bytes (lrd_bytes[c]),
-        .lrsp_valid(lrsp_valid[c]),
-        .lrsp_data (dma_if.lrsp_data),
-        .lrsp_err  (dma_if.lrsp_err),
-        .quiet     (list_quiet[c]),
-        .seg_valid (seg_valid[c]),
-        .seg_pop   (seg_pop[c]),
-        .seg_addr  (seg_addr[c]),
-        .seg_bytes (seg_bytes[c]),
-        .seg_last  (seg_last[c]),
-        .seg_blk   (seg_blk[c]),
-        .list_fail (list_fail[c])
+    pln_xfer_prp #(
+        .RingRows(RingRows)
+    ) u_prp (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clr         (walker_clr[c]),
+        .load        (load[c]),
+        .prp1        (ld_prp1),
+        .prp2        (ld_prp2),
+        .mptr        (ld_mptr),
+        .entries     (ld_entries),
+        .prp_bytes   (ld_prp_bytes),
+        .meta_bytes  (ld_meta_bytes),
+        .nblk        (ld_nblk),
+        .stop        (list_stop[c]),
+        .lrd_req     (lrd_req[c]),
+        .lrd_take    (lrd_take[c]),
+        .lrd_addr    (lrd_addr[c]),
+        .lrd_bytes   (lrd_bytes[c]),
+        .lrsp_valid  (lrsp_valid[c]),
+        .lrsp_chain  (dma_if.lrsp_data[DataW-1:64]),
+        .lrsp_err    (dma_if.lrsp_err),
+        .quiet       (list_quiet[c]),
+        .ring_rd_req (ring_rd_req[c]),
+        .ring_rd_gnt (ring_rd_gnt[c]),
+        .ring_rd_row (ring_rd_row[c]),
+        .ring_rd_data(ring_rd_data),
+        .ring_wr     (ring_wr[c]),
+        .ring_wr_row (ring_wr_row[c]),
+        .ring_wr_qw  (ring_wr_qw[c]),
+        .seg_valid   (emit_valid[c]),
+        .seg_ready   (emit_ready[c]),
+        .seg_data    (emit_data[c]),
+        .seg_blk     (seg_blk[c]),
+        .list_fail   (list_fail[c])
     );
 
     pln_xfer_chan #(
@@ -204,7 +227,7 @@ module pln_xfer
         .seg_blk    (seg_blk[c]),
         .list_fail  (list_fail[c]),
         .list_quiet (list_quiet[c]),
-        .seg_left   (seg_valid[c]),
+        .seg_left   (seg_held[c]),
         .seg_flush  (seg_flush[c]),
         .list_stop  (list_stop[c]),
         .rsv_req    (rsv_req[c]),
@@ -237,6 +260,176 @@ module pln_xfer
         .xev_take   (xev_take[c])
     );
   end
+
+  // SHARED SEGMENT QUEUES
+  // The walkers' segments wait in one RAM of SegDepth rows per channel, and
+  // each channel shows its oldest segment from a head register. A head is
+  // refilled only once it is empty, so a channel gives a segment every third
+  // cycle at most, while a block needs one to three.
+  localparam int unsigned SegPtrW = $clog2(SegDepth);
+  localparam int unsigned SegCntW = $clog2(SegDepth + 1);
+
+  logic [NumChan-1:0][SegCntW-1:0] seg_count;  // write stage, RAM, read and head
+  logic [NumChan-1:0][SegCntW-1:0] seg_stored;  // in the RAM
+  logic [NumChan-1:0][SegPtrW-1:0] seg_wr_ptr;
+  logic [NumChan-1:0][SegPtrW-1:0] seg_rd_ptr;
+  logic [NumChan-1:0] seg_fetch;  // the head loads from the RAM next cycle
+  logic [NumChan-1:0] seg_wr_req;
+  logic [NumChan-1:0] seg_rd_req;
+  logic [NumChan-1:0] seg_rd_gnt;
+  logic [NumChan-1:0] seg_take;
+  logic [NumChan-1:0] seg_writing;  // the write stage holds a segment of the channel
+  logic [ChanW-1:0] seg_wr_chan;
+  logic [ChanW-1:0] seg_rd_chan;
+  logic seg_wr_any;
+  logic seg_rd_any;
+  logic [SegW-1:0] seg_rd_data;
+
+  // WRITE STAGE
+  logic wq_valid;
+  logic [ChanW-1:0] wq_chan;
+  logic [SegPtrW-1:0] wq_row;
+  logic [SegW-1:0] wq_data;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      seg_wr_req[c] = emit_valid[c] && (seg_count[c] != SegCntW'(SegDepth));
+      seg_rd_req[c] = (seg_stored[c] != '0) && !seg_fetch[c] && !seg_valid[c];
+      seg_take[c] = seg_valid[c] && seg_pop[c];
+      seg_held[c] = (seg_count[c] != '0);
+      seg_writing[c] = wq_valid && (wq_chan == ChanW'(c));
+    end
+  end
+
+  // Several walkers can emit in one cycle, so the write port is granted
+  // round robin as well as the read port.
+  pln_rr_arb #(
+      .Num(NumChan)
+  ) u_seg_wr_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (seg_wr_req),
+      .take     (1'b1),
+      .gnt      (emit_ready),
+      .gnt_idx  (seg_wr_chan),
+      .gnt_valid(seg_wr_any)
+  );
+
+  pln_rr_arb #(
+      .Num(NumChan)
+  ) u_seg_rd_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (seg_rd_req),
+      .take     (1'b1),
+      .gnt      (seg_rd_gnt),
+      .gnt_idx  (seg_rd_chan),
+      .gnt_valid(seg_rd_any)
+  );
+
+  // The granted segment is registered before the RAM, because the grant and
+  // the channel select leave too little of the cycle for the macro's setup.
+  // A segment counts as stored only once it is written, so it is never read
+  // in the cycle of its write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) wq_valid <= 1'b0;
+    else wq_valid <= seg_wr_any && !walker_clr[seg_wr_chan];
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_wr_any) begin
+      wq_chan <= seg_wr_chan;
+      wq_row  <= seg_wr_ptr[seg_wr_chan];
+      wq_data <= emit_data[seg_wr_chan];
+    end
+  end
+
+  pln_ram_1r1w #(
+      .Depth(NumChan * SegDepth),
+      .Width(SegW)
+  ) u_seg_ram (
+      .clk    (clk),
+      .rd_en  (rst_n && seg_rd_any),
+      .rd_addr({seg_rd_chan, seg_rd_ptr[seg_rd_chan]}),
+      .rd_data(seg_rd_data),
+      .wr_en  (rst_n && wq_valid),
+      .wr_addr({wq_chan, wq_row}),
+      .wr_mask('1),
+      .wr_data(wq_data)
+  );
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_seg
+    always_ff @(posedge clk) begin
+      if (!rst_n || walker_clr[c]) begin
+        seg_count[c]  <= '0;
+        seg_stored[c] <= '0;
+        seg_wr_ptr[c] <= '0;
+        seg_rd_ptr[c] <= '0;
+        seg_fetch[c]  <= 1'b0;
+        seg_valid[c]  <= 1'b0;
+      end else begin
+        seg_count[c]  <= seg_count[c] + SegCntW'(emit_ready[c]) - SegCntW'(seg_take[c]);
+        seg_stored[c] <= seg_stored[c] + SegCntW'(seg_writing[c]) - SegCntW'(seg_rd_gnt[c]);
+        seg_fetch[c]  <= seg_rd_gnt[c];
+        if (emit_ready[c]) seg_wr_ptr[c] <= seg_wr_ptr[c] + 1'b1;
+        if (seg_rd_gnt[c]) seg_rd_ptr[c] <= seg_rd_ptr[c] + 1'b1;
+        if (seg_fetch[c]) seg_valid[c] <= 1'b1;
+        else if (seg_take[c]) seg_valid[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (seg_fetch[c]) seg_data[c] <= seg_rd_data;
+    end
+
+    assign {seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
+  end
+
+  // SHARED PRP RING
+  // Every channel owns RingRows rows of one RAM. List beats arrive for one
+  // channel at a time, so the write port needs no arbitration. A walker reads
+  // once per memory page, and the read port is granted round robin.
+  logic [     ChanW-1:0] ring_rd_chan;
+  logic                  ring_rd_any;
+  logic                  ring_rd_en;
+  logic                  ring_wr_en;
+  logic [ChanW+RowW-1:0] ring_rd_addr;
+  logic [ChanW+RowW-1:0] ring_wr_addr;
+  logic [           1:0] ring_wr_sel;
+
+  pln_rr_arb #(
+      .Num(NumChan)
+  ) u_ring_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (ring_rd_req),
+      .take     (1'b1),
+      .gnt      (ring_rd_gnt),
+      .gnt_idx  (ring_rd_chan),
+      .gnt_valid(ring_rd_any)
+  );
+
+  // The enables are held low in reset, where the walker flops behind them
+  // may still be unknown.
+  assign ring_rd_en   = rst_n && ring_rd_any;
+  assign ring_rd_addr = {ring_rd_chan, ring_rd_row[ring_rd_chan]};
+  assign ring_wr_en   = rst_n && (ring_wr != '0);
+  assign ring_wr_addr = {dma_if.lrsp_chan, ring_wr_row[dma_if.lrsp_chan]};
+  assign ring_wr_sel  = ring_wr_qw[dma_if.lrsp_chan];
+
+  pln_ram_1r1w #(
+      .Depth(NumChan * RingRows),
+      .Width(DataW)
+  ) u_ring (
+      .clk    (clk),
+      .rd_en  (ring_rd_en),
+      .rd_addr(ring_rd_addr),
+      .rd_data(ring_rd_data),
+      .wr_en  (ring_wr_en),
+      .wr_addr(ring_wr_addr),
+      .wr_mask({{(DataW / 2) {ring_wr_sel[1]}}, {(DataW / 2) {ring_wr_sel[0]}}}),
+      .wr_data(dma_if.lrsp_data)
+  );
 
   // SCHEDULER
   pln_xfer_sched u_sched (

@@ -163,7 +163,10 @@ module pln_xfer_chan
     job.lbatm    = lbatm;
   end
 
-  assign cancel_req = busy && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt);
+  // The backend drops credited blocks that it has not started when the cancel
+  // arrives, so the cancel waits until every credited block is in staging.
+  assign cancel_req = busy && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt) &&
+      (stg_cnt == cred_cnt);
 
   // COMPLETION
   assign jobs_target = (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
@@ -305,9 +308,11 @@ module pln_xfer_chan
       f_res    <= '0;
       f_pair_a <= '0;
       f_pair_b <= '0;
+      f_new    <= '0;
     end else begin
       f_pair_a <= pick(f_derr, f_list);
       f_pair_b <= pick(f_wdone, f_res);
+      f_new <= pick(f_pair_a, f_pair_b);
       f_derr <= '{valid: derr_now, status: ST_DATA_XFER_ERROR, blk: stg_cnt[BlkW-1:0]};
       f_list <= '{valid: list_now, status: ST_DATA_XFER_ERROR, blk: seg_cnt[BlkW-1:0]};
       f_wdone <= '{
@@ -321,8 +326,7 @@ module pln_xfer_chan
 
   assign f_cur = '{valid: err_valid, status: err_status, blk: err_blk};
   assign fail_flight = f_derr.valid || f_list.valid || f_wdone.valid || f_res.valid ||
-      f_pair_a.valid || f_pair_b.valid;
-  assign f_new = pick(f_pair_a, f_pair_b);
+      f_pair_a.valid || f_pair_b.valid || f_new.valid;
   assign f_next = pick(f_cur, f_new);
 
   always_ff @(posedge clk) begin

@@ -1,15 +1,16 @@
-// PRP walker of one DMA channel: list prefetch into a small ring and host segment generation.
+// PRP walker of one DMA channel: list prefetch into the shared ring and host segment generation.
 module pln_xfer_prp
   import pln_pkg::*;
 #(
     parameter  int unsigned RingRows = 8,
-    parameter  int unsigned SegDepth = 8,
+    localparam int unsigned RowW     = $clog2(RingRows),
+    localparam int unsigned SegW     = AddrW + LenW + 1,
     localparam int unsigned EntW     = 20,
     localparam int unsigned PageNumW = AddrW - 12
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             clr,         // channel released or init
+    input  logic             clr,           // channel released or init
     // COMMAND LOAD
     input  logic             load,
     // Address bits below dword (PRP1, MPTR) and qword (PRP2) alignment are ignored.
@@ -18,34 +19,41 @@ module pln_xfer_prp
     input  logic [AddrW-1:0] prp2,
     input  logic [AddrW-1:0] mptr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [ EntW-1:0] entries,     // PRP entries after PRP1
-    input  logic [ LenW-1:0] prp_bytes,   // bytes of a block in the PRP stream
-    input  logic [      6:0] meta_bytes,  // bytes of a block in the metadata buffer, 0 if none
-    input  logic [ BlkW-1:0] nblk,        // blocks minus one
-    input  logic             stop,        // issue no more list reads or segments
+    input  logic [ EntW-1:0] entries,       // PRP entries after PRP1
+    input  logic [ LenW-1:0] prp_bytes,     // bytes of a block in the PRP stream
+    input  logic [      6:0] meta_bytes,    // bytes of a block in the metadata buffer, 0 if none
+    input  logic [ BlkW-1:0] nblk,          // blocks minus one
+    input  logic             stop,          // issue no more list reads or segments
     // LIST READS
     output logic             lrd_req,
     input  logic             lrd_take,
     output logic [AddrW-1:0] lrd_addr,
     output logic [ LenW-1:0] lrd_bytes,
-    input  logic             lrsp_valid,  // beat of this channel
-    input  logic [DataW-1:0] lrsp_data,
+    input  logic             lrsp_valid,    // beat of this channel
+    input  logic [AddrW-1:0] lrsp_chain,    // high qword of the beat
     input  logic             lrsp_err,
-    output logic             quiet,       // no list read pending or outstanding
+    output logic             quiet,         // no list read pending or outstanding
+    // RING
+    output logic             ring_rd_req,
+    input  logic             ring_rd_gnt,
+    output logic [ RowW-1:0] ring_rd_row,
+    // List entries carry no page offset.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [DataW-1:0] ring_rd_data,  // row granted the cycle before
+    // verilator lint_on UNUSEDSIGNAL
+    output logic             ring_wr,
+    output logic [ RowW-1:0] ring_wr_row,
+    output logic [      1:0] ring_wr_qw,    // qwords of the beat that hold entries
     // SEGMENTS
     output logic             seg_valid,
-    input  logic             seg_pop,
-    output logic [AddrW-1:0] seg_addr,
-    output logic [ LenW-1:0] seg_bytes,
-    output logic             seg_last,
-    output logic             seg_blk,     // pulse: the last segment of a block was queued
-    output logic             list_fail    // pulse: the next page is lost to a list read error
+    input  logic             seg_ready,
+    output logic [ SegW-1:0] seg_data,      // address, bytes, last of the block
+    output logic             seg_blk,       // pulse: the last segment of a block was queued
+    output logic             list_fail      // pulse: the next page is lost to a list read error
 );
 
-  localparam int unsigned RowW = $clog2(RingRows);
   localparam int unsigned RingQw = 2 * RingRows;
   localparam int unsigned QwW = RowW + 1;
-  localparam int unsigned SegW = AddrW + LenW + 1;
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
   localparam int unsigned PageHalfW = PageNumW / 2;
 
@@ -92,12 +100,9 @@ module pln_xfer_prp
   logic                lerr;
   // List entries carry no page offset and the chain pointer is qword aligned.
   // verilator lint_off UNUSEDSIGNAL
-  logic [   DataW-1:0] ram_rdata;
   logic [   AddrW-1:0] chain_addr;
   // verilator lint_on UNUSEDSIGNAL
   logic                ram_rd;
-  logic                ring_rd;
-  logic                ring_wr;
   logic                head_full;
   logic                head_entry;
   logic                head_skip;
@@ -137,7 +142,12 @@ module pln_xfer_prp
   logic                       lo_entry;
   logic                       hi_entry;
   logic                       hi_chain;
-  logic        [    EntW-1:0] r_left_mid;
+  logic                       left_zero;
+  logic                       left_one;
+  logic                       left_two;
+  logic        [    EntW-1:0] left_less1;
+  logic        [    EntW-1:0] left_less2;
+  logic        [    EntW-1:0] r_left_next;
 
   // SEGMENT EMIT
   logic        [    LenW-1:0] cut;
@@ -149,9 +159,6 @@ module pln_xfer_prp
   logic                       part_end;
   logic                       blk_end;
   logic                       emit;
-  logic                       sf_in_ready;
-  logic        [    SegW-1:0] sf_in;
-  logic        [    SegW-1:0] sf_out;
   logic        [   AddrW-1:0] emit_addr;
   logic                       fail_now;
 
@@ -164,33 +171,12 @@ module pln_xfer_prp
   assign part_end = g_meta ? m_end : d_end;
   assign cut = g_meta ? (m_end ? m_rem : m_room) : (d_end ? g_rem : g_room);
   assign blk_end = part_end && (g_meta || (c_meta_bytes == '0));
-  assign emit = g_active && sf_in_ready && !stop && (g_meta ? !(m_inc || m_carry) : g_page_ok);
+  assign seg_valid = g_active && !stop && (g_meta ? !(m_inc || m_carry) : g_page_ok);
+  assign emit = seg_valid && seg_ready;
   assign emit_addr = g_meta ? {m_page, m_off} : {g_page, g_off};
   assign np_take = g_active && !g_meta && !g_page_ok && np_valid;
 
-  // SEGMENT QUEUE
-  assign sf_in = {emit_addr, cut, blk_end};
-
-  pln_fifo #(
-      .Width(SegW),
-      .Depth(SegDepth)
-  ) u_seg_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr),
-      .in_valid (emit),
-      .in_ready (sf_in_ready),
-      .in_data  (sf_in),
-      .out_valid(seg_valid),
-      .out_ready(seg_pop),
-      .out_data (sf_out),
-      // The FIFO's unused outputs are left open.
-      // verilator lint_off PINCONNECTEMPTY
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  assign {seg_addr, seg_bytes, seg_last} = sf_out;
+  assign seg_data = {emit_addr, cut, blk_end};
 
   // GENERATOR
   always_ff @(posedge clk) begin
@@ -309,7 +295,7 @@ module pln_xfer_prp
     end else begin
       list_fail <= fail_now;
       if (fail_now) failed <= 1'b1;
-      rd_busy <= ram_rd;
+      rd_busy <= ram_rd && ring_rd_gnt;
       if (np_take) np_valid <= 1'b0;
       if (np_direct) begin
         np_valid <= 1'b1;
@@ -318,49 +304,48 @@ module pln_xfer_prp
       end
       if (rd_busy) begin
         np_valid <= 1'b1;
-        np_page  <= rd_q[0] ? ram_rdata[DataW-1:64+12] : ram_rdata[63:12];
+        np_page  <= rd_q[0] ? ring_rd_data[DataW-1:64+12] : ring_rd_data[63:12];
         pg_cnt   <= pg_cnt + 1'b1;
       end
       if (head_done) rd_q <= rd_q + 1'b1;
     end
   end
 
-  // RING STORAGE
-  // The enables are held low in reset, where the flops behind them may
-  // still be unknown.
-  assign ring_rd = rst_n && ram_rd;
-  assign ring_wr = rst_n && lrsp_valid && !lrsp_err;
-
-  pln_ram_1r1w #(
-      .Depth(RingRows),
-      .Width(DataW)
-  ) u_ring (
-      .clk    (clk),
-      .rd_en  (ring_rd),
-      .rd_addr(rd_q[QwW-1:1]),
-      .rd_data(ram_rdata),
-      .wr_en  (ring_wr),
-      .wr_addr(wr_row),
-      .wr_mask({{64{hi_entry}}, {64{lo_entry}}}),
-      .wr_data(lrsp_data)
-  );
+  // RING ACCESS
+  assign ring_rd_req = ram_rd;
+  assign ring_rd_row = rd_q[QwW-1:1];
+  assign ring_wr = lrsp_valid && !lrsp_err;
+  assign ring_wr_row = wr_row;
+  assign ring_wr_qw = {hi_entry, lo_entry};
 
   // RETURN CLASSIFICATION
   // The high qword at offset 4088 is the next list pointer whenever more
-  // than one entry is still to come.
-  assign lo_entry   = !r_skip_low && (r_left != '0);
-  assign r_left_mid = r_left - EntW'(lo_entry);
-  assign hi_chain   = (r_off[11:4] == 8'hFF) && (r_left_mid > EntW'(1));
-  assign hi_entry   = (r_left_mid != '0) && !hi_chain;
-  assign chain_addr = lrsp_data[DataW-1:64];
+  // than one entry is still to come. The compares use small constants on
+  // r_left and both decrements run beside them, so only a select follows.
+  assign left_zero = (r_left == '0);
+  assign left_one = (r_left == EntW'(1));
+  assign left_two = (r_left == EntW'(2));
+  assign left_less1 = r_left - EntW'(1);
+  assign left_less2 = r_left - EntW'(2);
+  assign lo_entry = !r_skip_low && !left_zero;
+  assign hi_chain = (r_off[11:4] == 8'hFF) &&
+      (lo_entry ? !(left_one || left_two) : !(left_zero || left_one));
+  assign hi_entry = !hi_chain && (lo_entry ? !left_one : !left_zero);
+  assign chain_addr = lrsp_chain;
+
+  always_comb begin
+    r_left_next = r_left;
+    if (lo_entry && hi_entry) r_left_next = left_less2;
+    else if (lo_entry || hi_entry) r_left_next = left_less1;
+  end
 
   // PREFETCH PLANNING
   // A list page is planned once. Its entries end at qword f_off + f_left, or
   // at the page end, with the last qword a chain pointer, when f_off + f_left
   // passes 512. Reads then step through the page in beats.
-  assign free_rows  = (RowW + 1)'(RingRows) - rows_used;
-  assign p_sum      = (EntW + 1)'(f_off) + (EntW + 1)'(f_left);
-  assign p_span     = pg_end - {1'b0, f_beat};
+  assign free_rows = (RowW + 1)'(RingRows) - rows_used;
+  assign p_sum     = (EntW + 1)'(f_off) + (EntW + 1)'(f_left);
+  assign p_span    = pg_end - {1'b0, f_beat};
 
   always_comb begin
     p_beats = 3'd4;
@@ -440,7 +425,7 @@ module pln_xfer_prp
           q_full[{wr_row, 1'b1}]  <= 1'b1;
           q_entry[{wr_row, 1'b0}] <= lo_entry;
           q_entry[{wr_row, 1'b1}] <= hi_entry;
-          r_left                  <= r_left_mid - EntW'(hi_entry);
+          r_left                  <= r_left_next;
         end
         if (!lrsp_err && hi_chain) begin
           pg_state   <= PG_CALC;

@@ -67,6 +67,7 @@ module tb_xfer;
     int unsigned due;
     int unsigned chan;
     bit          err;
+    int unsigned after;  // staged blocks of the channel before a read error
   } event_t;
 
   typedef struct {
@@ -95,6 +96,8 @@ module tb_xfer;
   bit              pipe_failed                         [NumIoCtx];
   int              flag_blk                            [NumIoCtx];
   event_t          derr_q                              [       $];
+  int unsigned     stage_pushed                        [ NumChan];
+  int unsigned     stage_seen                          [ NumChan];
   longint unsigned next_page = 64'h0000_0001_0000_0000;
   int unsigned     dispatch_q                          [       $];
   beat_t           list_q                              [       $];
@@ -360,9 +363,10 @@ module tb_xfer;
         foreach (bad_data[i]) begin
           if (bad_data[i] == dma_if.xrd_addr) begin
             event_t de;
-            de.due  = now + DataLat / 2;
-            de.chan = dma_if.xrd_chan;
-            de.err  = 1'b1;
+            de.due   = now + DataLat / 2;
+            de.chan  = dma_if.xrd_chan;
+            de.err   = 1'b1;
+            de.after = stage_pushed[dma_if.xrd_chan];
             derr_q.push_back(de);
           end
         end
@@ -376,6 +380,7 @@ module tb_xfer;
           ev.err  = 1'b0;
           if (stage_q.size() != 0 && stage_q[$].due > ev.due) ev.due = stage_q[$].due;
           stage_q.push_back(ev);
+          stage_pushed[dma_if.xrd_chan]++;
         end
       end
     end
@@ -393,19 +398,6 @@ module tb_xfer;
         dma_if.lrsp_data  <= bt.data;
         dma_if.lrsp_last  <= bt.last;
         dma_if.lrsp_err   <= bt.err;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dma_if.derr_valid <= 1'b0;
-    end else begin
-      dma_if.derr_valid <= 1'b0;
-      if (derr_q.size() != 0 && derr_q[0].due <= now) begin
-        automatic event_t ev = derr_q.pop_front();
-        dma_if.derr_valid <= 1'b1;
-        dma_if.derr_chan  <= ev.chan;
       end
     end
   end
@@ -451,15 +443,30 @@ module tb_xfer;
     if (rst_n && stage_if.rsv_valid && stage_if.rsv_ready) free_pages -= stage_if.rsv_pages;
   end
 
+  // Reads of one context return in order, so a read error is reported after
+  // the earlier blocks of its channel are whole in staging and before its own.
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_if.blk_valid <= 1'b0;
+      dma_if.derr_valid  <= 1'b0;
     end else begin
+      automatic bit derr_due;
+      automatic int unsigned derr_chan;
+      derr_due  = (derr_q.size() != 0) && (stage_seen[derr_q[0].chan] >= derr_q[0].after);
+      derr_chan = derr_due ? derr_q[0].chan : 0;
       stage_if.blk_valid <= 1'b0;
-      if (stage_q.size() != 0 && stage_q[0].due <= now) begin
+      dma_if.derr_valid  <= 1'b0;
+      if (derr_due && derr_q[0].due <= now) begin
+        automatic event_t ev = derr_q.pop_front();
+        dma_if.derr_valid <= 1'b1;
+        dma_if.derr_chan  <= ev.chan;
+      end
+      if (stage_q.size() != 0 && stage_q[0].due <= now &&
+          !(derr_due && stage_q[0].chan == derr_chan)) begin
         automatic event_t ev = stage_q.pop_front();
         stage_if.blk_valid <= 1'b1;
         stage_if.blk_chan  <= ev.chan;
+        stage_seen[ev.chan]++;
       end else if (be_q.size() != 0 && be_q[0].due <= now) begin
         automatic event_t ev = be_q.pop_front();
         stage_if.blk_valid <= 1'b1;
@@ -497,6 +504,10 @@ module tb_xfer;
     end
     if (rst_n && be_if.cancel_valid && be_if.cancel_ready) begin
       cancel_seen[be_if.cancel_tag] = 1'b1;
+      // After a cancel the backend starts no block of the command, credited or not.
+      for (int i = be_q.size() - 1; i >= 0; i--) begin
+        if (xfer_if.chan_ctx[be_q[i].chan] == be_if.cancel_tag) be_q.delete(i);
+      end
     end
   end
 
@@ -612,7 +623,6 @@ module tb_xfer;
     ctrl_if.init_req = 1'b0;
     ctrl_if.halt     = 1'b0;
     ctrl_if.run      = 1'b1;
-    ctrl_if.mps      = '0;
   end
 
   // SCENARIO
