@@ -1,0 +1,166 @@
+#!/usr/bin/env bash
+# Runs every line of a test list (name build seed [plusargs]) with the simulator in $SIM.
+set -u
+cd "$(dirname "$0")/.."
+
+list=${1:-dv/tests.list}
+known=dv/known_issues.list
+lists=${FILELIST_DIR:-rtl}
+tb_list=${TB_FILELIST:-dv/tb/tb.f}
+out=${REGRESS_OUT:-build/tb/regress}
+jobs=${JOBS:-$(nproc)}
+
+if [ -z "${SIM:-}" ]; then
+  echo "regress: SIM is not set (the simulator command prefix)" >&2
+  echo "0 passed, 1 failed"
+  exit 2
+fi
+if [ ! -f "$list" ]; then
+  echo "regress: no test list $list" >&2
+  echo "0 passed, 1 failed"
+  exit 2
+fi
+
+mkdir -p "$out"
+rm -f "$out"/*.result
+model_src=$(ls dv/model/*.c | grep -v selftest)
+
+# The model is C99, and a simulator that builds C++ gets it as a library.
+model_lib() {
+  local dir=$out/model
+  mkdir -p "$dir"
+  rm -f "$dir"/*.o "$dir"/libpln_model.a
+  for src in $model_src; do
+    gcc -O2 -std=c99 -fPIC -c "$src" -o "$dir/$(basename "$src" .c).o" || return 1
+  done
+  ar rcs "$dir/libpln_model.a" "$dir"/*.o
+}
+read -r -a sim_cmd <<<"$SIM"
+verilator=0
+[ "$(basename "${sim_cmd[0]}")" = verilator ] && verilator=1
+
+known_reason() {
+  [ -f "$known" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known"
+}
+
+# One build per file list when the simulator compiles ahead of the run.
+build_ok() {
+  local build=$1
+  local dir=$out/vl_$build
+  if [ -x "$dir/Vtb" ] && [ -f "$dir/.stamp" ] &&
+    [ -z "$(find rtl dv/tb dv/tests dv/model -newer "$dir/.stamp" -type f | head -1)" ]; then
+    return 0
+  fi
+  # The testbench's initial process becomes one very large C++ function, which
+  # compiles in minutes at -O0 and in half an hour at -O1.
+  "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -f "$lists/pln_$build.f" -f "$tb_list" "$PWD/$out/model/libpln_model.a" --top-module tb \
+    -Mdir "$dir" -CFLAGS -O0 -j "$jobs" >"$out/build_$build.log" 2>&1 || return 1
+  touch "$dir/.stamp"
+}
+
+run_one() {
+  local name=$1 build=$2 seed=$3
+  local extra=()
+  read -r -a extra <<<"${4:-}"
+  local log=$out/${name}_${build}_${seed}.log
+  local start=$SECONDS rc
+  if [ ! -f "$lists/pln_$build.f" ]; then
+    echo "NORUN $name $build $seed no file list $lists/pln_$build.f" >"$out/${name}_${build}_${seed}.result"
+    return
+  fi
+  if [ $verilator = 1 ]; then
+    timeout 900 "$out/vl_$build/Vtb" "+test=$name" "+seed=$seed" "+verilator+seed+$seed" \
+      +verilator+error+limit+100 +verilator+rand+reset+2 "${extra[@]}" >"$log" 2>&1
+  else
+    local init=()
+    if [ -n "${SIM_RANDOM_INIT_FMT:-}" ]; then
+      # shellcheck disable=SC2059
+      read -r -a init <<<"$(printf -- "$SIM_RANDOM_INIT_FMT" "$seed")"
+    fi
+    timeout 900 "${sim_cmd[@]}" -f "$lists/pln_$build.f" -f "$tb_list" $model_src --top tb \
+      "${init[@]}" "+test=$name" "+seed=$seed" "${extra[@]}" >"$log" 2>&1
+  fi
+  rc=$?
+  local verdict=FAIL
+  if [ $rc -eq 0 ] && grep -q "^tb: TEST PASSED $name\$" "$log"; then verdict=PASS; fi
+  echo "$verdict $name $build $seed $((SECONDS - start))s $log" >"$out/${name}_${build}_${seed}.result"
+}
+
+mapfile -t runs < <(grep -v '^\s*\(#\|$\)' "$list")
+
+if [ $verilator = 1 ]; then
+  if ! model_lib; then
+    echo "regress: the model does not compile" >&2
+    echo "0 passed, ${#runs[@]} failed"
+    exit 2
+  fi
+  builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
+  for build in $builds; do
+    [ -f "$lists/pln_$build.f" ] && { build_ok "$build" || touch "$out/build_$build.failed"; } &
+  done
+  wait
+  for build in $builds; do
+    if [ -f "$out/build_$build.failed" ]; then
+      rm -f "$out/build_$build.failed"
+      echo "regress: build $build failed, see $out/build_$build.log" >&2
+      echo "0 passed, ${#runs[@]} failed"
+      exit 2
+    fi
+  done
+fi
+
+running=0
+for line in "${runs[@]}"; do
+  read -r name build seed extra <<<"$line"
+  run_one "$name" "$build" "${seed:-1}" "$extra" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+bad=0
+for line in "${runs[@]}"; do
+  read -r name build seed _ <<<"$line"
+  result=$out/${name}_${build}_${seed:-1}.result
+  if [ ! -f "$result" ]; then
+    echo "NORUN $name $build ${seed:-1} no result"
+    failed=$((failed + 1))
+    bad=1
+    continue
+  fi
+  read -r verdict _ _ _ rest <"$result"
+  reason=$(known_reason "$name")
+  case $verdict in
+    PASS)
+      passed=$((passed + 1))
+      if [ -n "$reason" ]; then
+        echo "PASS $name $build ${seed:-1} $rest (listed as a known issue, it now passes)"
+      else
+        echo "PASS $name $build ${seed:-1} $rest"
+      fi
+      ;;
+    FAIL)
+      failed=$((failed + 1))
+      if [ -n "$reason" ]; then
+        echo "FAIL $name $build ${seed:-1} $rest (known issue: $reason)"
+      else
+        echo "FAIL $name $build ${seed:-1} $rest"
+        bad=1
+      fi
+      ;;
+    *)
+      failed=$((failed + 1))
+      echo "$(cat "$result")"
+      bad=1
+      ;;
+  esac
+done
+
+echo "$passed passed, $failed failed"
+exit $bad

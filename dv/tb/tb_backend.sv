@@ -1,0 +1,578 @@
+module tb_backend #(
+    parameter int unsigned NumNs = 16
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         desc_valid,
+    output logic         desc_ready,
+    input  logic [  2:0] desc_op,
+    input  logic [  8:0] desc_tag,
+    input  logic [  3:0] desc_ns,
+    input  logic [ 63:0] desc_slba,
+    input  logic [ 15:0] desc_nlb,
+    input  logic         desc_fua,
+    input  logic         desc_pract,
+    input  logic [  2:0] desc_prchk,
+    input  logic [ 31:0] desc_ilbrt,
+    input  logic [ 15:0] desc_lbat,
+    input  logic [ 15:0] desc_lbatm,
+    input  logic         wr_valid,
+    output logic         wr_ready,
+    input  logic [  8:0] wr_tag,
+    input  logic [127:0] wr_data,
+    input  logic         wr_last,
+    input  logic         wr_err,
+    input  logic         credit_valid,
+    input  logic [  8:0] credit_tag,
+    output logic         rd_valid,
+    input  logic         rd_ready,
+    output logic [  8:0] rd_tag,
+    output logic [127:0] rd_data,
+    output logic         rd_last,
+    output logic         status_valid,
+    input  logic         status_ready,
+    output logic [  8:0] status_tag,
+    output logic [  2:0] status_code,
+    output logic [ 15:0] status_blk,
+    input  logic         abort_req,
+    output logic         abort_ack
+);
+  import tb_pkg::*;
+
+  localparam int unsigned NumTags = 512;
+  localparam int unsigned TagFlushAll = 'h1FF;
+
+  typedef enum int unsigned {
+    OP_READ = 0,
+    OP_WRITE = 1,
+    OP_COMPARE = 2,
+    OP_WRITE_ZEROES = 3,
+    OP_FLUSH = 4,
+    OP_FLUSH_ALL = 5,
+    OP_CANCEL = 6
+  } op_e;
+
+  typedef enum int unsigned {
+    ST_SUCCESS = 0,
+    ST_WRITE_FAULT = 1,
+    ST_UNREC_READ = 2,
+    ST_COMPARE_FAIL = 3,
+    ST_ABORTED = 4
+  } code_e;
+
+  typedef struct {
+    bit              active;
+    op_e             op;
+    int unsigned     ns;
+    longint unsigned slba;
+    int unsigned     blocks;
+    bit              pract;
+    int unsigned     ilbrt;
+    int unsigned     lbat;
+    int unsigned     credits;    // granted, not yet queued for delivery
+    int unsigned     queued;     // blocks queued or sent on be_rd
+    int unsigned     sent;       // blocks fully sent on be_rd
+    int unsigned     received;   // blocks taken on be_wr
+    bit              cancelled;
+    bit              done;       // status decided
+    code_e           code;
+    int unsigned     fail_blk;
+    bit              failed;
+  } cmd_t;
+
+  typedef struct {
+    int unsigned     tag;
+    int unsigned     blk;
+    longint unsigned due;
+  } job_t;
+
+  typedef struct {
+    int unsigned     tag;
+    code_e           code;
+    int unsigned     blk;
+    longint unsigned due;
+  } status_t;
+
+  // SETTINGS, changed by tests
+  int unsigned latency_min = 10;  // credit to first beat and last block to status
+  int unsigned latency_max = 80;
+  int unsigned ready_percent = 85;
+  int unsigned valid_percent = 90;
+
+  // NAMESPACE FORMATS, index is NSID minus one
+  bit fmt_lba4k[NumNs];
+  int unsigned fmt_ms[NumNs];
+  int unsigned fmt_pit[NumNs];
+  bit fmt_pi_first[NumNs];
+
+  // MEDIA, key is {ns, lba, dword}
+  bit [31:0] media[longint unsigned];
+  int unsigned fault[longint unsigned];  // 1 unrecovered read, 2 write fault
+
+  // STATE
+  cmd_t cmds[NumTags];
+  job_t jobs[$];
+  status_t statuses[$];
+  bit [127:0] frame[$];
+  int unsigned frame_tag;
+  int unsigned frame_beat;
+  bit frame_busy;
+  bit [127:0] wr_block[$];
+  bit status_busy;
+  longint unsigned cycle;
+  tb_rng rng;
+
+  // OBSERVATION
+  int unsigned desc_count[8];
+  longint unsigned last_desc_cycle;
+  int unsigned read_blocks;
+  int unsigned write_blocks;
+  int unsigned errors;
+  bit abort_seen;
+
+  initial begin
+    rng = new(plusarg_int("seed", 1), 41);
+    foreach (fmt_ms[n]) begin
+      fmt_lba4k[n] = 0;
+      fmt_ms[n] = 0;
+      fmt_pit[n] = 0;
+      fmt_pi_first[n] = 0;
+    end
+    foreach (desc_count[i]) desc_count[i] = 0;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("backend: %s", text);
+  endfunction
+
+  function automatic void set_format(int unsigned ns, bit lba4k, int unsigned ms, int unsigned pit,
+                                     bit pi_first);
+    fmt_lba4k[ns] = lba4k;
+    fmt_ms[ns] = ms;
+    fmt_pit[ns] = pit;
+    fmt_pi_first[ns] = pi_first;
+  endfunction
+
+  function automatic int unsigned block_bytes(int unsigned ns);
+    return (fmt_lba4k[ns] ? 4096 : 512) + fmt_ms[ns];
+  endfunction
+
+  function automatic int unsigned block_beats(int unsigned ns);
+    return (block_bytes(ns) + 15) / 16;
+  endfunction
+
+  function automatic longint unsigned key(int unsigned ns, longint unsigned lba,
+                                          int unsigned dword);
+    return (longint'(ns) << 60) | (lba[47:0] << 12) | dword;
+  endfunction
+
+  // MEDIA ACCESS
+  function automatic int unsigned media_read32(int unsigned ns, longint unsigned lba,
+                                               int unsigned offset);
+    longint unsigned k;
+    k = key(ns, lba, offset / 4);
+    return media.exists(k) ? media[k] : 0;
+  endfunction
+
+  function automatic void media_write32(int unsigned ns, longint unsigned lba, int unsigned offset,
+                                        int unsigned data);
+    media[key(ns, lba, offset/4)] = data;
+  endfunction
+
+  function automatic void set_fault(int unsigned ns, longint unsigned lba, int unsigned kind);
+    if (kind == 0) fault.delete(key(ns, lba, 0));
+    else fault[key(ns, lba, 0)] = kind;
+  endfunction
+
+  function automatic int unsigned fault_of(int unsigned ns, longint unsigned lba);
+    longint unsigned k;
+    k = key(ns, lba, 0);
+    return fault.exists(k) ? fault[k] : 0;
+  endfunction
+
+  // Write Zeroes metadata: a generated PI with PRACT on a PI namespace, zero otherwise.
+  function automatic void write_zero_block(int unsigned tag, int unsigned index);
+    int unsigned     ns;
+    longint unsigned lba;
+    int unsigned     data_bytes;
+    int unsigned     pi_offset;
+    ns = cmds[tag].ns;
+    lba = cmds[tag].slba + index;
+    data_bytes = fmt_lba4k[ns] ? 4096 : 512;
+    for (int unsigned offset = 0; offset < block_bytes(ns); offset += 4)
+    media_write32(ns, lba, offset, 0);
+    if (cmds[tag].pract && fmt_pit[ns] != 0 && fmt_ms[ns] >= 8) begin
+      int unsigned reftag;
+      reftag = (fmt_pit[ns] == 3) ? cmds[tag].ilbrt : cmds[tag].ilbrt + index;
+      pi_offset = data_bytes + (fmt_pi_first[ns] ? 0 : fmt_ms[ns] - 8);
+      // bytes are most significant first, dwords little endian
+      media_write32(ns, lba, pi_offset, {cmds[tag].lbat[7:0], cmds[tag].lbat[15:8], 16'h0000});
+      media_write32(ns, lba, pi_offset + 4, {reftag[7:0], reftag[15:8], reftag[23:16], reftag[31:24]
+                    });
+    end
+  endfunction
+
+  function automatic void finish(int unsigned tag, code_e code, int unsigned blk);
+    status_t status;
+    cmds[tag].done = 1;
+    status.tag = tag;
+    status.code = code;
+    status.blk = blk;
+    status.due = cycle + rng.range(latency_min, latency_max);
+    foreach (statuses[i]) if (statuses[i].due > status.due) status.due = statuses[i].due;
+    statuses.push_back(status);
+  endfunction
+
+  // DESCRIPTORS
+  function automatic void take_desc();
+    int unsigned tag;
+    op_e         op;
+    cmd_t        blank;
+    tag = desc_tag;
+    op  = op_e'(desc_op);
+    if (op <= OP_CANCEL) desc_count[op]++;
+    last_desc_cycle = cycle;
+    if (abort_req) fail($sformatf("descriptor tag %0h during abort", tag));
+    if (op == OP_CANCEL) begin
+      if (!cmds[tag].active) return;  // status already returned, ignored
+      cmds[tag].cancelled = 1;
+      if (!cmds[tag].done) begin
+        // blocks not yet on the wire are dropped
+        for (int i = jobs.size() - 1; i >= 0; i--) if (jobs[i].tag == tag) jobs.delete(i);
+        if (!(frame_busy && frame_tag == tag)) finish(tag, ST_ABORTED, 0);
+      end
+      return;
+    end
+    if (op > OP_CANCEL) begin
+      fail($sformatf("descriptor op %0d", op));
+      return;
+    end
+    if (op == OP_FLUSH_ALL && tag != TagFlushAll) fail($sformatf("flush-all with tag %0h", tag));
+    if (cmds[tag].active) begin
+      fail($sformatf("descriptor for tag %0h, which has not returned its status", tag));
+      return;
+    end
+    if (op <= OP_FLUSH && desc_ns >= NumNs) fail($sformatf("descriptor ns %0d", desc_ns));
+    cmds[tag] = blank;
+    cmds[tag].active = 1;
+    cmds[tag].op = op;
+    cmds[tag].ns = desc_ns;
+    cmds[tag].slba = desc_slba;
+    cmds[tag].blocks = desc_nlb + 1;
+    cmds[tag].pract = desc_pract;
+    cmds[tag].ilbrt = desc_ilbrt;
+    cmds[tag].lbat = desc_lbat;
+    case (op)
+      OP_WRITE_ZEROES: begin
+        // a write fault stops the writing at its block
+        int fault_blk;
+        fault_blk = -1;
+        for (int unsigned i = 0; i < cmds[tag].blocks && fault_blk < 0; i++) begin
+          if (fault_of(cmds[tag].ns, cmds[tag].slba + i) == 2) fault_blk = i;
+          else write_zero_block(tag, i);
+        end
+        if (fault_blk >= 0) finish(tag, ST_WRITE_FAULT, fault_blk);
+        else finish(tag, ST_SUCCESS, 0);
+      end
+      OP_FLUSH, OP_FLUSH_ALL: finish(tag, ST_SUCCESS, 0);
+      default: ;
+    endcase
+  endfunction
+
+  // CREDITS
+  function automatic void take_credit();
+    int unsigned tag;
+    job_t        job;
+    tag = credit_tag;
+    if (abort_req) begin
+      fail($sformatf("credit for tag %0h during abort", tag));
+      return;
+    end
+    if (!cmds[tag].active || cmds[tag].op != OP_READ) begin
+      fail($sformatf("credit for tag %0h, which has no read outstanding", tag));
+      return;
+    end
+    if (cmds[tag].cancelled) return;
+    if (cmds[tag].queued >= cmds[tag].blocks) begin
+      fail($sformatf("credit for tag %0h beyond its %0d blocks", tag, cmds[tag].blocks));
+      return;
+    end
+    job.tag = tag;
+    job.blk = cmds[tag].queued;
+    job.due = cycle + rng.range(latency_min, latency_max);
+    foreach (jobs[i]) if (jobs[i].tag == tag && jobs[i].due > job.due) job.due = jobs[i].due;
+    jobs.push_back(job);
+    cmds[tag].queued++;
+  endfunction
+
+  // Blocks with an injected read error carry a recognizable pattern.
+  function automatic void build_frame(int unsigned tag, int unsigned blk);
+    int unsigned             ns;
+    longint unsigned         lba;
+    bit              [127:0] beat;
+    ns  = cmds[tag].ns;
+    lba = cmds[tag].slba + blk;
+    frame.delete();
+    if (fault_of(ns, lba) == 1 && !cmds[tag].failed) begin
+      cmds[tag].failed   = 1;
+      cmds[tag].fail_blk = blk;
+    end
+    for (int unsigned b = 0; b < block_beats(ns); b++) begin
+      for (int unsigned d = 0; d < 4; d++) begin
+        int unsigned offset;
+        offset = b * 16 + d * 4;
+        if (fault_of(ns, lba) == 1) beat[d*32+:32] = 32'hDEAD_0000 | offset;
+        else if (offset < block_bytes(ns)) beat[d*32+:32] = media_read32(ns, lba, offset);
+        else beat[d*32+:32] = rng.next32();
+      end
+      frame.push_back(beat);
+    end
+    frame_tag  = tag;
+    frame_beat = 0;
+    frame_busy = 1;
+  endfunction
+
+  // WRITE DATA
+  function automatic void take_write_block(int unsigned tag, bit err);
+    int unsigned     ns;
+    int unsigned     blk;
+    longint unsigned lba;
+    ns  = cmds[tag].ns;
+    blk = cmds[tag].received;
+    lba = cmds[tag].slba + blk;
+    cmds[tag].received++;
+    write_blocks++;
+    if (err) begin
+      if (wr_block.size() != 1 && wr_block.size() != block_beats(ns))
+        fail($sformatf("tag %0h block %0d failed with %0d beats", tag, blk, wr_block.size()));
+      if (!cmds[tag].done)
+        finish(tag, cmds[tag].failed ? cmds[tag].code : ST_SUCCESS,
+               cmds[tag].failed ? cmds[tag].fail_blk : 0);
+      return;
+    end
+    if (wr_block.size() != block_beats(ns))
+      fail($sformatf(
+           "tag %0h block %0d has %0d beats, expected %0d",
+           tag,
+           blk,
+           wr_block.size(),
+           block_beats(
+               ns
+           )
+           ));
+    if (cmds[tag].op == OP_WRITE && !cmds[tag].failed && fault_of(ns, lba) == 2) begin
+      cmds[tag].failed = 1;
+      cmds[tag].code = ST_WRITE_FAULT;
+      cmds[tag].fail_blk = blk;
+    end
+    if (cmds[tag].op == OP_COMPARE && !cmds[tag].failed && fault_of(ns, lba) == 1) begin
+      cmds[tag].failed = 1;
+      cmds[tag].code = ST_UNREC_READ;
+      cmds[tag].fail_blk = blk;
+    end
+    for (int unsigned offset = 0; offset < block_bytes(ns); offset += 4) begin
+      int unsigned data;
+      data = wr_block[offset/16][(offset%16)*8+:32];
+      if (cmds[tag].op == OP_WRITE && !cmds[tag].failed) media_write32(ns, lba, offset, data);
+      if (cmds[tag].op == OP_COMPARE && !cmds[tag].failed && data != media_read32(
+              ns, lba, offset
+          )) begin
+        cmds[tag].failed = 1;
+        cmds[tag].code = ST_COMPARE_FAIL;
+        cmds[tag].fail_blk = blk;
+      end
+    end
+    if (cmds[tag].received == cmds[tag].blocks)
+      finish(tag, cmds[tag].failed ? cmds[tag].code : ST_SUCCESS,
+             cmds[tag].failed ? cmds[tag].fail_blk : 0);
+  endfunction
+
+  function automatic void take_write_beat();
+    int unsigned tag;
+    tag = wr_tag;
+    if (abort_req) begin
+      fail($sformatf("write data for tag %0h during abort", tag));
+      return;
+    end
+    if (!cmds[tag].active || (cmds[tag].op != OP_WRITE && cmds[tag].op != OP_COMPARE)) begin
+      fail($sformatf("write data for tag %0h, which has no write outstanding", tag));
+      return;
+    end
+    if (cmds[tag].cancelled) fail($sformatf("write data for cancelled tag %0h", tag));
+    if (cmds[tag].done) fail($sformatf("write data for tag %0h after its last block", tag));
+    wr_block.push_back(wr_data);
+    if (wr_last) begin
+      take_write_block(tag, wr_err);
+      wr_block.delete();
+    end else if (wr_err) begin
+      fail($sformatf("write error flag on tag %0h without last", tag));
+    end
+  endfunction
+
+  // ABORT
+  bit          abort_quiet;
+  int unsigned abort_delay;
+
+  function automatic void drop_all();
+    foreach (cmds[t]) cmds[t].active = 0;
+    jobs.delete();
+    statuses.delete();
+    wr_block.delete();
+  endfunction
+
+  // MAIN
+  int unsigned wr_block_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_ready <= 1'b0;
+      wr_ready <= 1'b0;
+      rd_valid <= 1'b0;
+      rd_tag <= '0;
+      rd_data <= '0;
+      rd_last <= 1'b0;
+      status_valid <= 1'b0;
+      status_tag <= '0;
+      status_code <= '0;
+      status_blk <= '0;
+      abort_ack <= 1'b0;
+      frame_busy = 0;
+      status_busy = 0;
+      cycle = 0;
+      drop_all();
+    end else begin
+      cycle++;
+
+      // inputs
+      if (desc_valid && desc_ready) take_desc();
+      if (credit_valid) take_credit();
+      if (wr_valid && wr_ready) begin
+        if (wr_block.size() != 0 && wr_tag != wr_block_tag)
+          fail($sformatf("tag %0h write beat inside a block of tag %0h", wr_tag, wr_block_tag));
+        wr_block_tag = wr_tag;
+        take_write_beat();
+      end
+
+      // read beat taken
+      if (rd_valid && rd_ready) begin
+        frame_beat++;
+        if (frame_beat == frame.size()) begin
+          int unsigned tag;
+          tag = frame_tag;
+          frame_busy = 0;
+          read_blocks++;
+          if (!abort_req && cmds[tag].active) begin
+            cmds[tag].sent++;
+            if (cmds[tag].cancelled && !cmds[tag].done) finish(tag, ST_ABORTED, 0);
+            else if (cmds[tag].sent == cmds[tag].blocks && !cmds[tag].done)
+              finish(tag, cmds[tag].failed ? ST_UNREC_READ : ST_SUCCESS, cmds[tag].fail_blk);
+          end
+        end
+      end
+
+      // status taken
+      if (status_valid && status_ready) begin
+        cmds[status_tag].active = 0;
+        status_busy = 0;
+      end
+
+      // abort handshake
+      if (abort_req) begin
+        abort_seen = 1;
+        jobs.delete();
+        statuses.delete();
+        if (!frame_busy && !status_busy) begin
+          drop_all();
+          if (abort_delay == 0) abort_ack <= 1'b1;
+          else abort_delay--;
+        end
+      end else begin
+        abort_ack <= 1'b0;
+        abort_delay = rng.range(0, 20);
+      end
+
+      // read beat offered
+      // An abort stops the frame after the beat on the wire, because nothing
+      // more of a dropped command may be sent.
+      if (frame_busy && abort_req && !(rd_valid && !rd_ready)) begin
+        frame_busy = 0;
+      end
+      if (!frame_busy && !abort_req) begin
+        int pick;
+        pick = -1;
+        foreach (jobs[i]) begin
+          if (jobs[i].due <= cycle) begin
+            bit blocked;
+            blocked = 0;
+            for (int j = 0; j < i; j++) if (jobs[j].tag == jobs[i].tag) blocked = 1;
+            if (!blocked && (pick < 0 || rng.chance(40))) pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          build_frame(jobs[pick].tag, jobs[pick].blk);
+          jobs.delete(pick);
+        end
+      end
+      if (frame_busy) begin
+        if (!(rd_valid && !rd_ready)) begin
+          if (rng.chance(valid_percent)) begin
+            rd_valid <= 1'b1;
+            rd_tag   <= frame_tag[8:0];
+            rd_data  <= frame[frame_beat];
+            rd_last  <= (frame_beat + 1 == frame.size());
+          end else begin
+            rd_valid <= 1'b0;
+          end
+        end
+      end else if (!(rd_valid && !rd_ready)) begin
+        rd_valid <= 1'b0;
+        rd_last  <= 1'b0;
+      end
+
+      // status offered
+      if (!status_busy && statuses.size() != 0 && statuses[0].due <= cycle && rng.chance(
+              valid_percent
+          )) begin
+        status_t status;
+        status = statuses.pop_front();
+        status_busy = 1;
+        status_valid <= 1'b1;
+        status_tag   <= status.tag[8:0];
+        status_code  <= status.code[2:0];
+        status_blk   <= status.blk[15:0];
+      end else if (!status_busy) begin
+        status_valid <= 1'b0;
+      end
+
+      desc_ready <= rng.chance(ready_percent);
+      wr_ready   <= rng.chance(ready_percent);
+    end
+  end
+
+  function automatic void dump();
+    $display("backend: abort_req %0d abort_ack %0d read frame %0d status pending %0d", abort_req,
+             abort_ack, frame_busy, status_busy);
+    foreach (cmds[t])
+    if (cmds[t].active)
+      $display(
+          "backend: tag %0h op %0d blocks %0d credited %0d sent %0d received %0d%s%s",
+          t,
+          cmds[t].op,
+          cmds[t].blocks,
+          cmds[t].queued,
+          cmds[t].sent,
+          cmds[t].received,
+          cmds[t].cancelled ? " cancelled" : "",
+          cmds[t].done ? " status queued" : ""
+      );
+  endfunction
+
+  function automatic int unsigned active_count();
+    int unsigned count;
+    count = 0;
+    foreach (cmds[t]) if (cmds[t].active) count++;
+    return count;
+  endfunction
+
+endmodule

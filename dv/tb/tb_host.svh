@@ -1,0 +1,1078 @@
+// HOST DRIVER STATE
+typedef struct {
+  int unsigned     sqid;
+  int unsigned     cid;
+  int unsigned     opcode;
+  int unsigned     slot;
+  longint unsigned seq;            // position in the SQ counted from its creation
+  int unsigned     expect_status;
+  int              alt_status;     // a second status the specification allows, or -1
+  int unsigned     expect_dw0;
+  bit              done;
+  int unsigned     status;
+  int unsigned     dw0;
+  longint unsigned submit_cycle;
+  longint unsigned done_cycle;
+} cmd_rec_t;
+
+longint unsigned sq_base[NumQ];
+longint unsigned cq_base[NumQ];
+int unsigned sq_size[NumQ];
+int unsigned cq_size[NumQ];
+int unsigned sq_tail[NumQ];
+int unsigned sq_head[NumQ];
+int unsigned sq_cqid[NumQ];
+int unsigned sq_next_cid[NumQ];
+longint unsigned sq_seq_tail[NumQ];  // entries submitted since creation
+longint unsigned sq_seq_head[NumQ];  // entries reported consumed since creation
+bit sq_live[NumQ];
+int unsigned cq_head[NumQ];
+bit cq_phase[NumQ];
+bit cq_ien[NumQ];
+int unsigned cq_vector[NumQ];
+bit cq_live[NumQ];
+bit cq_hold[NumQ];  // the host stops reaping this CQ
+int unsigned cq_gen[NumQ];  // a reaper ends when its CQ is created again
+int unsigned cq_reaped[NumQ];
+int unsigned cq_post_slot[NumQ];  // where the next CQE must land
+int unsigned cq_posted[NumQ];  // CQEs written since creation
+bit cq_post_phase[NumQ];
+int unsigned cq_db_head[NumQ];  // head as last written to the doorbell
+
+cmd_rec_t cmds[int unsigned];  // key {sqid, cid}
+int unsigned outstanding;
+int unsigned completed;
+int unsigned tb_errors;
+int unsigned poll_interval = 40;  // cycles between CQ polls without interrupts
+int unsigned cc_ams = 0;  // arbitration mechanism for the next enable
+bit use_interrupts = 1;
+bit verbose;
+
+longint unsigned next_page = 64'h0000_0012_3400_0000;
+longint unsigned last_list_pages[$];  // PRP list pages of the last build_prp
+longint unsigned last_data_pages[$];  // data pages of the last build_prp
+longint unsigned check_pages[$];
+int unsigned media_check_ns[$];
+longint unsigned media_check_lba[$];
+int unsigned media_check_count[$];
+
+// namespace formats as the host sees them, index NSID minus one
+bit ns_lba4k[NumNs];
+int unsigned ns_ms[NumNs];
+bit ns_ext[NumNs];
+int unsigned ns_pit[NumNs];
+bit ns_pi_first[NumNs];
+longint unsigned ns_nsze[NumNs];
+
+tb_rng host_rng;
+string test_name;
+
+function automatic void tb_fail(string text);
+  tb_errors++;
+  $error("tb: %s", text);
+endfunction
+
+function automatic int unsigned cmd_key(int unsigned sqid, int unsigned cid);
+  return (sqid << 16) | (cid & 'hFFFF);
+endfunction
+
+// HOST MEMORY
+// Every byte the host writes goes to the bus model and to the reference model.
+function automatic void host_write32(longint unsigned addr, int unsigned data);
+  u_mem.write32(addr, data);
+  pm_host_write32(addr, data);
+endfunction
+
+function automatic int unsigned host_read32(longint unsigned addr);
+  return u_mem.read32(addr);
+endfunction
+
+function automatic longint unsigned alloc_pages(int unsigned count);
+  longint unsigned base;
+  next_page += 4096 * host_rng.range(0, 3);
+  base = next_page;
+  next_page += 4096 * count;
+  return base;
+endfunction
+
+function automatic void fill_random(longint unsigned addr, int unsigned bytes);
+  for (int unsigned offset = 0; offset < bytes; offset += 4)
+  host_write32(addr + offset, host_rng.next32());
+endfunction
+
+function automatic void fill_zero(longint unsigned addr, int unsigned bytes);
+  for (int unsigned offset = 0; offset < bytes; offset += 4) host_write32(addr + offset, 0);
+endfunction
+
+// A data page is filled whole and checked whole, so a stray write anywhere in it is seen.
+function automatic longint unsigned data_page();
+  longint unsigned page;
+  page = alloc_pages(1);
+  fill_random(page, 4096);
+  check_pages.push_back(page);
+  return page;
+endfunction
+
+// REGISTER ACCESS
+// Each port is driven by one server process. Verilator expands every call of
+// a task in place, and the AXI4-Lite handshake is large, so it is called from
+// this one place only.
+typedef struct {
+  bit          write;
+  int unsigned addr;
+  int unsigned data;
+  int unsigned ticket;
+} access_t;
+
+access_t     bar_requests   [$];
+access_t     fw_requests    [$];
+int unsigned access_tickets;
+int unsigned access_data    [int unsigned];  // read data by ticket, present once done
+
+task automatic access (bit fw, bit write, int unsigned addr, inout int unsigned data);
+  access_t request;
+  request.write  = write;
+  request.addr   = addr;
+  request.data   = data;
+  request.ticket = access_tickets++;
+  if (fw) fw_requests.push_back(request);
+  else bar_requests.push_back(request);
+  while (!access_data.exists(request.ticket)) @(posedge clk);
+  data = access_data[request.ticket];
+  access_data.delete(request.ticket);
+endtask
+
+initial begin
+  access_t     request;
+  int unsigned data;
+  forever begin
+    while (bar_requests.size() == 0) @(posedge clk);
+    request = bar_requests.pop_front();
+    data = request.data;
+    if (request.write) u_bar.write32(request.addr, request.data);
+    else u_bar.read32(request.addr, data);
+    access_data[request.ticket] = data;
+  end
+end
+
+initial begin
+  access_t     request;
+  int unsigned data;
+  forever begin
+    while (fw_requests.size() == 0) @(posedge clk);
+    request = fw_requests.pop_front();
+    data = request.data;
+    if (request.write) u_fw.write32(request.addr, request.data);
+    else u_fw.read32(request.addr, data);
+    access_data[request.ticket] = data;
+  end
+end
+
+task automatic reg_write(int unsigned addr, int unsigned data);
+  access (0, 1, addr, data);
+endtask
+
+task automatic reg_read(int unsigned addr, output int unsigned data);
+  data = 0;
+  access (0, 0, addr, data);
+endtask
+
+task automatic fw_write(int unsigned addr, int unsigned data);
+  access (1, 1, addr, data);
+endtask
+
+task automatic fw_read(int unsigned addr, output int unsigned data);
+  data = 0;
+  access (1, 0, addr, data);
+endtask
+
+task automatic wait_cycles(int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+// RESET
+task automatic reset_all();
+  rst_n = 1'b0;
+  model_rst_n = 1'b0;
+  wait_cycles(10);
+  @(posedge clk);
+  rst_n <= 1'b1;
+  model_rst_n <= 1'b1;
+  @(posedge clk);
+endtask
+
+// NAMESPACES
+// The firmware model programs the table, and the backend and the reference
+// model get the same format.
+task automatic set_namespace(int unsigned nsid, longint unsigned nsze, bit lba4k, int unsigned ms,
+                             bit ext, int unsigned pit, bit pi_first, bit active = 1);
+  int unsigned n;
+  n = nsid - 1;
+  fw_write('h100 + 16 * n, nsze[31:0]);
+  fw_write('h104 + 16 * n, nsze[63:32]);
+  fw_write('h108 + 16 * n,
+           (pi_first << 19) | (pit << 17) | (ext << 16) | (ms << 8) | (lba4k << 1) | active);
+  pm_set_ns(nsid, nsze, lba4k, ms, ext, pit, pi_first, active);
+  u_be.set_format(n, lba4k, ms, pit, pi_first);
+  ns_lba4k[n] = lba4k;
+  ns_ms[n] = ms;
+  ns_ext[n] = ext;
+  ns_pit[n] = pit;
+  ns_pi_first[n] = pi_first;
+  ns_nsze[n] = nsze;
+endtask
+
+function automatic int unsigned ns_data_bytes(int unsigned nsid);
+  return ns_lba4k[nsid-1] ? 4096 : 512;
+endfunction
+
+// host bytes per block for a command without PRACT stripping or inserting
+function automatic int unsigned ns_host_bytes(int unsigned nsid);
+  return ns_data_bytes(nsid) + (ns_ext[nsid-1] ? ns_ms[nsid-1] : 0);
+endfunction
+
+// Media blocks start with the same random bytes in the backend and the model.
+function automatic void media_fill(int unsigned nsid, longint unsigned slba, int unsigned blocks);
+  int unsigned bytes;
+  bytes = ns_data_bytes(nsid) + ns_ms[nsid-1];
+  for (int unsigned i = 0; i < blocks; i++) begin
+    for (int unsigned offset = 0; offset < bytes; offset += 4) begin
+      int unsigned data;
+      data = host_rng.next32();
+      u_be.media_write32(nsid - 1, slba + i, offset, data);
+      pm_media_write32(nsid, slba + i, offset, data);
+    end
+  end
+  media_check_ns.push_back(nsid);
+  media_check_lba.push_back(slba);
+  media_check_count.push_back(blocks);
+endfunction
+
+// MSI-X TABLE
+task automatic msix_program(int unsigned vector, bit masked = 0);
+  longint unsigned addr;
+  int unsigned     data;
+  addr = 64'hFEE0_0000 + vector * 16;
+  data = 32'h0005_0000 + vector;
+  u_msix.table_addr[vector] = addr;
+  u_msix.table_data[vector] = data;
+  reg_write(RegMsixTable + 16 * vector, addr[31:0]);
+  reg_write(RegMsixTable + 16 * vector + 4, addr[63:32]);
+  reg_write(RegMsixTable + 16 * vector + 8, data);
+  msix_mask(vector, masked);
+endtask
+
+task automatic msix_mask(int unsigned vector, bit masked);
+  reg_write(RegMsixTable + 16 * vector + 12, masked);
+  u_msix.table_mask[vector] = masked;
+  if (masked) u_msix.mask_cycle[vector] = u_msix.cycle;
+endtask
+
+// CONTROLLER ENABLE
+task automatic controller_enable(int unsigned asq_entries = 32, int unsigned acq_entries = 32);
+  int unsigned csts;
+  int unsigned waited;
+  sq_base[0] = alloc_pages((asq_entries * 64 + 4095) / 4096);
+  cq_base[0] = alloc_pages((acq_entries * 16 + 4095) / 4096);
+  fill_zero(cq_base[0], acq_entries * 16);
+  reg_write(RegAqa, ((acq_entries - 1) << 16) | (asq_entries - 1));
+  reg_write(RegAsq, sq_base[0][31:0]);
+  reg_write(RegAsq + 4, sq_base[0][63:32]);
+  reg_write(RegAcq, cq_base[0][31:0]);
+  reg_write(RegAcq + 4, cq_base[0][63:32]);
+  pm_admin_queues(asq_entries - 1, acq_entries - 1, sq_base[0], cq_base[0]);
+  queue_state_init(0, asq_entries, 0, acq_entries, 0, 1);
+  reg_write(RegCc, (4 << 20) | (6 << 16) | (cc_ams << 11) | 1);
+  waited = 0;
+  do begin
+    reg_read(RegCsts, csts);
+    waited++;
+  end while (!csts[0] && waited < 2000);
+  if (!csts[0]) tb_fail($sformatf("CSTS.RDY not set after enable, CSTS %h", csts));
+  if (csts[1]) tb_fail("CSTS.CFS set after enable");
+endtask
+
+task automatic controller_disable();
+  int unsigned csts;
+  int unsigned cc;
+  int unsigned waited;
+  reg_read(RegCc, cc);
+  reg_write(RegCc, cc & ~32'h1);
+  waited = 0;
+  do begin
+    reg_read(RegCsts, csts);
+    waited++;
+  end while (csts[0] && waited < 5000);
+  if (csts[0]) tb_fail("CSTS.RDY still set after CC.EN cleared");
+  pm_controller_reset();
+  foreach (sq_live[q]) begin
+    sq_live[q] = 0;
+    cq_live[q] = 0;
+  end
+endtask
+
+function automatic void queue_state_init(int unsigned sqid, int unsigned sq_entries,
+                                         int unsigned cqid, int unsigned cq_entries,
+                                         int unsigned vector, bit ien);
+  sq_size[sqid] = sq_entries;
+  sq_tail[sqid] = 0;
+  sq_head[sqid] = 0;
+  sq_seq_tail[sqid] = 0;
+  sq_seq_head[sqid] = 0;
+  sq_cqid[sqid] = cqid;
+  sq_live[sqid] = 1;
+  if (sqid == cqid) cq_state_init(cqid, cq_entries, vector, ien);
+endfunction
+
+function automatic void cq_state_init(int unsigned cqid, int unsigned entries, int unsigned vector,
+                                      bit ien);
+  cq_gen[cqid]++;
+  cq_size[cqid] = entries;
+  cq_head[cqid] = 0;
+  cq_phase[cqid] = 1;
+  cq_ien[cqid] = ien;
+  cq_vector[cqid] = vector;
+  cq_live[cqid] = 1;
+  cq_hold[cqid] = 0;
+  cq_post_slot[cqid] = 0;
+  cq_posted[cqid] = 0;
+  cq_post_phase[cqid] = 1;
+  cq_db_head[cqid] = 0;
+endfunction
+
+// SUBMISSION
+function automatic bit sq_has_room(int unsigned sqid);
+  return ((sq_tail[sqid] + 1) % sq_size[sqid]) != sq_head[sqid];
+endfunction
+
+// Writes the entry, asks the model for the expected completion and rings the
+// doorbell unless ring is 0 (then ring_sq later).
+task automatic submit(int unsigned sqid, inout sqe_t sqe, output int unsigned key,
+                      input bit ring = 1);
+  int unsigned     cid;
+  int              status;
+  int              dw0;
+  cmd_rec_t        rec;
+  longint unsigned entry;
+  while (!sq_has_room(sqid)) @(posedge clk);
+  do begin
+    cid = sq_next_cid[sqid];
+    sq_next_cid[sqid] = (sq_next_cid[sqid] + 1) & 'hFFFF;
+  end while (cmds.exists(
+      cmd_key(sqid, cid)
+  ));
+  sqe[0] = (sqe[0] & 'hFFFF) | (cid << 16);
+  entry  = sq_base[sqid] + sq_tail[sqid] * 64;
+  for (int i = 0; i < 16; i++) host_write32(entry + 4 * i, sqe[i]);
+  pm_submit(sqid, sqe, status, dw0);
+  key = cmd_key(sqid, cid);
+  rec = '{default: 0};
+  rec.sqid = sqid;
+  rec.cid = cid;
+  rec.opcode = sqe[0] & 'hFF;
+  rec.slot = sq_tail[sqid];
+  rec.seq = sq_seq_tail[sqid];
+  sq_seq_tail[sqid]++;
+  rec.expect_status = status & 'h7FFF;
+  rec.alt_status = pm_alt_status();
+  rec.expect_dw0 = dw0;
+  rec.submit_cycle = cycle;
+  cmds[key] = rec;
+  outstanding++;
+  if (verbose)
+    $display(
+        "%0d submit SQ %0d slot %0d CID %0h opcode %02h expect %s dw0 %h",
+        cycle,
+        sqid,
+        sq_tail[sqid],
+        cid,
+        rec.opcode,
+        status_text(
+            rec.expect_status
+        ),
+        rec.expect_dw0
+    );
+  sq_tail[sqid] = (sq_tail[sqid] + 1) % sq_size[sqid];
+  if (ring) ring_sq(sqid);
+endtask
+
+task automatic ring_sq(int unsigned sqid);
+  reg_write(RegDoorbell + 8 * sqid, sq_tail[sqid]);
+endtask
+
+task automatic wait_cmd(int unsigned key);
+  while (cmds.exists(key) && !cmds[key].done) @(posedge clk);
+endtask
+
+task automatic wait_idle();
+  while (outstanding != 0) @(posedge clk);
+endtask
+
+// COMPLETION
+function automatic void check_cqe(int unsigned cqid, int unsigned dw[4]);
+  int unsigned sqid;
+  int unsigned cid;
+  int unsigned sqhd;
+  int unsigned status;
+  int unsigned key;
+  int unsigned advance;
+  int unsigned pending;
+  sqid = dw[2] >> 16;
+  sqhd = dw[2] & 'hFFFF;
+  cid = dw[3] & 'hFFFF;
+  status = dw[3] >> 17;
+  key = cmd_key(sqid, cid);
+  if (verbose)
+    $display(
+        "%0d CQ %0d slot %0d: SQ %0d CID %0h head %0d status %s dw0 %h",
+        cycle,
+        cqid,
+        cq_head[cqid],
+        sqid,
+        cid,
+        sqhd,
+        status_text(
+            status
+        ),
+        dw[0]
+    );
+  if (sqid >= NumQ || !cmds.exists(key) || cmds[key].done) begin
+    tb_fail($sformatf(
+            "CQ %0d: completion for SQ %0d CID %0h that is not outstanding", cqid, sqid, cid));
+    return;
+  end
+  if (sq_cqid[sqid] != cqid)
+    tb_fail($sformatf(
+            "SQ %0d CID %0h completed on CQ %0d, expected CQ %0d", sqid, cid, cqid, sq_cqid[sqid]));
+  if (dw[1] != 0) tb_fail($sformatf("SQ %0d CID %0h: DW1 %h", sqid, cid, dw[1]));
+  if (status != cmds[key].expect_status &&
+      !(cmds[key].alt_status >= 0 && status == cmds[key].alt_status))
+    tb_fail($sformatf(
+            "SQ %0d CID %0h opcode %02h: status %s, expected %s",
+            sqid,
+            cid,
+            cmds[key].opcode,
+            status_text(
+                status
+            ),
+            status_text(
+                cmds[key].expect_status
+            )
+            ));
+  if (dw[0] != cmds[key].expect_dw0)
+    tb_fail($sformatf(
+            "SQ %0d CID %0h opcode %02h: DW0 %h, expected %h",
+            sqid,
+            cid,
+            cmds[key].opcode,
+            dw[0],
+            cmds[key].expect_dw0
+            ));
+
+  // The head may only move forward, and must have passed this command's own slot.
+  advance = (sqhd + sq_size[sqid] - sq_head[sqid]) % sq_size[sqid];
+  pending = (sq_tail[sqid] + sq_size[sqid] - sq_head[sqid]) % sq_size[sqid];
+  if (sqhd >= sq_size[sqid] || advance > pending)
+    tb_fail($sformatf(
+            "SQ %0d CID %0h: SQ head %0d outside head %0d to tail %0d",
+            sqid,
+            cid,
+            sqhd,
+            sq_head[sqid],
+            sq_tail[sqid]
+            ));
+  else begin
+    sq_head[sqid] = sqhd;
+    sq_seq_head[sqid] += advance;
+    if (cmds[key].seq >= sq_seq_head[sqid])
+      tb_fail($sformatf(
+              "SQ %0d CID %0h: reported head %0d has not passed its slot %0d",
+              sqid,
+              cid,
+              sqhd,
+              cmds[key].slot
+              ));
+  end
+
+  cmds[key].done = 1;
+  cmds[key].status = status;
+  cmds[key].dw0 = dw[0];
+  cmds[key].done_cycle = cycle;
+  outstanding--;
+  completed++;
+endfunction
+
+// Consumes every new entry of the CQ and writes its head doorbell once.
+task automatic reap(int unsigned cqid);
+  int unsigned     dw    [4];
+  int unsigned     count;
+  longint unsigned entry;
+  count = 0;
+  drain_cqe_log();
+  forever begin
+    entry = cq_base[cqid] + cq_head[cqid] * 16;
+    for (int i = 0; i < 4; i++) dw[i] = host_read32(entry + 4 * i);
+    if (dw[3][16] != cq_phase[cqid]) break;
+    check_cqe(cqid, dw);
+    count++;
+    cq_reaped[cqid]++;
+    cq_head[cqid]++;
+    if (cq_head[cqid] == cq_size[cqid]) begin
+      cq_head[cqid]  = 0;
+      cq_phase[cqid] = ~cq_phase[cqid];
+    end
+  end
+  if (count != 0) begin
+    cq_db_head[cqid] = cq_head[cqid];
+    reg_write(RegDoorbell + 8 * cqid + 4, cq_head[cqid]);
+  end
+endtask
+
+// One reaper per CQ. With interrupts it waits for its vector's message and
+// polls slowly as a fallback, so a lost message shows in the final check
+// instead of hanging the test.
+task automatic cq_reaper(int unsigned cqid);
+  int unsigned seen;
+  int unsigned vector;
+  int unsigned gen;
+  gen = cq_gen[cqid];
+  forever begin
+    vector = cq_vector[cqid];
+    seen   = u_msix.count[vector];
+    for (int unsigned i = 0; i < (use_interrupts && cq_ien[cqid] ? 4000 : poll_interval); i++) begin
+      @(posedge clk);
+      if (use_interrupts && cq_ien[cqid] && u_msix.count[vector] != seen) break;
+    end
+    if (!cq_live[cqid] || cq_gen[cqid] != gen) return;
+    if (!cq_hold[cqid]) reap(cqid);
+  end
+endtask
+
+// CQE POSTING CHECK
+// Every CQE must land in the next slot with the current phase, and never in
+// a slot the host has not released. The reaper drains the log first, so the
+// host never consumes an entry this check has not seen.
+function automatic void drain_cqe_log();
+  while (u_mem.cqe_log.size() != 0) begin
+    longint unsigned         addr;
+    bit              [127:0] data;
+    int unsigned             cqid;
+    int unsigned             slot;
+    addr = u_mem.cqe_log_addr.pop_front();
+    data = u_mem.cqe_log.pop_front();
+    cqid = u_mem.cqe_log_cq.pop_front();
+    if (cqid >= NumQ || !cq_live[cqid]) begin
+      tb_fail($sformatf("CQE write to address %h for CQ %0d, which does not exist", addr, cqid));
+      continue;
+    end
+    slot = (addr - cq_base[cqid]) / 16;
+    if (addr < cq_base[cqid] || slot != cq_post_slot[cqid])
+      tb_fail($sformatf(
+              "CQ %0d: CQE written to %h, expected slot %0d", cqid, addr, cq_post_slot[cqid]));
+    if (data[96+16] != cq_post_phase[cqid])
+      tb_fail(
+          $sformatf(
+          "CQ %0d slot %0d: phase %0d, expected %0d", cqid, slot, data[96+16], cq_post_phase[cqid]
+          ));
+    if ((cq_post_slot[cqid] + 1) % cq_size[cqid] == cq_db_head[cqid])
+      tb_fail($sformatf(
+              "CQ %0d: CQE written to slot %0d while the CQ is full (head %0d)",
+              cqid,
+              cq_post_slot[cqid],
+              cq_db_head[cqid]
+              ));
+    cq_posted[cqid]++;
+    cq_post_slot[cqid]++;
+    if (cq_post_slot[cqid] == cq_size[cqid]) begin
+      cq_post_slot[cqid]  = 0;
+      cq_post_phase[cqid] = ~cq_post_phase[cqid];
+    end
+  end
+endfunction
+
+always @(posedge clk) drain_cqe_log();
+
+// ADMIN COMMANDS
+task automatic admin(inout sqe_t sqe, output int unsigned status, output int unsigned dw0);
+  int unsigned key;
+  submit(0, sqe, key);
+  wait_cmd(key);
+  status = cmds[key].status;
+  dw0 = cmds[key].dw0;
+  cmds.delete(key);
+endtask
+
+task automatic create_cq(int unsigned cqid, int unsigned entries, int unsigned vector, bit ien,
+                         output int unsigned status);
+  sqe_t            sqe;
+  int unsigned     dw0;
+  longint unsigned base;
+  base = alloc_pages((entries * 16 + 4095) / 4096);
+  fill_zero(base, entries * 16);
+  sqe_init(sqe, pln_pkg::OPC_ADM_CREATE_CQ, 0);
+  sqe_prp(sqe, base, 0);
+  sqe[10] = ((entries - 1) << 16) | cqid;
+  sqe[11] = (vector << 16) | (ien << 1) | 1;
+  // the posting check must know the queue before its first CQE can land
+  if (cqid < NumQ && !cq_live[cqid]) begin
+    cq_base[cqid] = base;
+    cq_state_init(cqid, entries, vector, ien);
+    cq_live[cqid] = 0;
+  end
+  admin(sqe, status, dw0);
+  if (status == StSuccess) begin
+    cq_live[cqid] = 1;
+    fork
+      cq_reaper(cqid);
+    join_none
+  end
+endtask
+
+task automatic create_sq(int unsigned sqid, int unsigned entries, int unsigned cqid,
+                         int unsigned prio, output int unsigned status);
+  sqe_t            sqe;
+  int unsigned     dw0;
+  longint unsigned base;
+  base = alloc_pages((entries * 64 + 4095) / 4096);
+  sqe_init(sqe, pln_pkg::OPC_ADM_CREATE_SQ, 0);
+  sqe_prp(sqe, base, 0);
+  sqe[10] = ((entries - 1) << 16) | sqid;
+  sqe[11] = (cqid << 16) | (prio << 1) | 1;
+  admin(sqe, status, dw0);
+  if (status == StSuccess) begin
+    sq_base[sqid] = base;
+    sq_size[sqid] = entries;
+    sq_tail[sqid] = 0;
+    sq_head[sqid] = 0;
+    sq_seq_tail[sqid] = 0;
+    sq_seq_head[sqid] = 0;
+    sq_cqid[sqid] = cqid;
+    sq_live[sqid] = 1;
+  end
+endtask
+
+task automatic delete_queue(bit is_sq, int unsigned qid, output int unsigned status);
+  sqe_t        sqe;
+  int unsigned dw0;
+  sqe_init(sqe, is_sq ? pln_pkg::OPC_ADM_DELETE_SQ : pln_pkg::OPC_ADM_DELETE_CQ, 0);
+  sqe[10] = qid;
+  admin(sqe, status, dw0);
+  if (status == StSuccess && qid < NumQ) begin
+    if (is_sq) sq_live[qid] = 0;
+    else cq_live[qid] = 0;
+  end
+endtask
+
+// A queue pair with one vector per CQ, programmed and unmasked.
+task automatic create_pair(int unsigned qid, int unsigned entries, bit ien = 1);
+  int unsigned status;
+  int unsigned vector;
+  vector = qid % NumVec;
+  if (ien) msix_program(vector);
+  create_cq(qid, entries, vector, ien, status);
+  if (status != StSuccess) tb_fail($sformatf("Create I/O CQ %0d failed", qid));
+  create_sq(qid, entries, qid, 0, status);
+  if (status != StSuccess) tb_fail($sformatf("Create I/O SQ %0d failed", qid));
+endtask
+
+task automatic set_feature(int unsigned fid, int unsigned value, output int unsigned status,
+                           output int unsigned dw0);
+  sqe_t sqe;
+  sqe_init(sqe, pln_pkg::OPC_ADM_SET_FEAT, 0);
+  sqe[10] = fid;
+  sqe[11] = value;
+  admin(sqe, status, dw0);
+endtask
+
+task automatic get_feature(int unsigned fid, int unsigned cdw11, output int unsigned status,
+                           output int unsigned dw0);
+  sqe_t sqe;
+  sqe_init(sqe, pln_pkg::OPC_ADM_GET_FEAT, 0);
+  sqe[10] = fid;
+  sqe[11] = cdw11;
+  admin(sqe, status, dw0);
+endtask
+
+// FIRMWARE
+// The firmware model answers the reset cause. Forwarded commands are not
+// served yet, so a reset only needs the acknowledgement.
+int unsigned fw_resets;
+
+task automatic firmware_loop();
+  int unsigned status;
+  int unsigned cause;
+  fw_write('h00C, 32'h2);
+  // The interrupt wakes it, and a slow poll catches a status without one.
+  forever begin
+    for (int i = 0; i < 500 && fw_irq !== 1'b1; i++) @(posedge clk);
+    fw_read('h008, status);
+    if (status[1]) begin
+      fw_read('h014, cause);
+      fw_write('h018, 1);
+      fw_write('h008, 32'h2);
+      fw_resets++;
+    end else if (status != 0) begin
+      fw_write('h008, status);
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Standard start of a test: reset, namespaces, MSI-X, enable, admin reaper.
+task automatic bring_up(int unsigned admin_entries = 32);
+  reset_all();
+  pm_reset();
+  pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
+  fork
+    firmware_loop();
+  join_none
+  msix_program(0);
+  controller_enable(admin_entries, admin_entries);
+  fork
+    cq_reaper(0);
+  join_none
+endtask
+
+// DATA BUFFERS AND PRPS
+// A transfer of len bytes starts at a dword offset in its first page, and
+// every other page is scattered. PRP2 is a page, a list, or a list that crosses into
+// a second list page through its last entry (chain = 1 places the list so).
+task automatic build_prp(int unsigned len, int unsigned offset, bit chain,
+                         output longint unsigned prp1, output longint unsigned prp2);
+  longint unsigned pages     [$];
+  int unsigned     remaining;
+  int unsigned     entries;
+  longint unsigned list;
+  int unsigned     slot;
+  last_list_pages.delete();
+  last_data_pages.delete();
+  prp1 = data_page() + offset;
+  last_data_pages.push_back(prp1 - offset);
+  remaining = (len > 4096 - offset) ? len - (4096 - offset) : 0;
+  while (remaining != 0) begin
+    pages.push_back(data_page());
+    remaining = (remaining > 4096) ? remaining - 4096 : 0;
+  end
+  entries = pages.size();
+  foreach (pages[i]) last_data_pages.push_back(pages[i]);
+  if (entries == 0) prp2 = 0;
+  else if (entries == 1) prp2 = pages[0];
+  else begin
+    list = alloc_pages(1);
+    fill_random(list, 4096);
+    check_pages.push_back(list);
+    last_list_pages.push_back(list);
+    if (chain && entries > 2) slot = 512 - host_rng.range(1, entries - 1);
+    else slot = host_rng.range(0, 512 - entries);
+    prp2 = list + slot * 8;
+    foreach (pages[i]) begin
+      if (slot == 511 && i != entries - 1) begin
+        longint unsigned next;
+        next = alloc_pages(1);
+        fill_random(next, 4096);
+        check_pages.push_back(next);
+        last_list_pages.push_back(next);
+        host_write32(list + 4088, next[31:0]);
+        host_write32(list + 4092, next[63:32]);
+        list = next;
+        slot = 0;
+      end
+      host_write32(list + slot * 8, pages[i][31:0]);
+      host_write32(list + slot * 8 + 4, pages[i][63:32]);
+      slot++;
+    end
+  end
+endtask
+
+// ERROR TARGETS
+// A window is placed before the model sees the command, so both agree on it.
+localparam int unsigned ErrNone = 0;
+localparam int unsigned ErrDataLine = 1;  // one 16-byte line of a data page
+localparam int unsigned ErrListFirst = 2;  // the first PRP list page
+localparam int unsigned ErrListSecond = 3;  // the page the list chains to
+
+function automatic void place_err_window(int unsigned target);
+  case (target)
+    ErrDataLine:
+    err_window(last_data_pages[host_rng.range(0, last_data_pages.size()-1)] + host_rng.range(0, 255
+               ) * 16, 16, 1);
+    ErrListFirst:
+    if (last_list_pages.size() >= 1) err_window(last_list_pages[0], 4096, 1);
+    else tb_fail("no PRP list to fail");
+    ErrListSecond:
+    if (last_list_pages.size() >= 2) err_window(last_list_pages[1], 4096, 1);
+    else tb_fail("the PRP list did not chain");
+    default: ;
+  endcase
+endfunction
+
+// I/O COMMANDS
+// The host buffer holds data and, with extended LBAs, metadata. PRACT with
+// 8 bytes of PI metadata leaves the metadata to the controller. Separate
+// metadata goes to its own buffer at MPTR.
+function automatic int unsigned host_block_bytes(int unsigned nsid, bit pract);
+  int unsigned n;
+  n = nsid - 1;
+  if (pract && ns_pit[n] != 0 && ns_ms[n] == 8) return ns_data_bytes(nsid);
+  return ns_host_bytes(nsid);
+endfunction
+
+function automatic bit needs_mptr(int unsigned nsid, bit pract);
+  int unsigned n;
+  n = nsid - 1;
+  return ns_ms[n] != 0 && !ns_ext[n] && !(pract && ns_pit[n] != 0 && ns_ms[n] == 8);
+endfunction
+
+task automatic io_command(int unsigned sqid, int unsigned opcode, int unsigned nsid,
+                          longint unsigned slba, int unsigned blocks, output int unsigned key,
+                          input int unsigned offset = 'hFFFF_FFFF, input bit chain = 0,
+                          input int unsigned cdw12_extra = 0, input bit ring = 1,
+                          input int unsigned cdw14 = 0, input int unsigned cdw15 = 0,
+                          input bit host_pi = 0, input int unsigned err_target = ErrNone);
+  sqe_t            sqe;
+  longint unsigned prp1;
+  longint unsigned prp2;
+  int unsigned     len;
+  bit              pract;
+  bit              valid_ns;
+  if (offset == 'hFFFF_FFFF) offset = host_rng.range(0, 1023) * 4;
+  pract = cdw12_extra[29];
+  valid_ns = nsid >= 1 && nsid <= NumNs;
+  sqe_init(sqe, opcode, nsid);
+  if (opcode != pln_pkg::OPC_NVM_FLUSH) begin
+    sqe_lba(sqe, slba, blocks);
+    sqe[12] |= cdw12_extra;
+    sqe[14] = cdw14;
+    sqe[15] = cdw15;
+    if (valid_ns) begin
+      media_check_ns.push_back(nsid);
+      media_check_lba.push_back(slba);
+      media_check_count.push_back(blocks);
+    end
+  end
+  if (opcode != pln_pkg::OPC_NVM_FLUSH && opcode != pln_pkg::OPC_NVM_WRITE_ZEROES && valid_ns) begin
+    len = blocks * host_block_bytes(nsid, pract);
+    if (len <= 131072 + 8192) begin
+      build_prp(len, offset, chain, prp1, prp2);
+      sqe_prp(sqe, prp1, prp2);
+      if (host_pi && ns_ext[nsid-1] && ns_pit[nsid-1] != 0)
+        host_stream_pi(nsid, blocks, offset, cdw14, cdw15 & 'hFFFF);
+      place_err_window(err_target);
+    end
+    if (needs_mptr(nsid, pract) && blocks * ns_ms[nsid-1] <= 65536) begin
+      longint unsigned meta;
+      int unsigned     pages;
+      pages = (blocks * ns_ms[nsid-1] + 4096 + 4095) / 4096;
+      meta  = alloc_pages(pages);
+      fill_random(meta, pages * 4096);
+      for (int unsigned p = 0; p < pages; p++) check_pages.push_back(meta + p * 4096);
+      sqe_mptr(sqe, meta + host_rng.range(0, 1023) * 4);
+    end
+  end
+  submit(sqid, sqe, key, ring);
+endtask
+
+// Rewrites the PI of every block in the extended-LBA host stream of the last
+// build_prp, so that the block passes its checks (guard over the bytes before
+// the PI, application tag, reference tag reftag + i).
+function automatic longint unsigned stream_addr(int unsigned offset, int unsigned index);
+  return last_data_pages[(offset+index)/4096] + (offset + index) % 4096;
+endfunction
+
+function automatic void host_stream_pi(int unsigned nsid, int unsigned blocks, int unsigned offset,
+                                       int unsigned reftag, int unsigned apptag);
+  int unsigned n;
+  int unsigned bytes;
+  int unsigned pi_offset;
+  n = nsid - 1;
+  bytes = ns_data_bytes(nsid) + ns_ms[n];
+  pi_offset = ns_data_bytes(nsid) + (ns_pi_first[n] ? 0 : ns_ms[n] - 8);
+  for (int unsigned i = 0; i < blocks; i++) begin
+    bit [15:0]   guard;
+    bit [7:0]    pi[8];
+    int unsigned tag;
+    int unsigned base;
+    base  = i * bytes;
+    guard = 0;
+    for (int unsigned b = 0; b < pi_offset; b++)
+    guard = crc16_byte(guard, u_mem.read8(stream_addr(offset, base + b)));
+    tag = (ns_pit[n] == 3) ? reftag : reftag + i;
+    pi = '{
+        guard[15:8],
+        guard[7:0],
+        apptag[15:8],
+        apptag[7:0],
+        tag[31:24],
+        tag[23:16],
+        tag[15:8],
+        tag[7:0]
+    };
+    for (int b = 0; b < 8; b++) begin
+      u_mem.write8(stream_addr(offset, base + pi_offset + b), pi[b]);
+      pm_host_write8(stream_addr(offset, base + pi_offset + b), pi[b]);
+    end
+  end
+endfunction
+
+// HOST ERROR WINDOWS AND MEDIA ERRORS
+function automatic void err_window(longint unsigned addr, longint unsigned len, bit on);
+  u_mem.set_err_window(addr, len, on);
+  pm_host_err_window(addr, len, on);
+endfunction
+
+function automatic void media_error(int unsigned nsid, longint unsigned lba, int unsigned kind);
+  u_be.set_fault(nsid - 1, lba, kind);
+  pm_media_error(nsid, lba, kind);
+endfunction
+
+// Media blocks with valid protection information (reference tag reftag,
+// application tag apptag) and random other metadata bytes.
+function automatic void media_fill_pi(int unsigned nsid, longint unsigned slba, int unsigned blocks,
+                                      int unsigned reftag, int unsigned apptag);
+  int unsigned n;
+  int unsigned data_bytes;
+  int unsigned bytes;
+  int unsigned pi_offset;
+  n = nsid - 1;
+  data_bytes = ns_data_bytes(nsid);
+  bytes = data_bytes + ns_ms[n];
+  pi_offset = data_bytes + (ns_pi_first[n] ? 0 : ns_ms[n] - 8);
+  for (int unsigned i = 0; i < blocks; i++) begin
+    bit [7:0]    block[];
+    bit [15:0]   guard;
+    int unsigned tag;
+    block = new[bytes];
+    foreach (block[b]) block[b] = host_rng.next32();
+    guard = 0;
+    for (int unsigned b = 0; b < pi_offset; b++) guard = crc16_byte(guard, block[b]);
+    tag = (ns_pit[n] == 3) ? reftag : reftag + i;
+    block[pi_offset] = guard[15:8];
+    block[pi_offset+1] = guard[7:0];
+    block[pi_offset+2] = apptag[15:8];
+    block[pi_offset+3] = apptag[7:0];
+    block[pi_offset+4] = tag[31:24];
+    block[pi_offset+5] = tag[23:16];
+    block[pi_offset+6] = tag[15:8];
+    block[pi_offset+7] = tag[7:0];
+    for (int unsigned offset = 0; offset < bytes; offset += 4) begin
+      int unsigned data;
+      data = {block[offset+3], block[offset+2], block[offset+1], block[offset]};
+      u_be.media_write32(n, slba + i, offset, data);
+      pm_media_write32(nsid, slba + i, offset, data);
+    end
+  end
+  media_check_ns.push_back(nsid);
+  media_check_lba.push_back(slba);
+  media_check_count.push_back(blocks);
+endfunction
+
+// FINAL CHECKS
+task automatic check_host_memory();
+  int unsigned mismatches;
+  mismatches = 0;
+  foreach (check_pages[p]) begin
+    for (int unsigned offset = 0; offset < 4096; offset += 4) begin
+      longint unsigned addr;
+      int unsigned     seen;
+      int unsigned     expected;
+      addr = check_pages[p] + offset;
+      seen = u_mem.read32(addr);
+      expected = pm_host_read32(addr);
+      if (seen != expected) begin
+        for (int b = 0; b < 4; b++) begin
+          if (seen[b*8+:8] != expected[b*8+:8] && !pm_host_dontcare(addr + b)) begin
+            if (mismatches < 10)
+              tb_fail(
+                  $sformatf(
+                  "host byte %h is %02h, expected %02h", addr + b, seen[b*8+:8], expected[b*8+:8]));
+            mismatches++;
+          end
+        end
+      end
+    end
+  end
+  if (mismatches != 0) tb_fail($sformatf("%0d host bytes differ from the model", mismatches));
+endtask
+
+task automatic check_media();
+  int unsigned mismatches;
+  mismatches = 0;
+  foreach (media_check_ns[r]) begin
+    int unsigned nsid;
+    int unsigned bytes;
+    nsid  = media_check_ns[r];
+    bytes = ns_data_bytes(nsid) + ns_ms[nsid-1];
+    for (int unsigned i = 0; i < media_check_count[r]; i++) begin
+      longint unsigned lba;
+      lba = media_check_lba[r] + i;
+      if (lba >= ns_nsze[nsid-1]) break;
+      for (int unsigned offset = 0; offset < bytes; offset += 4) begin
+        int unsigned seen;
+        int unsigned expected;
+        seen = u_be.media_read32(nsid - 1, lba, offset);
+        expected = pm_media_read32(nsid, lba, offset);
+        if (seen != expected) begin
+          for (int b = 0; b < 4; b++) begin
+            if (seen[b*8+:8] != expected[b*8+:8] && !pm_media_dontcare(nsid, lba, offset + b)) begin
+              if (mismatches < 10)
+                tb_fail($sformatf(
+                        "media ns %0d lba %0d byte %0d is %02h, expected %02h",
+                        nsid,
+                        lba,
+                        offset + b,
+                        seen[b*8+:8],
+                        expected[b*8+:8]
+                        ));
+              mismatches++;
+            end
+          end
+        end
+      end
+    end
+  end
+  if (mismatches != 0) tb_fail($sformatf("%0d media bytes differ from the model", mismatches));
+endtask
+
+// Every CQ with interrupts enabled that received CQEs must have had a message
+// on its vector after its last CQE, or have the vector's pending bit set.
+task automatic check_interrupts();
+  int unsigned pba[3];
+  for (int w = 0; w < (NumVec + 31) / 32; w++) reg_read(RegMsixPba + 4 * w, pba[w]);
+  for (int unsigned q = 0; q < NumQ; q++) begin
+    int unsigned vector;
+    if (!cq_ien[q] || !u_mem.cqe_write_count.exists(q)) continue;
+    vector = cq_vector[q];
+    if (u_msix.count[vector] != 0 && u_msix.last_cycle[vector] >= u_mem.cqe_write_cycle[q])
+      continue;
+    if (pba[vector/32][vector%32]) continue;
+    tb_fail($sformatf("CQ %0d: no message on vector %0d after its last CQE", q, vector));
+  end
+endtask
+
+task automatic final_checks();
+  int unsigned csts;
+  wait_cycles(200);
+  if (outstanding != 0) begin
+    foreach (cmds[k])
+    if (!cmds[k].done)
+      tb_fail(
+          $sformatf(
+          "SQ %0d CID %0h opcode %02h never completed", cmds[k].sqid, cmds[k].cid, cmds[k].opcode));
+  end
+  check_host_memory();
+  check_media();
+  check_interrupts();
+endtask
+
+function automatic void report_and_finish(bit failed_now = 0);
+  int unsigned errors;
+  errors = tb_errors + u_mem.errors + u_msix.errors + u_be.errors;
+  $display("tb: %s: %0d commands completed, %0d errors, %0d cycles", test_name, completed, errors,
+           cycle);
+  if (errors != 0 || failed_now) begin
+    $display("tb: TEST FAILED %s", test_name);
+    $fatal(1, "tb: test failed");
+  end
+  $display("tb: TEST PASSED %s", test_name);
+  $finish;
+endfunction

@@ -1,0 +1,60 @@
+`include "test_regs.svh"
+`include "test_admin.svh"
+`include "test_io.svh"
+`include "test_errors.svh"
+`include "test_msix.svh"
+`include "test_queues.svh"
+`include "test_perf.svh"
+`include "test_pi.svh"
+`include "test_reset.svh"
+`include "test_arb.svh"
+
+// TEST SELECTION
+initial begin
+  host_rng = new(plusarg_int("seed", 1), 1);
+  verbose  = $test$plusargs("verbose");
+  if (!$value$plusargs("test=%s", test_name)) test_name = "io_basic";
+  $display("tb: test %s seed %0d NumIoq %0d NumIoCtx %0d NumVec %0d NumNs %0d", test_name,
+           plusarg_int("seed", 1), NumIoq, NumIoCtx, NumVec, NumNs);
+  case (test_name)
+    "reg_reset": test_reg_reset();
+    "reg_access": test_reg_access();
+    "enable_disable": test_enable_disable();
+    "admin_queues": test_admin_queues();
+    "features": test_features();
+    "io_basic": test_io_basic(0);
+    "io_basic_4k": test_io_basic(1);
+    "io_prp": test_io_prp();
+    "io_other": test_io_other();
+    "io_errors": test_io_errors();
+    "io_random": test_io_random();
+    "cq_wrap": test_cq_wrap();
+    "slverr_data": test_slverr_data();
+    "slverr_list_read": test_slverr_list(0);
+    "slverr_list_write": test_slverr_list(1);
+    "slverr_fetch": test_slverr_fatal(0);
+    "slverr_cqe": test_slverr_fatal(1);
+    "media_errors": test_media_errors();
+    "msix": test_msix();
+    "sq_full": test_sq_full();
+    "cq_unreaped": test_cq_unreaped();
+    "perf_latency": test_perf_latency();
+    "perf_read": test_perf_stream(0, 0);
+    "perf_write": test_perf_stream(1, 0);
+    "perf_read_pi": test_perf_stream(0, 1);
+    "perf_write_pi": test_perf_stream(1, 1);
+    "pi_type1": test_pi(1);
+    "pi_type2": test_pi(2);
+    "pi_type3": test_pi(3);
+    "pi_corner": test_pi_corner();
+    "cc_reset_traffic": test_cc_reset_traffic();
+    "block_reset": test_block_reset();
+    "shutdown": test_shutdown();
+    "io_wrr": test_io_wrr();
+    "msix_coalesce": test_msix_coalesce();
+    "sq_delete_full": test_sq_delete_full();
+    default: tb_fail($sformatf("no test named %s", test_name));
+  endcase
+  final_checks();
+  report_and_finish();
+end

@@ -1,0 +1,113 @@
+// QUEUES ACROSS A 16 MIB BOUNDARY
+// The queue block keeps the low 12 bits of a queue's page number apart from
+// the rest, so an entry address past a 16 MiB boundary needs a carry.
+task automatic create_cq_at(int unsigned cqid, int unsigned entries, int unsigned vector,
+                            longint unsigned base);
+  sqe_t        sqe;
+  int unsigned status;
+  int unsigned dw0;
+  fill_zero(base, entries * 16);
+  sqe_init(sqe, pln_pkg::OPC_ADM_CREATE_CQ, 0);
+  sqe_prp(sqe, base, 0);
+  sqe[10] = ((entries - 1) << 16) | cqid;
+  sqe[11] = (vector << 16) | (1 << 1) | 1;
+  cq_base[cqid] = base;
+  cq_state_init(cqid, entries, vector, 1);
+  cq_live[cqid] = 0;
+  admin(sqe, status, dw0);
+  if (status != StSuccess) tb_fail($sformatf("Create I/O CQ %0d at %h failed", cqid, base));
+  cq_live[cqid] = 1;
+  fork
+    cq_reaper(cqid);
+  join_none
+endtask
+
+task automatic create_sq_at(int unsigned sqid, int unsigned entries, int unsigned cqid,
+                            longint unsigned base);
+  sqe_t        sqe;
+  int unsigned status;
+  int unsigned dw0;
+  sqe_init(sqe, pln_pkg::OPC_ADM_CREATE_SQ, 0);
+  sqe_prp(sqe, base, 0);
+  sqe[10] = ((entries - 1) << 16) | sqid;
+  sqe[11] = (cqid << 16) | 1;
+  admin(sqe, status, dw0);
+  if (status != StSuccess) tb_fail($sformatf("Create I/O SQ %0d at %h failed", sqid, base));
+  sq_base[sqid] = base;
+  sq_size[sqid] = entries;
+  sq_tail[sqid] = 0;
+  sq_head[sqid] = 0;
+  sq_seq_tail[sqid] = 0;
+  sq_seq_head[sqid] = 0;
+  sq_cqid[sqid] = cqid;
+  sq_live[sqid] = 1;
+endtask
+
+task automatic test_queue_16m_cross();
+  int unsigned key;
+  longint unsigned boundary;
+  bring_up();
+  set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  msix_program(1);
+
+  // The last page below the boundary holds 64 SQEs or 256 CQEs.
+  boundary = (next_page | 64'hFF_FFFF) + 1;
+  create_cq_at(1, 512, 1, boundary - 4096);
+  create_sq_at(1, 128, 1, boundary + 64'h100_0000 - 4096);
+  next_page = boundary + 64'h110_0000;
+
+  for (int unsigned i = 0; i < 300; i++) begin
+    if (i % 2 == 0) io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
+    else io_command(1, pln_pkg::OPC_NVM_READ, 1, i % 4096, 1, key);
+  end
+  wait_idle();
+endtask
+
+// ROUND ROBIN INSIDE ONE GROUP
+// SQ 2 and SQ 6 share the first group of eight. Once SQ 2 has been served,
+// SQ 6 is next in turn and must not wait until SQ 2 runs dry.
+task automatic test_fetch_rr_group();
+  int unsigned key;
+  longint unsigned last_entry;
+  longint unsigned sq6_cycle;
+  longint unsigned sq2_last_cycle;
+  bring_up();
+  set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  create_pair(2, 128);
+  create_pair(6, 8);
+  u_mem.read_latency_min = 300;
+  u_mem.read_latency_max = 300;
+
+  last_entry = sq_base[2] + 99 * 64;
+  sq6_cycle = 0;
+  sq2_last_cycle = 0;
+  fork
+    forever begin
+      @(posedge clk);
+      if (m_axi_arvalid && m_axi_arready) begin
+        longint unsigned first;
+        longint unsigned past;
+        first = m_axi_araddr;
+        past  = m_axi_araddr + (m_axi_arlen + 1) * 16;
+        if (sq6_cycle == 0 && first <= sq_base[6] && sq_base[6] < past) sq6_cycle = cycle;
+        if (first <= last_entry && last_entry < past) sq2_last_cycle = cycle;
+      end
+    end
+  join_none
+
+  for (int unsigned i = 0; i < 100; i++)
+    io_command(2, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key, .ring(0));
+  ring_sq(2);
+  io_command(6, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
+  wait_idle();
+
+  if (sq6_cycle == 0 || sq2_last_cycle == 0)
+    tb_fail($sformatf(
+            "SQ entry reads not seen: SQ 6 at %0d, last of SQ 2 at %0d", sq6_cycle, sq2_last_cycle
+            ));
+  else if (sq6_cycle > sq2_last_cycle)
+    tb_fail(
+        $sformatf(
+        "SQ 6 fetched at cycle %0d, after the last entry of SQ 2 at %0d", sq6_cycle, sq2_last_cycle
+        ));
+endtask

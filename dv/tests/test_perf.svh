@@ -1,0 +1,93 @@
+// Doorbell to first backend descriptor on an idle controller, at a fixed host
+// read latency. The target is 40 cycles beyond that latency.
+longint unsigned bar_w_cycle;
+
+always @(posedge clk) if (s_bar_wvalid && s_bar_wready) bar_w_cycle <= cycle;
+
+task automatic perf_settings(int unsigned latency);
+  u_mem.read_latency_min = latency;
+  u_mem.read_latency_max = latency;
+  u_mem.write_latency_min = 20;
+  u_mem.write_latency_max = 20;
+  u_mem.ready_percent = 100;
+  u_mem.valid_percent = 100;
+  u_be.ready_percent = 100;
+  u_be.valid_percent = 100;
+  u_be.latency_min = 10;
+  u_be.latency_max = 10;
+  u_msix.ready_percent = 100;
+endtask
+
+task automatic test_perf_latency();
+  int unsigned key;
+  int unsigned worst;
+  bring_up();
+  set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  create_pair(1, 16);
+  perf_settings(300);
+  worst = 0;
+  for (int unsigned i = 0; i < 4; i++) begin
+    longint unsigned desc_before;
+    int unsigned     latency;
+    wait_idle();
+    wait_cycles(100);
+    desc_before = u_be.last_desc_cycle;
+    media_fill(1, i, 1);
+    io_command(1, pln_pkg::OPC_NVM_READ, 1, i, 1, key);
+    while (u_be.last_desc_cycle == desc_before) @(posedge clk);
+    latency = u_be.last_desc_cycle - bar_w_cycle - 300;
+    if (latency > worst) worst = latency;
+  end
+  wait_idle();
+  $display("measure: %s doorbell_to_descriptor %0d cycles beyond host latency (target 40)",
+           test_name, worst);
+  if (worst > 40) tb_fail($sformatf("doorbell to descriptor %0d cycles, target 40", worst));
+endtask
+
+// 4 KiB sequential reads or writes, 32 commands in flight over 4 queues,
+// 300 cycles of host latency. The target is 85% of 16 bytes a cycle.
+task automatic test_perf_stream(bit write, bit pi);
+  int unsigned     total;
+  int unsigned     per_queue;
+  int unsigned     submitted   [5];
+  int unsigned     done_before;
+  longint unsigned start;
+  longint unsigned stop;
+  int unsigned     queues;
+  int unsigned     nsid;
+  real             rate;
+  int unsigned     cdw12;
+  bring_up();
+  // Type 1, 8 bytes of PI: reads strip it (PRACT 1), writes check and pass it
+  if (pi) set_namespace(1, 1 << 20, 1, 8, 1, 1, 0);
+  else set_namespace(1, 1 << 20, 1, 0, 0, 0, 0);
+  nsid   = 1;
+  queues = (NumIoq < 4) ? NumIoq : 4;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 16);
+  perf_settings(300);
+  total = plusarg_int("commands", 200);
+  per_queue = 32 / queues;
+  cdw12 = pi ? (write ? (32'h7 << 26) : ((32'h1 << 29) | (32'h7 << 26))) : 0;
+  if (!write) begin
+    if (pi) media_fill_pi(nsid, 0, total, 0, 16'h1234);
+    else media_fill(nsid, 0, total);
+  end
+  foreach (submitted[q]) submitted[q] = 0;
+  done_before = completed;
+  start = cycle;
+  for (int unsigned i = 0; i < total; i++) begin
+    int unsigned key;
+    int unsigned q;
+    q = 1 + i % queues;
+    while (submitted[q] - cq_reaped[q] >= per_queue) @(posedge clk);
+    io_command(q, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid, i, 1, key, 0, 0,
+               cdw12, 1, i, (32'hFFFF << 16) | 16'h1234, pi);
+    submitted[q]++;
+  end
+  wait_idle();
+  stop = cycle;
+  rate = real'(total) * 4096.0 / real'(stop - start);
+  $display("measure: %s %0d commands %0d cycles %.2f bytes per cycle, %.1f%% of 16 (target 85%%)",
+           test_name, total, stop - start, rate, rate * 100.0 / 16.0);
+  if (rate < 0.85 * 16.0) tb_fail($sformatf("%.2f bytes per cycle, target 13.6", rate));
+endtask
