@@ -53,6 +53,7 @@ module pln_decode
     status_t         status;      // ROUTE_CPL, or the first early failure of an I/O command
     logic            early_fail;
     logic            mdts_fail;
+    logic            ilbrt_fail;  // type 1 reference tag not the low SLBA bits
     logic            check_lba;
     be_op_e          op;
     logic            data;        // dispatch to pln_xfer
@@ -251,6 +252,8 @@ module pln_decode
       else s1_cmd.early_fail = 1'b0;
       s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
           (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
+      s1_cmd.ilbrt_fail = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26] &&
+          (s1_sqe.cdw14 != s1_sqe.cdw10);
     end else begin
       s1_cmd.status = ST_INVALID_OPCODE;
     end
@@ -300,7 +303,7 @@ module pln_decode
       .out_of_range(lba_fail)
   );
 
-  // Checks in order: early failures, LBA range, then transfer size.
+  // Checks in order: early failures, LBA range, transfer size, then the type 1 reference tag.
   always_comb begin
     s3_final = s3_cmd;
     if (s3_cmd.route == ROUTE_IO) begin
@@ -312,6 +315,9 @@ module pln_decode
       end else if (s3_cmd.mdts_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_FIELD;
+      end else if (s3_cmd.ilbrt_fail) begin
+        s3_final.route  = ROUTE_CPL;
+        s3_final.status = ST_INVALID_PI;
       end
     end
   end
