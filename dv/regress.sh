@@ -65,6 +65,23 @@ run_one() {
   read -r -a extra <<<"${4:-}"
   local log=$out/${name}_${build}_${seed}.log
   local start=$SECONDS rc
+  # Unit testbenches: a line "unit_<unit> - <seed>" runs dv/unit/<unit>.
+  if [ "${name#unit_}" != "$name" ]; then
+    local unit=${name#unit_} verdict=FAIL
+    if [ $verilator = 1 ]; then
+      echo "NORUN $name $build $seed unit testbenches run with the event simulator only" >"$out/${name}_${build}_${seed}.result"
+      return
+    fi
+    local seed_opt=()
+    # shellcheck disable=SC2059
+    read -r -a seed_opt <<<"$(printf -- "${SIM_SEED_FMT:-+seed=%s}" "$seed")"
+    timeout 900 "${sim_cmd[@]}" -f "dv/unit/$unit/files.f" --top "tb_$unit" "+seed=$seed" \
+      "${seed_opt[@]}" >"$log" 2>&1
+    rc=$?
+    if [ $rc -eq 0 ] && grep -Eq "^($unit: [0-9]+ passed, 0 failed|PASS tb_$unit)\$" "$log"; then verdict=PASS; fi
+    echo "$verdict $name $build $seed $((SECONDS - start))s $log" >"$out/${name}_${build}_${seed}.result"
+    return
+  fi
   if [ ! -f "$lists/pln_$build.f" ]; then
     echo "NORUN $name $build $seed no file list $lists/pln_$build.f" >"$out/${name}_${build}_${seed}.result"
     return
