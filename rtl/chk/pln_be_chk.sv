@@ -18,14 +18,20 @@ module pln_be_chk
     input logic [NumChan-1:0] rd_hit
 );
 
+  // Flops start from any value and take their reset at the first edge, so
+  // the port rules hold from the second edge on.
+  bit armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
 
   a_quiet_in_reset :
-  assert property (!live |-> !be_desc_valid && !be_credit_valid && !be_wr_valid && !be_rd_ready &&
+  assert property (armed && !live |-> !be_desc_valid && !be_credit_valid && !be_wr_valid && !be_rd_ready &&
                    !be_status_ready);
   a_quiet_in_abort :
-  assert property (be_abort_req |-> !be_desc_valid && !be_credit_valid && !be_wr_valid);
+  assert property (armed && be_abort_req |-> !be_desc_valid && !be_credit_valid && !be_wr_valid);
   a_one_channel :
   assert property (disable iff (!rst_n) $onehot0(rd_hit));
   a_read_bound :
