@@ -37,3 +37,8 @@ include tools/synth.mk
 
 .PHONY: synth
 synth: $(BUILDS:%=synth-%)
+
+# MUTATION CHECK
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh

@@ -1,0 +1,145 @@
+Mutation check
+==============
+
+We plant one-line faults in the RTL and check that a test catches each of
+them. Thirty mutants are drawn across the units (``bar``, ``ctrl``,
+``queue``, ``fetch``, ``decode``, ``ctx``, ``xfer``, ``dma``, ``stage``,
+``pi``, ``be``, ``cpl``, ``intr`` and ``mbox``), 15 in control logic and 15
+in data logic. They live in ``dv/mutants/table.rst``, one row each, with the
+old line, the new line and the test that should catch it. Every row is a
+deliberate test bug. A mutant is only ever applied to a copy of the tree
+under ``build/mutants/``, and nothing in the design can switch one on.
+
+Drawing
+-------
+
+``dv/mutants/draw.py`` reads the unit sources of a commit (``HEAD`` unless
+``--commit`` is given) and shuffles their candidate lines with ``shuf`` and
+a fixed random source, so the same commit always gives the same draw. Lines
+that hold only a comment, a declaration, ``begin`` or ``end``, a loop
+header, the reset condition itself or assertion text are not candidates.
+
+A line counts as control when it is a condition (``if``, ``case`` or a
+``?:`` select), when it assigns a state, valid, ready, counter, enable or
+similar flag, or when its right side is a logic expression. Every other
+line is data. The draw walks the shuffled lines until both classes have 15
+rows with an applicable fault, so lines without one are passed over. Reset
+values of data registers are not drawn, because most are overwritten before
+they are read.
+
+The fault of a line is taken from a fixed list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Example
+   * - ``==`` to ``!=`` and back
+     - ``state == B_REQ`` becomes ``state != B_REQ``
+   * - ``&&`` to ``||`` and back
+     - ``pop_next && !blk_end`` becomes ``pop_next || !blk_end``
+   * - ``<`` to ``<=``, ``<=`` to ``<``, ``>`` to ``>=``, ``>=`` to ``>``
+     - ``total >= 5'd16`` becomes ``total > 5'd16``
+   * - ``+ 1`` to ``- 1`` and back
+     - ``count + 1'b1`` becomes ``count - 1'b1``
+   * - ``+`` to ``-`` and back
+     - ``base + carry`` becomes ``base - carry``
+   * - ``&`` to ``|`` and back
+     - ``list_gnt & ready`` becomes ``list_gnt | ready``
+   * - negation removed
+     - ``!pract`` becomes ``pract``
+   * - constant bit flipped
+     - ``8'hFF`` becomes ``8'hFE``, ``'0`` becomes ``'1``
+   * - reset value inverted
+     - ``g_room <= '0`` under reset becomes ``g_room <= '1``
+   * - index off by one
+     - ``prinfo[3]`` becomes ``prinfo[2]``
+
+When a line allows several faults, a hash of its text picks the operator
+and then the place. Width casts such as ``(W + 1)'(x)`` are left alone.
+
+Later draws only add rows. A row is removed only when its mutant does not
+build or its line is gone, and ``draw.py`` then tops both classes up again
+from the same shuffle. Each draw notes its commit in the table heading.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.sh`` on every row. Unit names as
+arguments restrict it to those units' rows, so a unit's share can join CI
+as soon as its own tests pass. For each run we:
+
+- copy ``rtl/`` and ``dv/`` once into ``build/mutants/base`` and run every
+  named test there without a mutant,
+- copy that snapshot to ``build/mutants/<id>`` and replace the row's line,
+  found by its old text (equal lines in one file keep the order they had in
+  the drawn commit, and the nearest line number decides only when that
+  order is lost),
+- pass the mutated design through slang as a build check,
+- run the row's test and judge it as the regression does.
+
+``--rev COMMIT`` takes ``rtl/`` from a commit instead of the work tree,
+which keeps edits in progress out of a local run. ``--record`` writes each
+verdict into the table's result column. ``MUTANT_TIMEOUT`` sets the wall
+clock limit of one test (900 s by default).
+
+The test column holds a line of ``dv/tests.list``: name, build and seed
+for a top-level test, or ``unit_dma - 1`` for the DMA unit testbench with
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+     - Counted as
+   * - killed
+     - the test failed on a check, an assertion or the cycle watchdog
+     - passed
+   * - survived
+     - the test passed with the mutant in place
+     - failed
+   * - baseline fails
+     - the test fails without the mutant, so it can judge nothing
+     - failed
+   * - no start, timeout
+     - the testbench printed nothing of its own, or the wall clock ran out
+     - failed
+   * - no build, line gone
+     - the mutant does not build, or its old text is no longer in the file
+     - neither, the row leaves the table
+   * - waived
+     - the row is proved equivalent, with the reason in its result column
+     - neither
+
+A build error or a wall-clock timeout is never a kill. The last line of
+the output is ``N passed, N failed``, and the script exits non-zero when
+anything failed or more than two rows are waived.
+
+Survivors
+---------
+
+A survivor gets a test that kills it, or a proof with eqy that the mutant
+is equivalent to the design, and at most two rows may be waived. Tests
+written for survivors are in ``dv/tests/test_mutant_kills.svh``:
+
+- ``queue_16m_cross`` places an I/O CQ and an I/O SQ across 16 MiB
+  boundaries in host memory, where the queue block must carry into the
+  upper address bits.
+- ``fetch_rr_group`` keeps SQ 2 busy and then rings SQ 6 of the same
+  arbitration group, and checks that SQ 6 is fetched before SQ 2 runs dry.
+- ``be_flush_fields`` mixes Flush with reads and writes and checks that
+  every Flush descriptor has 0 in the fields that Flush does not use.
+
+The proofs of waived rows are kept in ``dv/mutants/eqy/``, one eqy set-up
+per row and build. ``dv/mutants/prove.sh ID [COMMIT]`` reruns them on fresh
+copies of the design, with and without the mutant.
+
+A mutant that only changes a value which no consumer reads (a reset value
+that is always loaded before use, or an output while its valid is low) is
+equivalent in the chip but not at the block's ports. eqy cannot prove such
+a row by matching the two blocks, so it stays a survivor until a proof
+that includes the consumer or an invariant is written.
+
+No mutant ever goes into the design, and no design change is made to
+expose one.
