@@ -9,7 +9,7 @@ BUILD_DIR := build
 # and a default in a unique case is kept on purpose for unknown selects.
 SLANG_WARN := -Wextra -Wno-useless-cast -Wno-case-redundant-default --error-limit=50 -Werror
 
-.PHONY: all lint test elab ci $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test perf elab ci $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -24,6 +24,10 @@ $(BUILDS:%=lint-%): lint-%:
 
 test:
 	dv/regress.sh
+
+# The performance targets at their full conditions (2,000 commands), outside CI.
+perf:
+	REGRESS_OUT=$(BUILD_DIR)/perf dv/regress.sh dv/tests_long.list
 
 elab: $(BUILDS:%=elab-%)
 
