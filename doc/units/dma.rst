@@ -43,9 +43,11 @@ follow each other without a gap. The engine holds the page number of the
 request, that page number plus one (computed in the cycle after the load),
 and a 13-bit position and end counted from the start of that page. Each
 cycle it cuts the next AXI read at the next multiple of the read size limit
-(128 bytes when ``cfg_mrrs`` is 0, otherwise 256 bytes). Because 4 KiB is a
-multiple of both limits, no read crosses a page, and a fetch that runs into
-the next page simply switches to the incremented page number. The address
+(128 bytes when ``cfg_mrrs`` is 0, otherwise 256 bytes). The limit is decoded
+from ``cfg_mrrs`` into a register, so a change reaches the split one cycle
+later. Because 4 KiB is a multiple of both limits, no read crosses a page,
+and a fetch that runs into the next page simply switches to the incremented
+page number. The address
 path is narrow: a 6-bit increment, a 13-bit compare and a 4-bit subtract for
 ARLEN.
 
@@ -61,7 +63,8 @@ entry IDs.
 
 - At allocation, the tail entry of the same ID (if any) gets the new entry as
   its successor. If that tail retires in the same cycle, the new entry becomes
-  the head instead.
+  the head instead. An ID has at most one tail, so the one-hot tail match
+  drives the link writes without being encoded.
 - Stage 1 registers the R beat and matches its ID against the heads. Right
   after the head's last beat its successor is not yet marked, so a beat of
   the same ID in stage 1 takes the successor from stage 2 directly.
@@ -72,7 +75,9 @@ The beats enter a six-entry return FIFO. RREADY is high while the FIFO has a
 slot for every beat in the two stages plus one, so R runs at full rate and
 only drops while a client holds its ready low. The FIFO head is steered by the
 ID class: fetch beats go to ``frsp`` and list beats to ``lrsp`` unchanged,
-data beats go to the realigner.
+data beats pass a register slice (``pln_skid``) on their way to the
+realigner, which keeps the FIFO read and the realigner's rotate in different
+cycles.
 
 Data realignment
 ~~~~~~~~~~~~~~~~
@@ -93,7 +98,8 @@ Writes
 ------
 
 Data write requests are loaded into a split engine much like the read one,
-cut at multiples of MPS (``cfg_mps`` 0 to 5, 128 to 4096 bytes). A two-way
+cut at multiples of MPS (``cfg_mps`` 0 to 5, 128 to 4096 bytes). The MPS
+mask is decoded into a register in the same way as the read limit. A two-way
 round robin between the engine's next burst and a CQE write chooses the next
 AW, so a CQE can be placed between the bursts of a long data request. Each AW
 pushes a burst descriptor (first lane, last lane, length, block end, or the
@@ -187,7 +193,8 @@ Assertions
 stable until accepted, AxSIZE and AxBURST, the 4 KiB rule, ARLEN and AWLEN
 limits, at most 32 open reads, WLAST placement and W after AW, the client
 request limits, one context per channel, that every R and B beat matches an
-open transaction, and that the block end of a write sits on ``hw_last``.
+open transaction, that the tracker holds at most one tail per ID, and that the
+block end of a write sits on ``hw_last``.
 
 Unit testbench
 --------------

@@ -15,6 +15,11 @@ decoded once both are held. AWREADY and WREADY stay low until the B handshake,
 so a second write waits on the bus. ARREADY stays low until the R handshake in
 the same way. Every response is OKAY.
 
+Each ready is a flop, loaded with whether its holding register will be empty
+in the next cycle. Reset clears the flops, so the readies are low from the
+first edge that samples ``rst_n`` low up to the edge after it rises, and no
+port path runs from ``rst_n`` to a ready.
+
 .. list-table::
    :header-rows: 1
 
@@ -147,8 +152,10 @@ Every request passes one four-stage pipeline.
 
 A source is held back while an operation on the same SQ row or CQ row is in P1
 to P3, so a row is written before it is read again. Requests on other queues
-issue back to back. Credits are read and written only in P3, which sees one
-operation per cycle, so no forwarding is needed.
+issue back to back. The credit of the operation's CQ is read in P2 and
+written in P3. A claim is not held back by a doorbell or post of its CQ, so
+the value written by the operation in P3 is forwarded to the P2 read when the
+CQ matches (the admin load forwards its new CQ 0 credit and zero).
 
 The doorbell and fdone inputs have one-entry slots that free at issue. A claim
 or a post occupies its port until it reaches P3, so ``claim_ready`` and
@@ -228,15 +235,18 @@ Timing
 ~~~~~~
 
 The longest paths are the P0 arbitration (slot validity lookups, row
-comparisons against three stages, the round robin and the RAM address mux)
-and the P3 claim size (65-to-1 credit mux, minimum, subtraction and credit
-write). Addresses are split so that P2 adds the 12-bit part above bit 12 and
-P4 adds the carry into bits [63:24].
+comparisons against three stages, the round robin and the RAM address mux) and
+the P3 claim size (minimum, subtraction, credit write and the forward to P2).
+The credit read in P2 is an AND-OR over a one-hot CQ select that is decoded in
+P1, so the P2 op register keeps a small load for the P0 row compares.
+Addresses are split so that P2 adds the 12-bit part above bit 12 and P4 adds
+the carry into bits [63:24].
 
 Checkers
 --------
 
-- pln_bar_chk: ready low in and after reset, B and R held until taken, OKAY
+- pln_bar_chk: ready low from the edge after a reset sample up to the edge
+  after the release, B and R held until taken, OKAY
   responses, doorbell and window requests held until taken.
 - pln_ctrl_chk: pulses, run only with RDY, ``fetch_en`` only while running and
   not fatal and not shut down, ``shutdown`` falls only while halted,
@@ -244,5 +254,6 @@ Checkers
 - pln_queue_chk: input handshakes, one grant per claim and one response per
   post and qop, the fetch pointer never passes the tail, no claim above the
   credit, no credit above the CQ size minus one, no post to a full CQ,
-  ``sq_ready`` only for valid SQs, room kept for a shown post that waits, and
-  Command Sequence Error only during a shutdown.
+  ``sq_ready`` only for valid SQs, room kept for a shown post that waits,
+  Command Sequence Error only during a shutdown, and the forwarded P3 credit
+  equal to the stored one.

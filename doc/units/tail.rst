@@ -24,8 +24,9 @@ entries, because the unit has no context count parameter.
 
 A CQ is ready when its list is not empty and ``queue_if.cq_room`` is set. The
 ready vector is picked by ``pln_cpl_pick``: a snapshot, then a round-robin
-arbiter per group of 8 CQs, then a round-robin arbiter over the groups, one
-offer every third cycle. The offer is checked against the live ready vector,
+arbiter per group of 8 CQs, then a round-robin arbiter over the groups. The
+winner is registered and offered in the fourth cycle, so there is one offer
+every fourth cycle. The offer is checked against the live ready vector,
 ``ctrl_if.run`` and the room for its CQE before the pop. The pop reads the
 record and the next pointer, and the post is presented on the following cycle.
 A full CQ drops out of the ready vector, so it stalls only its own list.
@@ -62,7 +63,7 @@ The CQE is built as follows.
    * - CRD
      - 0
 
-The unit sustains one CQE every 3 cycles when the posts, the DMA and the
+The unit sustains one CQE every 4 cycles when the posts, the DMA and the
 release are not stalled.
 
 Special cases:
@@ -123,9 +124,12 @@ ends.
 
 Each vector has a pending bit. A CQ event sets it, unless the event is held
 for coalescing. A vector is deliverable when ``cfg_msix_en`` is high,
-``cfg_msix_fmask`` is low and its mask bit is clear. Deliverable pending
-vectors are picked round robin by ``pln_intr_pick`` (the same two-stage pick
-as in pln_cpl). The pick clears the pending bit and reads the table entry. On
+``cfg_msix_fmask`` is low and its mask bit is clear. The two ports are
+registered at the input, so the pick and the arm check see a change one cycle
+later. Deliverable pending vectors are picked round robin by
+``pln_intr_pick`` (the two-stage pick of pln_cpl without its offer register,
+so one offer every third cycle). The pick clears the pending bit and reads the
+table entry. On
 the next cycle the vector is checked again, including a mask write in that
 same cycle, and only then are AWVALID and WVALID raised together (WSTRB
 1111b). If the check fails the pending bit is set again. One message is in

@@ -80,14 +80,19 @@ module pln_bar
     RD_RESP
   } rd_state_e;
 
-  logic             live;
   logic             aw_full;
+  logic             aw_full_next;
+  logic             aw_ready;
   logic      [13:2] aw_addr;
   logic             w_full;
+  logic             w_full_next;
+  logic             w_ready;
   logic      [31:0] w_data;
   logic      [ 3:0] w_strb;
   wr_state_e        wr_state;
   logic             ar_full;
+  logic             ar_full_next;
+  logic             ar_ready;
   logic      [13:2] ar_addr;
   rd_state_e        rd_state;
   logic      [31:0] rd_data;
@@ -123,17 +128,32 @@ module pln_bar
     return (old & ~mask) | (data & mask);
   endfunction
 
-  // RESET RELEASE
-  // Ready stays low in the first cycle after reset rises. It is also gated by
-  // rst_n itself, so it is low before the first clock edge of the reset.
+  // READY FLOPS
+  // Each ready is a flop loaded with the next empty state of its holding
+  // register. It is cleared by reset, so it is low in the release cycle too,
+  // and no path runs from rst_n to the ports.
+  assign aw_full_next = (aw_full || (s_bar_awvalid && s_bar_awready)) &&
+      !(wr_state == WR_RESP && s_bar_bready);
+  assign w_full_next = (w_full || (s_bar_wvalid && s_bar_wready)) &&
+      !(wr_state == WR_RESP && s_bar_bready);
+  assign ar_full_next = (ar_full || (s_bar_arvalid && s_bar_arready)) &&
+      !(rd_state == RD_RESP && s_bar_rready);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) live <= 1'b0;
-    else live <= 1'b1;
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      ar_ready <= 1'b0;
+    end else begin
+      aw_ready <= !aw_full_next;
+      w_ready  <= !w_full_next;
+      ar_ready <= !ar_full_next;
+    end
   end
 
   // WRITE ADDRESS AND DATA
-  assign s_bar_awready = rst_n && live && !aw_full;
-  assign s_bar_wready  = rst_n && live && !w_full;
+  assign s_bar_awready = aw_ready;
+  assign s_bar_wready  = w_ready;
   assign s_bar_bvalid  = (wr_state == WR_RESP);
   assign s_bar_bresp   = AXI_RESP_OKAY;
 
@@ -229,7 +249,7 @@ module pln_bar
   assign queue_if.db_value = w_data[15:0];
 
   // READS
-  assign s_bar_arready = rst_n && live && !ar_full;
+  assign s_bar_arready = ar_ready;
   assign s_bar_rvalid = (rd_state == RD_RESP);
   assign s_bar_rdata = rd_data;
   assign s_bar_rresp = AXI_RESP_OKAY;

@@ -29,10 +29,10 @@ module pln_bar_chk (
   endclocking
 
   // RESET
+  // The readies are flops, so they fall at the first edge that samples rst_n
+  // low and stay low up to the edge after rst_n rises.
   a_no_ready_in_reset :
-  assert property (!rst_n |-> !s_bar_awready && !s_bar_wready && !s_bar_arready);
-  a_no_ready_after_reset :
-  assert property (!rst_n ##1 rst_n |-> !s_bar_awready && !s_bar_wready && !s_bar_arready);
+  assert property (!rst_n |=> !s_bar_awready && !s_bar_wready && !s_bar_arready);
 
   // RESPONSES
   a_b_hold :

@@ -51,6 +51,7 @@ module pln_dma_chk
     // INTERNALS
     input logic              trk_s1_valid,
     input logic              trk_s1_ok,
+    input logic [      31:0] trk_tail_hit,
     input logic              b1_valid,
     input logic              b1_data,
     input logic              b1_cqe,
@@ -186,6 +187,8 @@ module pln_dma_chk
   // RESPONSE MATCHING
   a_r_matched :
   assert property (trk_s1_valid |-> trk_s1_ok);
+  a_one_tail_per_id :
+  assert property ($onehot0(trk_tail_hit));
   a_b_known_class :
   assert property (b1_valid |-> b1_data || b1_cqe);
   a_b_data_matched :
@@ -255,6 +258,7 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .hw_last      (dma_if.hw_last),
     .trk_s1_valid (u_rd_track.s1_valid),
     .trk_s1_ok    (u_rd_track.s1_ok),
+    .trk_tail_hit (u_rd_track.tail_hit),
     .b1_valid     (u_b.b1_valid),
     .b1_data      (u_b.b1_data),
     .b1_cqe       (u_b.b1_cqe),

@@ -40,7 +40,7 @@ module pln_intr_chk
   a_aw_aligned :
   assert property (awvalid |-> awaddr[1:0] == 2'b00);
   a_start_deliverable :
-  assert property ($rose(awvalid) |-> fn_open && !vmask[send_vec]);
+  assert property ($rose(awvalid) |-> $past(fn_open) && !vmask[send_vec]);
 
   // WINDOW
   a_one_read :

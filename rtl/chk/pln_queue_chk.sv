@@ -41,6 +41,7 @@ module pln_queue_chk
     input logic    [QIdxW-1:0] claim_avail,
     input logic    [QIdxW-1:0] claim_credit,
     input logic    [QIdxW-1:0] release_credit,
+    input logic    [QIdxW-1:0] credit_live,
     input logic    [QIdxW-1:0] release_n,
     input logic    [QIdxW-1:0] cq_size,
     input logic                cq_full
@@ -107,6 +108,8 @@ module pln_queue_chk
   assert property (p3_claim |-> QIdxW'(claim_n) <= claim_credit);
   a_credit_release :
   assert property (p3_release |-> {1'b0, release_credit} + {1'b0, release_n} <= {1'b0, cq_size});
+  a_credit_forward :
+  assert property (p3_claim || p3_release |-> claim_credit == credit_live);
   a_post_room :
   assert property (p3_post |-> !cq_full);
   a_ready_range :
@@ -154,8 +157,9 @@ bind pln_queue pln_queue_chk #(
     .p3_release     (p3_valid && p3_op.ok && p3_op.kind == OP_CQ_DB && cqdb_ok),
     .claim_n        (claim_n),
     .claim_avail    (c_avail),
-    .claim_credit   (cur_credit),
-    .release_credit (cur_credit),
+    .claim_credit   (c_credit),
+    .release_credit (c_credit),
+    .credit_live    (credit[row(p3_op.cq)]),
     .release_n      (c_rel),
     .cq_size        (c_size),
     .cq_full        (c_cq_full)

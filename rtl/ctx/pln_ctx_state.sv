@@ -149,59 +149,92 @@ module pln_ctx_state
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (accept) s1_ev <= pick_ev;
-    if (s1_valid) begin
-      s2_ev      <= s1_ev;
-      s2_ram_row <= rd_data;
-    end
-  end
-
   // WRITE FORWARDING
   // A read misses the writes of the two events ahead of it, so the merge
   // stage takes the row from the last two writes when the context matches.
-  hist_t hist1;
-  hist_t hist2;
-  row_t  cur_row;
+  // The matches are found in stage 1 against the events that will be those
+  // writes, and each row carries the rank of its status.
+  hist_t       hist1;
+  row_t        hist2_row;
+  logic  [2:0] hist1_rank;
+  logic  [2:0] hist2_rank;
+  row_t        rd_row;
+  logic        s2_hit1;
+  logic        s2_hit2;
+  logic        s2_failed;
+  logic  [2:0] s2_ev_rank;
+  logic  [2:0] s2_ram_rank;
+  row_t        cur_row;
+  logic  [2:0] cur_rank;
+  logic  [2:0] wr_rank;
+  logic        wins_hist1;
+  logic        wins_hist2;
+  logic        wins_ram;
+  logic        ev_wins;
+  logic        complete;
+
+  assign rd_row = rd_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      hist1.valid <= 1'b0;
-      hist2.valid <= 1'b0;
-    end else begin
-      hist1.valid <= wr_en;
-      hist2.valid <= hist1.valid;
+    if (accept) s1_ev <= pick_ev;
+    if (s1_valid) begin
+      s2_ev       <= s1_ev;
+      s2_ram_row  <= rd_row;
+      s2_hit1     <= s2_valid && (s2_ev.ctx == s1_ev.ctx);
+      s2_hit2     <= hist1.valid && (hist1.ctx == s1_ev.ctx);
+      s2_failed   <= (s1_ev.status.sct != SCT_GENERIC) || (s1_ev.status.sc != 8'h00);
+      s2_ev_rank  <= status_rank(s1_ev.status.sct, s1_ev.status.sc);
+      s2_ram_rank <= status_rank(rd_row.status.sct, rd_row.status.sc);
     end
   end
 
   always_ff @(posedge clk) begin
-    hist1.ctx <= s2_ev.ctx;
-    hist1.row <= wr_row;
-    hist2.ctx <= hist1.ctx;
-    hist2.row <= hist1.row;
+    if (!rst_n || clr) hist1.valid <= 1'b0;
+    else hist1.valid <= wr_en;
+  end
+
+  always_ff @(posedge clk) begin
+    hist1.ctx  <= s2_ev.ctx;
+    hist1.row  <= wr_row;
+    hist1_rank <= wr_rank;
+    hist2_row  <= hist1.row;
+    hist2_rank <= hist1_rank;
   end
 
   always_comb begin
-    if (hist1.valid && hist1.ctx == s2_ev.ctx) cur_row = hist1.row;
-    else if (hist2.valid && hist2.ctx == s2_ev.ctx) cur_row = hist2.row;
-    else cur_row = s2_ram_row;
+    if (s2_hit1) begin
+      cur_row  = hist1.row;
+      cur_rank = hist1_rank;
+    end else if (s2_hit2) begin
+      cur_row  = hist2_row;
+      cur_rank = hist2_rank;
+    end else begin
+      cur_row  = s2_ram_row;
+      cur_rank = s2_ram_rank;
+    end
   end
 
   // MERGE
-  logic ev_failed;
-  logic ev_wins;
-  logic complete;
+  // The event is compared with all three candidate rows at once, and the
+  // match then selects the result.
+  function automatic logic beats(input logic failed, input logic [BlkW-1:0] blk,
+                                 input logic [2:0] rank);
+    return !failed || (s2_ev.blk < blk) || ((s2_ev.blk == blk) && (s2_ev_rank < rank));
+  endfunction
 
-  assign ev_failed = (s2_ev.status.sct != SCT_GENERIC) || (s2_ev.status.sc != 8'h00);
-  assign ev_wins = ev_failed && (!cur_row.failed || (s2_ev.blk < cur_row.blk) ||
-      ((s2_ev.blk == cur_row.blk) && (status_rank(
-      s2_ev.status.sct, s2_ev.status.sc
-  ) < status_rank(
-      cur_row.status.sct, cur_row.status.sc
-  ))));
+  assign wins_hist1 = beats(hist1.row.failed, hist1.row.blk, hist1_rank);
+  assign wins_hist2 = beats(hist2_row.failed, hist2_row.blk, hist2_rank);
+  assign wins_ram   = beats(s2_ram_row.failed, s2_ram_row.blk, s2_ram_rank);
 
   always_comb begin
-    wr_row = cur_row;
+    if (s2_hit1) ev_wins = s2_failed && wins_hist1;
+    else if (s2_hit2) ev_wins = s2_failed && wins_hist2;
+    else ev_wins = s2_failed && wins_ram;
+  end
+
+  always_comb begin
+    wr_row  = cur_row;
+    wr_rank = cur_rank;
     if (s2_ev.kind == CTX_EV_ARM) begin
       wr_row.need_xfer  = s2_ev.need_xfer;
       wr_row.need_media = s2_ev.need_media;
@@ -219,6 +252,7 @@ module pln_ctx_state
         wr_row.failed = 1'b1;
         wr_row.status = s2_ev.status;
         wr_row.blk    = s2_ev.blk;
+        wr_rank       = s2_ev_rank;
       end
     end
   end

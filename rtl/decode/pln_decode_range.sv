@@ -10,16 +10,25 @@ module pln_decode_range (
 );
 
   // STAGE 2: LOW HALF SUM
+  // NLB is 16 bits wide, so only the low quarter is a real add. Bits 31:16
+  // are chosen between SLBA and SLBA + 1 by its carry.
+  logic [16:0] sum_low;
+  logic [16:0] mid_inc;
   logic [31:0] end_lo;
   logic        carry;
   logic [31:0] slba_hi;
   logic [63:0] nsze_2;
 
+  assign sum_low = {1'b0, slba[15:0]} + {1'b0, nlb};
+  assign mid_inc = {1'b0, slba[31:16]} + 17'd1;
+
   always_ff @(posedge clk) begin
     if (load2) begin
-      {carry, end_lo} <= {1'b0, slba[31:0]} + {17'd0, nlb};
-      slba_hi         <= slba[63:32];
-      nsze_2          <= nsze;
+      end_lo[15:0]  <= sum_low[15:0];
+      end_lo[31:16] <= sum_low[16] ? mid_inc[15:0] : slba[31:16];
+      carry         <= sum_low[16] && mid_inc[16];
+      slba_hi       <= slba[63:32];
+      nsze_2        <= nsze;
     end
   end
 

@@ -42,6 +42,7 @@ module pln_dma_rd_issue
 );
 
   localparam int unsigned PageNumW = AddrW - 12;
+  localparam int unsigned PageLowW = PageNumW / 2;
   localparam int unsigned PosW = 13;
   localparam int unsigned ArW = AxiIdW + AddrW + 8;
 
@@ -59,9 +60,13 @@ module pln_dma_rd_issue
   logic                sel_blk_last;
 
   // SPLIT ENGINE
+  logic                mrrs_small;
   logic                busy;
   logic [PageNumW-1:0] page;
   logic [PageNumW-1:0] page_inc;
+  logic [  PageLowW:0] page_low_inc;  // low half plus one, with its carry
+  logic [  PageLowW:0] frd_low_inc;
+  logic [  PageLowW:0] xrd_low_inc;
   logic [    PosW-1:0] pos;
   logic [    PosW-1:0] end_pos;
   logic [  AxiIdW-1:0] id;
@@ -114,12 +119,25 @@ module pln_dma_rd_issue
     end
   end
 
+  // READ SIZE LIMIT
+  // The MRRS decode is registered so the port stays off the split path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) mrrs_small <= 1'b1;
+    else mrrs_small <= (cfg_mrrs == 3'd0);
+  end
+
   // CHUNK
   // Positions count bytes from the start of the request's first page. A fetch
   // that runs into the next page sets bit 12 and takes page_inc, which is
-  // valid one cycle after the load and so before any chunk can need it.
+  // valid one cycle after the load and so before any chunk can need it. The
+  // increment is split in halves: the low half is added at the load and the
+  // high half takes its carry in the next cycle. Both clients' low halves are
+  // incremented ahead of the arbitration.
+  assign frd_low_inc = {1'b0, frd_addr[12+:PageLowW]} + 1'b1;
+  assign xrd_low_inc = {1'b0, xrd_addr[12+:PageLowW]} + 1'b1;
+
   always_comb begin
-    if (cfg_mrrs == 3'd0) boundary = {({1'b0, pos[PosW-1:7]} + 7'd1), 7'd0};
+    if (mrrs_small) boundary = {({1'b0, pos[PosW-1:7]} + 7'd1), 7'd0};
     else boundary = {({1'b0, pos[PosW-1:8]} + 6'd1), 8'd0};
   end
 
@@ -138,14 +156,18 @@ module pln_dma_rd_issue
   end
 
   always_ff @(posedge clk) begin
-    page_inc <= page + 1'b1;
+    page_inc <= {
+      page[PageNumW-1:PageLowW] + (PageNumW - PageLowW)'(page_low_inc[PageLowW]),
+      page_low_inc[PageLowW-1:0]
+    };
     if (load) begin
-      page     <= sel_addr[AddrW-1:12];
-      pos      <= {1'b0, sel_addr[11:0]};
-      end_pos  <= {1'b0, sel_addr[11:0]} + sel_bytes;
-      id       <= sel_id;
-      sub      <= sel_sub;
-      blk_last <= sel_blk_last;
+      page         <= sel_addr[AddrW-1:12];
+      page_low_inc <= arb_idx ? xrd_low_inc : frd_low_inc;
+      pos          <= {1'b0, sel_addr[11:0]};
+      end_pos      <= {1'b0, sel_addr[11:0]} + sel_bytes;
+      id           <= sel_id;
+      sub          <= sel_sub;
+      blk_last     <= sel_blk_last;
     end else if (issue) begin
       pos <= chunk_end;
     end

@@ -95,8 +95,9 @@ module pln_dma_rd_track
   logic               alloc;
   logic [   TrkW-1:0] free_idx;
   logic [ NumTrk-1:0] tail_hit;
+  logic [ NumTrk-1:0] retire_hit;
+  logic [ NumTrk-1:0] link_hit;
   logic               link;
-  logic [   TrkW-1:0] link_idx;
 
   always_comb begin
     free_idx = '0;
@@ -105,17 +106,19 @@ module pln_dma_rd_track
     end
   end
 
+  // An ID has one tail at most, so the hits stay one-hot and the link writes
+  // use them without an index.
   always_comb begin
-    link_idx = '0;
     for (int i = 0; i < NumTrk; i++) begin
-      tail_hit[i] = ent_valid[i] && ent_tail[i] && (ent_id[i] == alloc_id);
-      if (tail_hit[i]) link_idx = TrkW'(i);
+      tail_hit[i]   = ent_valid[i] && ent_tail[i] && (ent_id[i] == alloc_id);
+      retire_hit[i] = s2_retire && (s2_idx == TrkW'(i));
     end
   end
 
   // A tail that retires in this cycle cannot take a successor, so the new
   // read becomes the head of its ID instead.
-  assign link = (tail_hit != '0) && !(s2_retire && (s2_idx == link_idx));
+  assign link_hit = tail_hit & ~retire_hit;
+  assign link = (link_hit != '0);
   assign alloc_ready = (ent_valid != '1);
   assign alloc = alloc_valid && alloc_ready;
 
@@ -215,9 +218,11 @@ module pln_dma_rd_track
         ent_tail[free_idx]     <= 1'b1;
         ent_has_next[free_idx] <= 1'b0;
         ent_started[free_idx]  <= 1'b0;
-        if (link) begin
-          ent_tail[link_idx]     <= 1'b0;
-          ent_has_next[link_idx] <= 1'b1;
+        for (int i = 0; i < NumTrk; i++) begin
+          if (link_hit[i]) begin
+            ent_tail[i]     <= 1'b0;
+            ent_has_next[i] <= 1'b1;
+          end
         end
       end
     end
@@ -231,7 +236,9 @@ module pln_dma_rd_track
       ent_hi[free_idx]       <= alloc_hi;
       ent_req_last[free_idx] <= alloc_req_last;
       ent_blk_last[free_idx] <= alloc_blk_last;
-      if (link) ent_next[link_idx] <= free_idx;
+      for (int i = 0; i < NumTrk; i++) begin
+        if (link_hit[i]) ent_next[i] <= free_idx;
+      end
     end
   end
 

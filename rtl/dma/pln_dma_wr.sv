@@ -95,15 +95,20 @@ module pln_dma_wr
   assign acc_chan = xwr_chan;
   assign acc_ctx = xwr_ctx;
 
-  always_comb begin
-    unique case (cfg_mps)
-      3'd0: mps_mask = PosW'(127);
-      3'd1: mps_mask = PosW'(255);
-      3'd2: mps_mask = PosW'(511);
-      3'd3: mps_mask = PosW'(1023);
-      3'd4: mps_mask = PosW'(2047);
-      default: mps_mask = PosW'(4095);
-    endcase
+  // The MPS decode is registered so the port stays off the split path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mps_mask <= PosW'(127);
+    end else begin
+      unique case (cfg_mps)
+        3'd0: mps_mask <= PosW'(127);
+        3'd1: mps_mask <= PosW'(255);
+        3'd2: mps_mask <= PosW'(511);
+        3'd3: mps_mask <= PosW'(1023);
+        3'd4: mps_mask <= PosW'(2047);
+        default: mps_mask <= PosW'(4095);
+      endcase
+    end
   end
 
   assign boundary   = {1'b0, pos | mps_mask} + 1'b1;

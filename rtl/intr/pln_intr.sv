@@ -111,7 +111,13 @@ module pln_intr
   logic [NumVec-1:0] coal_dis;
   logic              fn_open;
 
-  assign fn_open = cfg_msix_en && !cfg_msix_fmask;
+  // The function mask and enable come from configuration space and are
+  // registered before the pick. A message armed in the cycle they change still
+  // sees the old value, and every later one sees the new value.
+  always_ff @(posedge clk) begin
+    if (!rst_n) fn_open <= 1'b0;
+    else fn_open <= cfg_msix_en && !cfg_msix_fmask;
+  end
 
   always_comb begin
     vmask_next = vmask;

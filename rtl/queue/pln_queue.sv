@@ -183,7 +183,12 @@ module pln_queue
   logic                                    c_ien;
 
   // STAGE 3 VALUES
-  idx_t                                    cur_credit;
+  logic     [          NumQ-1:0]           credit_sel;  // one-hot CQ row of the P2 op
+  logic     [          NumQ-1:0]           credit_sel_p3;
+  idx_t                                    credit_read;
+  idx_t                                    c_credit;
+  logic                                    credit_wr;
+  idx_t                                    credit_new;
   logic     [               2:0]           claim_n;
   logic                                    claim_wrap;
   idx_t                                    claim_fetch;
@@ -540,16 +545,65 @@ module pln_queue
     endcase
   end
 
+  // STAGE 2: CREDIT READ
+  // The credit is read a stage ahead of its use. The op in stage 3 writes its
+  // CQ's credit at the same edge, and a claim is not held back by a pending
+  // doorbell of its CQ, so the new value is forwarded. The CQ row is decoded
+  // into a one-hot select in P1, which keeps the 65-way select off the P2 op
+  // register that the P0 row compares use.
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < NumQ; q++) credit_sel[q] <= row(p1_op.cq) == RowW'(q);
+    credit_sel_p3 <= credit_sel;
+  end
+
+  always_comb begin
+    credit_read = '0;
+    for (int unsigned q = 0; q < NumQ; q++) credit_read |= credit[q] & {QIdxW{credit_sel[q]}};
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_valid && p3_op.ok && p3_op.kind == OP_ADM) begin
+      c_credit <= credit_sel[0] ? ctrl_if.acqs : '0;
+    end else if (credit_wr && (credit_sel_p3 & credit_sel) != '0) begin
+      c_credit <= credit_new;
+    end else begin
+      c_credit <= credit_read;
+    end
+  end
+
   // STAGE 3: CLAIM SIZE
-  assign cur_credit = credit[row(p3_op.cq)];
   assign claim_n = !p3_op.ok ? 3'd0 : min3(
-      min3(p3_op.arg[2:0], sat3({1'b0, c_avail})), min3(sat3(c_to_end), sat3({1'b0, cur_credit}))
+      min3(p3_op.arg[2:0], sat3({1'b0, c_avail})), min3(sat3(c_to_end), sat3({1'b0, c_credit}))
   );
   assign claim_wrap = (c_to_end == (QIdxW + 1)'(claim_n));
   assign claim_fetch = claim_wrap ? '0 : c_fetch + idx_t'(claim_n);
   assign claim_infl = c_infl + InflW'(claim_n);
   assign cqdb_ok = !c_bad_value && (c_rel <= c_out);
   assign db_value_bad = (p3_op.kind == OP_SQ_DB) ? c_bad_value : !cqdb_ok;
+
+  // STAGE 3: CREDIT WRITE
+  always_comb begin
+    credit_wr  = 1'b0;
+    credit_new = '0;
+    if (p3_valid && p3_op.ok) begin
+      case (p3_op.kind)
+        OP_NEW_CQ: begin
+          credit_wr  = 1'b1;
+          credit_new = qop_q.qsize[QIdxW-1:0];
+        end
+        OP_DEL_CQ: credit_wr = 1'b1;
+        OP_CQ_DB: begin
+          credit_wr  = cqdb_ok;
+          credit_new = c_credit + c_rel;
+        end
+        OP_CLAIM: begin
+          credit_wr  = 1'b1;
+          credit_new = c_credit - idx_t'(claim_n);
+        end
+        default:   ;
+      endcase
+    end
+  end
 
   // STAGE 3: RAM WRITES
   always_comb begin
@@ -666,12 +720,12 @@ module pln_queue
         OP_NEW_CQ: begin
           cq_valid[row(p3_op.cq)]  <= 1'b1;
           cq_room_r[row(p3_op.cq)] <= 1'b1;
-          credit[row(p3_op.cq)]    <= qop_q.qsize[QIdxW-1:0];
+          credit[row(p3_op.cq)]    <= credit_new;
         end
         OP_DEL_CQ: begin
           cq_valid[row(p3_op.cq)]  <= 1'b0;
           cq_room_r[row(p3_op.cq)] <= 1'b0;
-          credit[row(p3_op.cq)]    <= '0;
+          credit[row(p3_op.cq)]    <= credit_new;
         end
         OP_DEL_SQ: begin
           sq_del[row(p3_op.sq)]      <= 1'b1;
@@ -692,12 +746,12 @@ module pln_queue
         end
         OP_CQ_DB: begin
           if (cqdb_ok) begin
-            credit[row(p3_op.cq)]    <= credit[row(p3_op.cq)] + c_rel;
+            credit[row(p3_op.cq)]    <= credit_new;
             cq_room_r[row(p3_op.cq)] <= c_next_tail != c_value;
           end
         end
         OP_CLAIM: begin
-          credit[row(p3_op.cq)]  <= cur_credit - idx_t'(claim_n);
+          credit[row(p3_op.cq)]  <= credit_new;
           sq_pend[row(p3_op.sq)] <= claim_fetch != c_tail;
           if (sq_del[row(p3_op.sq)] && claim_fetch == c_tail && claim_infl == '0) begin
             sq_del_done[row(p3_op.sq)] <= 1'b1;
