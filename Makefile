@@ -21,6 +21,8 @@ $(BUILDS:%=lint-%): lint-%:
 	verilator --lint-only -Wall --assert rtl/lint.vlt -f rtl/pln_$*.f --top-module pln_top
 	slang -f rtl/pln_$*.f --top pln_top $(SLANG_WARN)
 	slang -f rtl/pln_$*.f -f rtl/pln_chk.f --top pln_top -q
+	verilator --lint-only --assert -Wno-fatal -Werror-IMPLICIT -Werror-PINMISSING rtl/lint.vlt \
+	  -f rtl/pln_$*.f -f rtl/pln_chk.f --top-module pln_top
 
 test:
 	dv/regress.sh
