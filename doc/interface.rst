@@ -57,9 +57,9 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk``, at 533 MHz, and one synchronous active-low reset,
-``rst_n``. While ``rst_n`` is low, and in the first cycle after it rises, every
-valid and ready output of the block is low. The first access after that
-cycle is accepted as normal.
+``rst_n``. At every clock edge that samples ``rst_n`` low after the first one,
+and in the first cycle after it rises, every valid and ready output of the
+block is low. The first access after that cycle is accepted as normal.
 
 ``rst_n`` resets the block alone. Its peers keep whatever they had in flight,
 so the block asks each of them to drop old traffic before it starts new
@@ -840,7 +840,11 @@ written (after its B response). A message for a vector that is masked, or
 while the function is masked or MSI-X is disabled, sets the vector's pending
 bit instead. When the vector becomes deliverable and its pending bit is set,
 one message is sent and the bit clears. Several events of one vector while it
-is pending give one message.
+is pending give one message, and so do events that arrive before the
+vector's message has been issued. An event after the AW of that message gives
+another message. After the last CQE of a vector, a message is issued after that
+CQE's write response. The MSI-X Enable and Function Mask inputs act one cycle
+after they change.
 
 A table write that masks a vector holds every message of that vector whose AW
 has not yet been issued. A message whose AW was issued completes.
@@ -956,7 +960,9 @@ Abort handshake
 ~~~~~~~~~~~~~~~
 
 While ``be_abort_req`` is high the backend drops every command, sends no more
-read data or status for them, and raises ``be_abort_ack`` when it is quiet. The
+read data or status for them, and raises ``be_abort_ack`` when it is quiet.
+The controller accepts and drops any read beat or status that the backend
+still presents meanwhile. The
 controller sends no descriptor, credit or write data while ``be_abort_req`` is
 high. It drops the request after the acknowledgement, and the backend then
 drops the acknowledgement.
