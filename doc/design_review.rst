@@ -23,7 +23,7 @@ the plan added the rows marked C.
      - high
      - Separate fetch pointer (moves at issue) and head (moves when the
        fetch's last beat returns). CQEs report the head.
-     - ``sq_full_head``
+     - ``sq_full``
    * - R2
      - A Write is aborted while waiting for a channel, or a Read loses its PRP
        list to SLVERR after some blocks were delivered. The backend waits for
@@ -32,8 +32,8 @@ the plan added the rows marked C.
      - Cancel descriptor and exactly one status per descriptor. A failing
        write sends its failing block flagged and nothing after it. The
        context and its pages are held until the backend's status.
-     - ``list_err_read``, ``list_err_write``; the Abort case waits for the
-       error unit
+     - ``slverr_list_read``, ``slverr_list_write``; the Abort case is not
+       yet written (the error unit is not built)
    * - R3
      - A 4 KiB read described by sixteen 256-byte SGL data blocks: the pipe
        waits for the walker to hold all 16 descriptors, which do not fit its
@@ -72,20 +72,23 @@ the plan added the rows marked C.
        large build's cell area to 1.65 to 1.75 times the small build's.
      - high
      - Per-context state in RAM. B-response counts per channel.
-     - synthesis of both builds (not yet run)
+     - ``make synth``: large build 1.12 times the small build
+       (``doc/synthesis.rst``)
    * - R8
      - With 8 of 32 contexts reserved for admin, only 24 I/O commands fit,
        below the 32 of the throughput conditions.
      - medium
      - 32 I/O contexts plus a separate admin pool of 8.
-     - ``perf_read_short``, ``perf_write_short`` on the small build
+     - ``perf_read_pi`` and ``perf_write_pi`` on the small build, with 32
+       commands in flight (``make test`` and ``make perf``)
    * - R9
      - Small arrays become flops, so the protection engine's share of the
        small build's cell area comes close to its 10% budget.
      - medium
      - Prefetch entries of 128 bits in a macro. The engine is kept apart from
        the scheduler and the staging reader.
-     - synthesis share of the engine (not yet run)
+     - ``make synth``: the engine is under 3% of the small build
+       (``doc/synthesis.rst``)
    * - C1
      - A 4-entry admin CQ has 3 usable entries. Three AERs are outstanding.
        Eligibility needs 3 + 1 entries, so the admin SQ is never fetched
@@ -103,7 +106,7 @@ the plan added the rows marked C.
      - After ``rst_n`` the block raises a flush request to the bridge and the
        MSI-X path and an abort to the backend, and issues no traffic until
        each has acknowledged.
-     - ``rst_mid_traffic``
+     - ``block_reset``
    * - C3
      - SQ 1 has 10 unfetched entries and a full CQ. The host sends Delete I/O
        SQ, then CC.SHN. Shutdown waits for the Delete, the Delete waits for
