@@ -90,7 +90,7 @@ Entry buffer and delivery
 
 The buffer is a 16 x 512-bit ``pln_ram_1r1w``, one row per tag and entry,
 written one 128-bit lane per returned beat. Returns are always accepted
-unless the ``fdone`` queue is full.
+unless the ``fdone`` queue is full, and always while ``halt`` is high.
 
 Fetches are handed to decode in issue order. An entry is sent as soon as its
 four beats are in, so a fetch can deliver its first entry before its last
@@ -107,7 +107,37 @@ Errors and idle
   and their contexts are not returned to the free lists (the controller is
   reset after a fatal status). ``fdone`` is still sent.
 - ``fetch_idle`` is registered: no claim, no grant waiting, no tag busy, no
-  entry held for decode and no ``fdone`` waiting.
+  entry held for decode and no ``fdone`` waiting. While ``halt`` is high busy
+  tags are not counted (see below).
+
+Controller reset
+~~~~~~~~~~~~~~~~
+
+While ``halt`` is high the unit starts nothing new, keeps taking what
+``pln_dma`` and ``pln_queue`` return, and reports idle without waiting for
+answers that will not come. In detail:
+
+- No pick is taken, so no new claim starts. A claim already presented is held
+  until ``claim_ready`` and its grant is awaited, because ``pln_queue`` serves
+  claims whatever the controller state.
+- Grants in the grant queue are popped and dropped. The issue stage pops no
+  more contexts and withdraws a ``frd`` that was not taken, since ``pln_dma``
+  takes no request under ``halt``. Contexts already popped come back with
+  ``init_req``.
+- Returned beats are accepted and written to the buffer, and no ``fdone`` is
+  queued. Entries still leave the buffer in order but are dropped instead of
+  presented to decode, so a fetch that returns whole frees its tag.
+  An entry already presented to decode stays until it is taken.
+- ``pln_dma`` drops a request it is still splitting, so a fetch cut short
+  never sees its last beat and its tag stays busy until ``init_req``. Busy
+  tags are therefore left out of ``fetch_idle``. Returns are accepted without
+  condition, and ``pln_ctrl`` also waits for ``dma_idle``, so no beat is left
+  in flight when ``init_req`` comes.
+
+Decode keeps taking entries during ``halt``, and every unit it routes to
+accepts its output then (``pln_be`` drops commands while ``be_abort_req`` is
+high and the ``pln_xfer`` wait queue holds every context), so an entry held
+for decode clears within a few cycles.
 
 Decode
 ------
@@ -121,7 +151,8 @@ every two cycles. The stages are:
 #. Entry register. ``ent_wr`` writes the entry to the entry RAM. The opcode is
    classified, the namespace format is read from ``mbox_if.ns_fmt`` and the
    early checks are made.
-#. Low 32 bits of SLBA + NLB.
+#. Low 32 bits of SLBA + NLB. Only bits 15:0 are added, and bits 31:16 are
+   chosen between SLBA and SLBA + 1 by the carry out of them.
 #. High 32 bits with carry, low-half compare against NSZE.
 #. Route stage. The final status is chosen at the end of stage 3. The route
    stage holds the command until every handshake it needs is done.
@@ -277,6 +308,12 @@ context:
 #. The event is merged and the row written back. Rows written in the two
    cycles before are forwarded when the context matches.
 
+The forward matches, the error flag of the event and the ranks of the event
+status and the RAM row are found in stage 2 and registered. Forwarded rows
+carry their rank. Stage 3 compares the event with all three candidate rows at
+once and lets the match select the result, which keeps the compare chain out
+of the row select.
+
 An ARM sets the need bits, SQ id and CID and clears the done bits and the
 status. An XFER or MEDIA event sets its done bit and, when it carries an
 error, replaces the stored status if there is none yet, if its block is
@@ -314,3 +351,6 @@ Verification notes
 - Delivery order is kept per fetch issue order, so entries of one SQ reach
   decode in SQ order.
 - ``claim_max`` is never 0 and never above 4.
+- Under ``halt`` no claim starts, ``frd_valid`` is low and no new entry is
+  presented to decode. A ``frd`` may fall without ``frd_ready`` in the first
+  cycle of ``halt``.

@@ -195,12 +195,12 @@ after a failure are popped first. The channel then sends
 ``ctx_if.xev`` (``CTX_EV_XFER``, the first failing block's status or success,
 and that block or zero) and is free once the event is taken.
 
-``xfer_idle`` is high when no channel is bound and the binder is empty.
-``init_req`` is registered once inside the unit, because it fans out to every
-control flop. The wait queue, all channels and queues are cleared by the
-second clock edge after ``init_req``. ``xfer_init_done`` falls with
-``init_req``, rises three cycles after it and stays high until the next
-``init_req``.
+``xfer_idle`` is high when no channel is bound, the binder is empty and every
+job sent to the pipe has its result. ``init_req`` is registered once inside
+the unit, because it fans out to every control flop. The wait queue, all
+channels and queues are cleared by the second clock edge after ``init_req``.
+``xfer_init_done`` falls with ``init_req``, rises three cycles after it and
+stays high until the next ``init_req``.
 
 Errors
 ------
@@ -241,6 +241,34 @@ its event.
      - the block of the failing request
      - kept; the transfer continues
 
+Controller reset
+----------------
+
+While ``halt`` is high the unit starts no new work toward the host, staging,
+the pipe or the backend, and keeps accepting every return, so its neighbours
+can drain. Returns have no ready signal except ``lrsp``, which is always
+ready. ``init_req`` clears what is left afterwards.
+
+- The binder starts no new bind. A bind in progress finishes and may load a
+  channel, which then stays quiet.
+- Channels request no reservation, data read, credit, cancel or job, and the
+  walkers issue no list read and emit no segment. The write issue stage sends
+  no ``xwr``.
+- Requests already in a register slice or in the reservation queue stay
+  presented until they are taken or cleared by ``init_req``. ``pln_dma`` takes
+  none of them during ``halt``, while ``pln_be`` and the pipe still take
+  theirs.
+- Counters keep following what returns (staging blocks, ``derr``, list beats,
+  ``wdone``, results), and a channel that completes still sends its event.
+
+During ``halt``, ``xfer_idle`` is high once the binder is between binds and
+every job sent to the pipe has its result. Jobs are counted from the job
+slice to ``pi_if.res``. Requests handed to ``pln_dma`` are not counted,
+because ``pln_dma`` drops a request it is still splitting and sends no
+``wdone``, ``lrsp_last`` or staging block for it. The bus side is covered by
+``dma_idle``, which ``pln_ctrl`` waits for as well. Credited blocks and media
+work are not waited for, because the backend drops them.
+
 Rules for verification
 ----------------------
 
@@ -254,6 +282,10 @@ Rules for verification
   by the pipe without having been written; the pipe drops them.
 - A channel allows 16 host writes without ``wdone``; the write issue stage
   waits beyond that.
+- Under ``halt`` no request toward ``pln_dma``, staging, the pipe or the
+  backend becomes valid. The bound checker asserts it, and it allows the
+  requests held in slices to fall one cycle after the registered
+  ``init_req``.
 - With 4 KiB blocks, eight blocks a command, 32 commands over eight channels
   and 300 cycles of host and backend latency, the unit testbench reaches 15.9
   bytes a cycle against a block pipe of 16 bytes a cycle.
@@ -267,6 +299,10 @@ and odd list offsets), predicts the exact segments of every command and checks
 them, the job order, reference tags, the event of each command and the
 staging pages at the end. Error cases cover a lost list beat in a read and in
 a write, a data read error, a guard error of a write, a reference tag error of
-a read and a host write error before a protection error. ``+perf`` runs the
-throughput case above. It builds with the simulator and with Verilator
-(``--binary --timing --assert``).
+a read and a host write error before a protection error. After these checks
+the first fourteen commands run again and ``halt`` rises part way through.
+The models then take no host request and drop backend credits. The testbench
+checks that no request is raised under ``halt``, that ``xfer_idle`` rises
+once the models have answered, and that the same commands complete correctly
+after ``init_req``. ``+perf`` runs the throughput case above. It builds with
+the simulator and with Verilator (``--binary --timing --assert``).

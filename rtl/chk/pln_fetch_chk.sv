@@ -5,6 +5,7 @@ module pln_fetch_chk
     input logic             clk,
     input logic             rst_n,
     input logic             clr,
+    input logic             halt,
     input logic             claim_valid,
     input logic             claim_ready,
     input logic [ QidW-1:0] claim_sqid,
@@ -57,14 +58,17 @@ module pln_fetch_chk
   assert property (io_pop |-> io_avail);
   a_adm_pop_avail :
   assert property (adm_pop |-> adm_avail);
+  // pln_dma takes no request under halt, so a read not yet taken is withdrawn.
   a_frd_stable :
-  assert property (frd_valid && !frd_ready |=> frd_valid && $stable(
+  assert property (frd_valid && !frd_ready |=> halt || (frd_valid && $stable(
       frd_addr
   ) && $stable(
       frd_bytes
   ) && $stable(
       frd_tag
-  ));
+  )));
+  a_frd_halt :
+  assert property (halt |-> !frd_valid);
   a_frd_free_tag :
   assert property (frd_valid |-> !tag_busy[frd_tag]);
   a_frsp_busy_tag :
@@ -79,6 +83,10 @@ module pln_fetch_chk
   ));
   a_ent_known :
   assert property (ent_valid |-> !$isunknown(ent_sqe));
+  a_claim_halt :
+  assert property (halt && claim_idle |=> !claim_valid);
+  a_ent_halt :
+  assert property (halt && !ent_valid |=> !ent_valid);
   a_fdone_stable :
   assert property (fdone_valid && !fdone_ready |=> fdone_valid && $stable(fdone_sqid));
 
@@ -91,6 +99,7 @@ bind pln_fetch pln_fetch_chk u_pln_fetch_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .clr           (clr),
+    .halt          (halt),
     .claim_valid   (queue_if.claim_valid),
     .claim_ready   (queue_if.claim_ready),
     .claim_sqid    (queue_if.claim_sqid),

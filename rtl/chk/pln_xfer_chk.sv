@@ -8,7 +8,9 @@ module pln_xfer_chk
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 init,
+    input logic                                 halt,
     input logic    [  NumChan-1:0]              chan_busy,
+    input logic    [          3:0]              jobs_out,
     input logic                                 xrd_valid,
     input logic                                 xrd_ready,
     input logic                                 xrd_list,
@@ -57,9 +59,18 @@ module pln_xfer_chk
     input logic    [  NumChan-1:0]              emit_ready
 );
 
+  // Requests held under halt are cleared by the registered soft reset, so
+  // they fall one cycle after init and the checks stay off for that cycle.
+  logic init_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_q <= 1'b0;
+    else init_q <= init;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || init);
+  default disable iff (!rst_n || init || init_q);
 
   // HELD REQUESTS
   a_xrd_stable :
@@ -108,6 +119,27 @@ module pln_xfer_chk
   a_job_bound :
   assert property (job_valid |-> job.nodata || !$isunknown(job));
 
+  // HALT
+  // No request enters a queue toward pln_dma, staging, the pipe or the backend.
+  a_halt_xrd :
+  assert property (halt && !xrd_valid |=> !xrd_valid);
+  a_halt_xwr :
+  assert property (halt && !xwr_valid |=> !xwr_valid);
+  a_halt_rsv :
+  assert property (halt && !rsv_valid |=> !rsv_valid);
+  a_halt_job :
+  assert property (halt && !job_valid |=> !job_valid);
+  a_halt_credit :
+  assert property (halt && !credit_valid |=> !credit_valid);
+  a_halt_cancel :
+  assert property (halt && !cancel_valid |=> !cancel_valid);
+
+  // PIPE RESULTS
+  a_res_expected :
+  assert property (res_valid |-> jobs_out != '0);
+  a_jobs_wrap :
+  assert property (job_valid |-> jobs_out != '1);
+
   // SHARED RING AND SEGMENT QUEUES
   a_ring_one_writer :
   assert property ($onehot0(ring_wr));
@@ -138,7 +170,9 @@ bind pln_xfer pln_xfer_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .init        (ctrl_if.init_req || init),
+    .halt        (ctrl_if.halt),
     .chan_busy   (xfer_if.chan_busy),
+    .jobs_out    (jobs_out),
     .xrd_valid   (dma_if.xrd_valid),
     .xrd_ready   (dma_if.xrd_ready),
     .xrd_list    (dma_if.xrd_list),

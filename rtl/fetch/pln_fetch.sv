@@ -48,8 +48,10 @@ module pln_fetch
   } fdone_t;
 
   logic clr;
+  logic halt;
 
-  assign clr = ctrl_if.init_req;
+  assign clr  = ctrl_if.init_req;
+  assign halt = ctrl_if.halt;
 
   // POOL ROOM
   // Contexts granted but not yet popped are held back from the next claim.
@@ -134,8 +136,8 @@ module pln_fetch
     if (pick_room < (CtxW + 1)'(pick_max)) pick_max = 3'(pick_room);
   end
 
-  assign pick_take = (claim_state == CLAIM_IDLE) && ctrl_if.fetch_en && (settle == '0) &&
-      pick_valid && (pick_max != '0) && (gq_count < 2'd2);
+  assign pick_take = (claim_state == CLAIM_IDLE) && ctrl_if.fetch_en && !halt &&
+      (settle == '0) && pick_valid && (pick_max != '0) && (gq_count < 2'd2);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
@@ -201,6 +203,9 @@ module pln_fetch
   );
 
   // ISSUE
+  // Under halt the grants are dropped and a read not yet taken is withdrawn,
+  // because pln_dma takes no new request. The contexts already popped are
+  // returned by init_req.
   issue_state_e                                       issue_state;
   logic         [   TagW-1:0]                         issue_tag;
   logic         [   EntW-1:0]                         pop_idx;
@@ -235,13 +240,14 @@ module pln_fetch
   assign head_adm = (gq_head.sqid == '0);
   assign ctx_avail = head_adm ? ctx_if.adm_avail : ctx_if.io_avail;
   assign ctx_head = head_adm ? ctx_if.adm_ctx : ctx_if.io_ctx;
-  assign ctx_pop = (issue_state == ISSUE_POP) && ctx_avail;
+  assign ctx_pop = (issue_state == ISSUE_POP) && ctx_avail && !halt;
 
   assign ctx_if.adm_pop = ctx_pop && head_adm;
   assign ctx_if.io_pop = ctx_pop && !head_adm;
 
-  assign issue_fire = (issue_state == ISSUE_REQ) && dma_if.frd_ready;
-  assign gq_pop = ((issue_state == ISSUE_IDLE) && gq_valid && (gq_head.n == '0)) || issue_fire;
+  assign issue_fire = dma_if.frd_valid && dma_if.frd_ready;
+  assign gq_pop = gq_valid &&
+      (halt || ((issue_state == ISSUE_IDLE) && (gq_head.n == '0)) || issue_fire);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
@@ -251,20 +257,22 @@ module pln_fetch
     end else begin
       case (issue_state)
         ISSUE_IDLE: begin
-          if (gq_valid && (gq_head.n != '0) && tag_free_any) begin
+          if (gq_valid && (gq_head.n != '0) && tag_free_any && !halt) begin
             issue_state <= ISSUE_POP;
             issue_tag   <= tag_free_idx;
             pop_idx     <= '0;
           end
         end
         ISSUE_POP: begin
-          if (ctx_avail) begin
+          if (halt) begin
+            issue_state <= ISSUE_IDLE;
+          end else if (ctx_avail) begin
             pop_idx <= pop_idx + 1'b1;
             if (3'(pop_idx) + 3'd1 == gq_head.n) issue_state <= ISSUE_REQ;
           end
         end
         default: begin
-          if (dma_if.frd_ready) issue_state <= ISSUE_IDLE;
+          if (dma_if.frd_ready || halt) issue_state <= ISSUE_IDLE;
         end
       endcase
     end
@@ -286,13 +294,15 @@ module pln_fetch
     end
   end
 
-  assign dma_if.frd_valid = (issue_state == ISSUE_REQ);
+  assign dma_if.frd_valid = (issue_state == ISSUE_REQ) && !halt;
   assign dma_if.frd_addr  = gq_head.addr;
   assign dma_if.frd_bytes = LenW'({gq_head.n, 6'b0});
   assign dma_if.frd_sqid  = gq_head.sqid;
   assign dma_if.frd_tag   = issue_tag;
 
   // RETURNS
+  // Returns are always taken under halt and the SQ head is left alone, since
+  // init_req clears the queue state.
   logic              rx_fire;
   logic   [TagW-1:0] rx_tag;
   logic              fd_in_ready;
@@ -305,8 +315,8 @@ module pln_fetch
   logic              cfs_pulse;
 
   assign rx_tag = dma_if.frsp_tag;
-  assign dma_if.frsp_ready = fd_in_ready;
-  assign rx_fire = dma_if.frsp_valid && fd_in_ready;
+  assign dma_if.frsp_ready = fd_in_ready || halt;
+  assign rx_fire = dma_if.frsp_valid && dma_if.frsp_ready;
   assign fd_in.sqid = tag_sqid[rx_tag];
   assign fd_in.n = tag_n[rx_tag];
 
@@ -317,7 +327,7 @@ module pln_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (clr),
-      .in_valid (rx_fire && dma_if.frsp_last),
+      .in_valid (rx_fire && dma_if.frsp_last && !halt),
       .in_ready (fd_in_ready),
       .in_data  (fd_in),
       .out_valid(fd_valid),
@@ -422,10 +432,12 @@ module pln_fetch
   assign buf_rd_en = send;
   assign buf_rd_addr = {head_tag, send_idx};
 
+  // Under halt entries still leave the buffer in order, but they are dropped
+  // instead of presented, which keeps halt off the tag release path.
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       out_valid <= 1'b0;
-    end else if (send) begin
+    end else if (send && !halt) begin
       out_valid <= 1'b1;
     end else if (fetch_if.ent_ready) begin
       out_valid <= 1'b0;
@@ -489,13 +501,16 @@ module pln_fetch
   end
 
   // IDLE
+  // Under halt a fetch that pln_dma was still splitting is never finished, so
+  // its tag stays busy until init_req. Returns are taken without condition
+  // then, and dma_idle tells when the last one has come.
   logic idle_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= (tag_busy == '0) && !gq_valid && (claim_state == CLAIM_IDLE) &&
+      idle_q <= ((tag_busy == '0) || halt) && !gq_valid && (claim_state == CLAIM_IDLE) &&
           (issue_state == ISSUE_IDLE) && !out_valid && !fd_valid;
     end
   end

@@ -21,6 +21,7 @@ module pln_xfer
   localparam int unsigned RowW = $clog2(RingRows);
   localparam int unsigned SegDepth = 8;  // segments per channel, a power of two
   localparam int unsigned SegW = AddrW + LenW + 1;
+  localparam int unsigned JobsW = 4;  // jobs sent to the pipe without a result
 
   logic                                    init;
 
@@ -103,6 +104,7 @@ module pln_xfer
   status_t  [  NumChan-1:0]                xev_status;
   logic     [  NumChan-1:0][     BlkW-1:0] xev_blk;
   logic     [  NumChan-1:0]                xev_take;
+  logic     [    JobsW-1:0]                jobs_out;
 
   // The soft reset is registered once here because it fans out to every
   // control flop of the unit.
@@ -125,7 +127,10 @@ module pln_xfer
     end
   end
 
-  assign ctrl_if.xfer_idle = (busy == '0) && bind_idle;
+  // Under halt the unit waits for the pipe's results only. A request that
+  // pln_dma was still splitting is dropped without an answer, so the bus
+  // side is covered by dma_idle, and every return is taken without condition.
+  assign ctrl_if.xfer_idle = bind_idle && (jobs_out == '0) && ((busy == '0) || ctrl_if.halt);
   assign xfer_if.chan_busy = busy;
   assign xfer_if.chan_ctx  = ctx;
 
@@ -212,6 +217,7 @@ module pln_xfer
         .clk        (clk),
         .rst_n      (rst_n),
         .init       (init),
+        .halt       (ctrl_if.halt),
         .load       (load[c]),
         .ld_ctx     (ld_ctx),
         .ld_write   (ld_write),
@@ -431,11 +437,18 @@ module pln_xfer
       .wr_data(dma_if.lrsp_data)
   );
 
+  // JOBS IN THE PIPE
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) jobs_out <= '0;
+    else jobs_out <= jobs_out + JobsW'(job_take != '0) - JobsW'(pi_if.res_valid);
+  end
+
   // SCHEDULER
   pln_xfer_sched u_sched (
       .clk        (clk),
       .rst_n      (rst_n),
       .init       (init),
+      .halt       (ctrl_if.halt),
       .ctx        (ctx),
       .write      (write),
       .pages      (pages),

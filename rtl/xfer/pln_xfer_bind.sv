@@ -118,7 +118,7 @@ module pln_xfer_bind
   assign load      = (state == B_LOAD) ? free_one : '0;
   assign xrd_valid = (state == B_REQ);
   assign xrd_ctx   = q_ctx;
-  assign idle      = (state == B_IDLE) && !q_valid;
+  assign idle      = (state == B_IDLE) && (!q_valid || halt);
 
   // BINDING SEQUENCE
   always_ff @(posedge clk) begin

@@ -9,6 +9,7 @@ module pln_xfer_chan
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     init,
+    input  logic                     halt,
     // COMMAND LOAD
     input  logic                     load,
     input  logic     [     CtxW-1:0] ld_ctx,
@@ -128,11 +129,14 @@ module pln_xfer_chan
   logic                 res_fail;
 
   assign total = CntW'(nblk) + 1'b1;
-  assign list_stop = data_stop || !busy;
+  // Under halt no request leaves the channel. What was issued still counts in
+  // when it returns, and init_req clears the rest.
+  assign list_stop = data_stop || !busy || halt;
 
-  assign rsv_req = busy && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) && (inflight < ahead);
-  assign iss_ok = busy && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
-  assign credit_req = busy && !write && (cred_cnt != rsv_cnt);
+  assign rsv_req = busy && !halt && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
+      (inflight < ahead);
+  assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
+  assign credit_req = busy && !halt && !write && (cred_cnt != rsv_cnt);
 
   // Blocks reserved after a write failure whose reads never started are
   // sent to the pipe without waiting for staging, which only frees their pages.
@@ -140,7 +144,7 @@ module pln_xfer_chan
   assign drain = write && data_stop && !partial && (job_cnt >= iss_cnt) && (job_cnt < rsv_cnt);
   assign nodata_now = write && list_failed && !data_stop && !nodata_sent &&
       (job_cnt == fail_blk) && (rsv_cnt == fail_blk) && !rsv_pend;
-  assign job_req = busy && (in_stage || drain || nodata_now);
+  assign job_req = busy && !halt && (in_stage || drain || nodata_now);
 
   always_comb begin
     job          = '0;
@@ -165,7 +169,7 @@ module pln_xfer_chan
 
   // The backend drops credited blocks that it has not started when the cancel
   // arrives, so the cancel waits until every credited block is in staging.
-  assign cancel_req = busy && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt) &&
+  assign cancel_req = busy && !halt && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt) &&
       (stg_cnt == cred_cnt);
 
   // COMPLETION

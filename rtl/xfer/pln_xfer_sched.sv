@@ -7,6 +7,7 @@ module pln_xfer_sched
     input  logic                                          clk,
     input  logic                                          rst_n,
     input  logic                                          init,
+    input  logic                                          halt,
     // CHANNEL STATE
     input  logic             [NumChan-1:0][     CtxW-1:0] ctx,
     input  logic             [NumChan-1:0]                write,
@@ -348,8 +349,9 @@ module pln_xfer_sched
   logic               xwr_go;
   logic [   XwrW-1:0] xwr_out;
 
-  assign xwr_go   = ord_valid && seg_valid[ord_chan] && xwr_in_ready && trk_in_ready[ord_chan];
-  assign ord_pop  = xwr_go && seg_last[ord_chan];
+  assign xwr_go = ord_valid && !halt && seg_valid[ord_chan] && xwr_in_ready &&
+      trk_in_ready[ord_chan];
+  assign ord_pop = xwr_go && seg_last[ord_chan];
   assign xwr_last = seg_last[ord_chan];
 
   always_comb begin

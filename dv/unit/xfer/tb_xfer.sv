@@ -325,7 +325,10 @@ module tb_xfer;
   end
 
   // HOST READS
-  always @(posedge clk) dma_if.xrd_ready <= perf || (($urandom % 5) != 0);
+  // Like pln_dma, the models take no request under halt.
+  bit xrd_ready_rnd;
+  always @(posedge clk) xrd_ready_rnd <= perf || (($urandom % 5) != 0);
+  assign dma_if.xrd_ready = xrd_ready_rnd && !ctrl_if.halt;
 
   always @(posedge clk) begin
     if (rst_n && dma_if.xrd_valid && dma_if.xrd_ready) begin
@@ -403,7 +406,9 @@ module tb_xfer;
   end
 
   // HOST WRITES
-  always @(posedge clk) dma_if.xwr_ready <= perf || (($urandom % 3) != 0);
+  bit xwr_ready_rnd;
+  always @(posedge clk) xwr_ready_rnd <= perf || (($urandom % 3) != 0);
+  assign dma_if.xwr_ready = xwr_ready_rnd && !ctrl_if.halt;
 
   always @(posedge clk) begin
     if (rst_n && dma_if.xwr_valid && dma_if.xwr_ready) begin
@@ -437,7 +442,11 @@ module tb_xfer;
   end
 
   // STAGING
-  assign stage_if.rsv_ready = stage_if.rsv_valid && (stage_if.rsv_pages <= free_pages);
+  // Like pln_stage, the model grants nothing while init_req clears it.
+  logic stage_clr_q;
+  always @(posedge clk) stage_clr_q <= ctrl_if.init_req;
+  assign stage_if.rsv_ready = stage_if.rsv_valid && (stage_if.rsv_pages <= free_pages) &&
+      !ctrl_if.init_req && !stage_clr_q;
 
   always @(posedge clk) begin
     if (rst_n && stage_if.rsv_valid && stage_if.rsv_ready) free_pages -= stage_if.rsv_pages;
@@ -480,7 +489,9 @@ module tb_xfer;
   assign be_if.cancel_ready = 1'b1;
 
   always @(posedge clk) begin
-    if (rst_n && be_if.credit_valid && be_if.credit_ready) begin
+    // Under halt the backend drops credits and the blocks it has not sent.
+    if (ctrl_if.halt) be_q.delete();
+    if (rst_n && be_if.credit_valid && be_if.credit_ready && !ctrl_if.halt) begin
       event_t ev;
       automatic bit found = 1'b0;
       for (int unsigned c = 0; c < NumChan; c++) begin
@@ -615,6 +626,48 @@ module tb_xfer;
             ctx_if.xev.status,
             ctx_if.xev.blk
         );
+    end
+  end
+
+  // HALT
+  task automatic restart_cmds(input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      got_seg[i].delete();
+      ev_seen[i]     = 1'b0;
+      job_blk[i]     = 0;
+      cancel_seen[i] = 1'b0;
+      pipe_failed[i] = 1'b0;
+      flag_blk[i]    = -1;
+      go(i);
+    end
+  endtask
+
+  function automatic int unsigned halt_done_count();
+    int unsigned n = 0;
+    for (int unsigned i = 0; i < 14; i++) n += ev_seen[i];
+    return n;
+  endfunction
+
+  // No request may be raised toward a neighbour once halt has been seen.
+  logic halt_q;
+  logic [5:0] req_q;
+  logic [5:0] req_now;
+
+  assign req_now = {
+    dma_if.xrd_valid,
+    dma_if.xwr_valid,
+    stage_if.rsv_valid,
+    pi_if.job_valid,
+    be_if.credit_valid,
+    be_if.cancel_valid
+  };
+
+  always @(posedge clk) begin
+    halt_q <= ctrl_if.halt;
+    req_q  <= req_now;
+    if (rst_n && ctrl_if.halt && halt_q && !ctrl_if.init_req && ((req_now & ~req_q) != '0)) begin
+      $error("%0d request raised under halt: %b", now, req_now & ~req_q);
+      errors++;
     end
   end
 
@@ -772,6 +825,79 @@ module tb_xfer;
             errors++;
           end
         end
+      end
+    end
+    if (free_pages != StagePages) begin
+      $error("staging pages leaked: %0d free", free_pages);
+      errors++;
+    end
+    if (!ctrl_if.xfer_idle) begin
+      $error("not idle at the end");
+      errors++;
+    end
+
+    // HALT IN MID TRAFFIC
+    // The commands run again and are halted part way. The unit must go idle
+    // once the models have answered what they took, and run normally after
+    // init_req.
+    restart_cmds(14);
+    repeat (100 + $urandom % 500) @(posedge clk);
+    ctrl_if.halt <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        wait (ctrl_if.xfer_idle && list_q.size() == 0 && stage_q.size() == 0 &&
+              derr_q.size() == 0 && wdone_q.size() == 0 && res_q.size() == 0);
+      end
+      begin
+        repeat (20000) @(posedge clk);
+        $error("not idle under halt");
+        errors++;
+      end
+    join_any
+    disable fork;
+    $display("%0d halted, %0d of 14 commands done", now, halt_done_count());
+
+    @(posedge clk);
+    ctrl_if.init_req = 1'b1;
+    @(posedge clk);
+    ctrl_if.init_req = 1'b0;
+    free_pages = StagePages;
+    foreach (stage_pushed[c]) begin
+      stage_pushed[c] = 0;
+      stage_seen[c]   = 0;
+    end
+    @(posedge clk);
+    wait (ctrl_if.xfer_init_done);
+    ctrl_if.halt <= 1'b0;
+    @(posedge clk);
+    if (!ctrl_if.xfer_idle) begin
+      $error("not idle after init_req");
+      errors++;
+    end
+
+    restart_cmds(14);
+    fork
+      begin
+        for (int unsigned i = 0; i < 14; i++) wait (ev_seen[i]);
+        repeat (50) @(posedge clk);
+      end
+      begin
+        repeat (200000) @(posedge clk);
+        $error("timeout after the halt");
+        errors++;
+      end
+    join_any
+    disable fork;
+    for (int unsigned i = 0; i < 14; i++) begin
+      if (ev_status[i] != want_status[i] || ev_blk[i] != want_blk[i]) begin
+        $error("ctx %0d after the halt: status %h blk %0d, expected %h blk %0d", i, ev_status[i],
+               ev_blk[i], want_status[i], want_blk[i]);
+        errors++;
+      end
+      if (want_status[i] == ST_SUCCESS && got_seg[i] != expect_seg[i]) begin
+        $error("ctx %0d after the halt: segments differ", i);
+        errors++;
       end
     end
     if (free_pages != StagePages) begin
