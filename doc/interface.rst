@@ -433,7 +433,8 @@ Controller reset
 
 When CC.EN goes from 1 to 0 the controller resets itself. In order:
 
-1. Fetching stops, and no CQE, data write or MSI-X message is started.
+1. Fetching stops, and no CQE, data write or MSI-X message is started later
+   than 8 cycles after the write data of CC is accepted.
 2. ``be_abort_req`` rises, and the firmware is told through the reset cause
    (see `Firmware mailbox`_).
 3. Every AXI transaction that was issued completes (a write burst that has
@@ -1183,7 +1184,7 @@ Requests that meet
      - As for a table mask.
    * - CC.EN cleared and work in flight
      - See `Controller reset`_. No completion, data write or message is
-       started after the write of CC.EN is accepted.
+       started later than 8 cycles after the write of CC.EN is accepted.
    * - Abort and the completion of its target
      - Order free. The Abort reports in DW0 bit 0 whether the target was
        aborted (0) or not (1), and the target gets exactly one completion.

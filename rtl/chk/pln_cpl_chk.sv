@@ -8,6 +8,7 @@ module pln_cpl_chk
     input logic                    rst_n,
     input logic                    clear,
     input logic                    run,
+    input logic                    halt,
     input logic                    post_valid,
     input logic                    post_ready,
     input logic [        QidW-1:0] post_cqid,
@@ -50,7 +51,11 @@ module pln_cpl_chk
       post_sqid
   ));
   a_cwr_stable :
-  assert property (cwr_valid && !cwr_ready |=> cwr_valid && $stable(cwr_addr) && $stable(cwr_cqe));
+  assert property (cwr_valid && !cwr_ready |=> halt || (cwr_valid && $stable(
+      cwr_addr
+  ) && $stable(
+      cwr_cqe
+  )));
   a_rel_stable :
   assert property (rel_valid && !rel_ready |=> rel_valid && $stable(rel_ctx));
   a_ev_stable :
@@ -85,6 +90,7 @@ bind pln_cpl pln_cpl_chk #(
     .rst_n         (rst_n),
     .clear         (clear),
     .run           (ctrl_if.run),
+    .halt          (ctrl_if.halt),
     .post_valid    (post_valid),
     .post_ready    (queue_if.post_ready),
     .post_cqid     (queue_if.post_cqid),

@@ -351,7 +351,6 @@ module pln_cpl
   cqe_entry_t cqe_head;
   logic       cqe_pop;
   logic       cwr_fire;
-  logic       cwr_shown;
   logic       write_in_ready;
   logic       cwr_drop;
 
@@ -371,23 +370,16 @@ module pln_cpl
       .count    (cqe_count)
   );
 
-  // During a controller reset a CQE not yet shown to the DMA is dropped. One
-  // already shown stays valid until it is taken.
-  assign dma_if.cwr_valid = cqe_valid && write_in_ready && (!ctrl_if.halt || cwr_shown);
+  // During a controller reset every CQE is dropped, including one already
+  // shown, because the DMA takes no CQE write under halt and no completion
+  // may follow the start of the reset.
+  assign dma_if.cwr_valid = cqe_valid && write_in_ready && !ctrl_if.halt;
   assign dma_if.cwr_addr  = cqe_head.addr;
   assign dma_if.cwr_cqid  = cqe_head.cqid;
   assign dma_if.cwr_cqe   = cqe_head.cqe;
   assign cwr_fire         = dma_if.cwr_valid && dma_if.cwr_ready;
-  assign cwr_drop         = cqe_valid && ctrl_if.halt && !cwr_shown;
+  assign cwr_drop         = cqe_valid && ctrl_if.halt;
   assign cqe_pop          = cwr_fire || cwr_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      cwr_shown <= 1'b0;
-    end else begin
-      cwr_shown <= dma_if.cwr_valid && !dma_if.cwr_ready;
-    end
-  end
 
   // WRITES IN FLIGHT
   write_t                 write_head;
