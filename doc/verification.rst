@@ -33,6 +33,8 @@ Testbench structure
    * - ``dv/tb/tb_host.svh``
      - host driver, register access servers, firmware model and the final
        checks
+   * - ``dv/tb/tb_cover.svh``
+     - covergroups and their sampling
    * - ``dv/tb/tb_tests.svh``
      - test selection by ``+test=NAME``
    * - ``dv/tests/test_*.svh``
@@ -83,8 +85,8 @@ WLAST on exactly the last beat, no strobes below the start address of the
 first beat, at most 32 reads outstanding, and no AR or AW during a flush.
 
 The memory also logs every CQE write (class 3 IDs) for the host driver's
-posting check and records the cycle of the last CQE of each CQ for the
-interrupt check.
+posting check and records, for each CQ, the testbench cycle of the last
+OKAY write response of a CQE, which the interrupt check uses.
 
 AXI4-Lite masters
 ~~~~~~~~~~~~~~~~~
@@ -104,8 +106,8 @@ table as the host programmed it (address and data, where the data is unique
 per vector), WSTRB 1111b, no message while MSI-X is disabled, none on a
 masked vector and none under the function mask. A mask counts from a few
 cycles after the response to its BAR write, because a message whose AW was
-already issued may complete. Messages are counted per vector with the cycle
-of the last one.
+already issued may complete. Messages are counted per vector, and the sink
+keeps the testbench cycle at which the AW of the last one rose.
 
 Backend
 ~~~~~~~
@@ -128,12 +130,20 @@ descriptors:
   stop the writing at the marked block, and Compare reports the first block
   that differs.
 - Write Zeroes writes zero data and, with PRACT on a PI namespace, the
-  generated PI. Flush and flush-all return success.
+  generated PI. A write fault stops it at the marked block, which is
+  reported as Write Fault. Flush and flush-all return success.
+- Compare reports a block marked with an unrecovered read error as
+  Unrecovered Read Error. Media that was never written reads as zeros.
 - Cancel drops blocks not yet on the wire, lets a block on the wire finish,
-  and returns the aborted status once. A cancel of a command whose status
+  and returns the aborted status once, with a random ``be_status_blk``
+  because that field is don't care. A cancel of a command whose status
   was returned is ignored.
-- While ``be_abort_req`` is high everything is dropped, and
-  ``be_abort_ack`` rises once the wire is quiet.
+- While ``be_abort_req`` is high every command is dropped, and
+  ``be_abort_ack`` rises once the wire is quiet. In half of the aborts the
+  backend first finishes the block on ``be_rd`` and offers every queued
+  status, which the controller must take and drop.
+- ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
+  write data ready, so a test can slow the write path alone.
 
 Checks: one descriptor per tag until its status, no credit beyond the
 command's blocks or for a tag without a read, no write data for a tag
@@ -195,8 +205,10 @@ Checks
    * - host pages and media blocks equal the model, except bytes the model
        marks as don't care
      - ``check_host_memory``, ``check_media``
-   * - every CQ with IEN that received CQEs got a message on its vector after
-       its last CQE, or the vector's PBA bit is set
+   * - every CQ with IEN that received CQEs got a message on its vector whose
+       AW rose after the write response of its last CQE, or the vector's PBA
+       bit is set (events that arrive before a message is issued share it, so
+       the number of messages is not checked)
      - ``check_interrupts``
    * - every command submitted has completed at the end of the test
      - ``final_checks``
@@ -254,9 +266,11 @@ Tests
        interrupt and two by polling
    * - ``slverr_data``
      - SLVERR on a data read (Write) and a data write (Read)
-   * - ``slverr_list_read``, ``slverr_list_write``
-     - SLVERR on the second page of a chained PRP list and on the first list
-       page
+   * - ``list_err_read``, ``list_err_write``
+     - SLVERR on the second page of a chained PRP list of a 200-block Read or
+       Write, after earlier blocks are under way, and on the first list page.
+       Later commands reuse the contexts, so a lost or late backend status
+       shows
    * - ``slverr_fetch``, ``slverr_cqe``
      - SLVERR on an SQ fetch and on a CQE write set CSTS.CFS, and the
        controller reset clears it
@@ -265,9 +279,12 @@ Tests
    * - ``msix``
      - vector mask, function mask, PBA, one message on unmask for several
        events, changed message data while pending
-   * - ``sq_full``
-     - an SQ of 8 kept full at 300 cycles of host latency with commands that
-       finish at once
+   * - ``sq_full_head``
+     - an SQ of 8 kept full at 300 cycles of host latency with 120 commands
+       that finish at once (Flush, and Reads that fail their checks). The host
+       reuses a slot only once a CQE reports a head past it, so a head that
+       moves before the fetch data returns gets an entry overwritten while it
+       is read. At least 30 submissions must find the SQ full
    * - ``sq_delete_full``
      - Delete I/O SQ while its CQ of 4 entries is full: the Delete waits
        until the host frees room and completes after all 20 CQEs of its SQ,
@@ -280,7 +297,8 @@ Tests
        vector: no message is lost, and a coalesced vector sends no more
        messages than CQEs
    * - ``cq_unreaped``
-     - a CQ of 4 entries is not reaped while three other queues run, then is
+     - a CQ of 4 entries is not reaped while three other queues run. The
+       others must finish and the CQ must hold exactly 3 entries, then it is
        released
    * - ``pi_type1``, ``pi_type2``, ``pi_type3``
      - insert, strip, overwrite, check and pass, wrong reference tag,
@@ -292,8 +310,9 @@ Tests
        Type 1 ILBRT not equal to SLBA, guard over metadata before a last PI
    * - ``cc_reset_traffic``
      - CC.EN cleared with up to 200 commands in flight: no CQE, data write or
-       message starts after the write is accepted, the backend is aborted,
-       CSTS.RDY falls, and traffic runs again after a new enable
+       message starts after both halves of the write are accepted, the
+       backend is aborted, CSTS.RDY falls, and traffic runs again after a new
+       enable
    * - ``block_reset``
      - ``rst_n`` alone in mid-traffic while the peers keep their state, the
        flush and abort handshakes, a register read in the first cycle after
@@ -301,12 +320,44 @@ Tests
    * - ``shutdown``
      - CC.SHN 01b under traffic: SHST goes 01b then 10b, every fetched
        command completes, one flush-all descriptor, SHN 00b clears SHST
+   * - ``shutdown_delete_sq``
+     - SQ 1 holds 10 unfetched Flushes behind 3 Reads that fill its CQ of 4.
+       Delete I/O SQ 1 must wait, then CC.SHN 01b is written. The Delete must
+       complete with Command Sequence Error (0h/0Ch, DNR either way) before
+       SHST reaches 10b, exactly one flush-all is sent, and after the host
+       frees the CQ the 10 entries stay unfetched, because the SQ was kept
+   * - ``reset_first_access``
+     - BAR0 accesses that start 0, 1, 2 and 3 cycles after ``rst_n`` rises
+       (CAP, VS, a write and read back of AQA, the firmware ID and CSTS). Then
+       two controller resets on a running controller: as soon as CSTS.RDY
+       reads 0, doorbells of the admin SQ, SQ 1 and CQ 1 are written (first
+       reset only) and CC.EN is set at once with new admin queues, whose
+       entries carry CID FFFFh. RDY must be 1 twenty cycles after the enable,
+       no entry may be fetched because of the old doorbells, and traffic
+       runs again
+   * - ``stage_starvation``
+     - seven queues keep two writes of 16 blocks of 512 + 8 bytes each in
+       flight while the backend takes write data in a quarter of the cycles.
+       After 4,000 cycles an eighth queue writes 4,096 + 8 byte blocks, two a
+       command, one command at a time. Each such write must complete within
+       36,784 cycles of its submission (see below), and every command must
+       complete
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
      - 4 KiB commands, 32 in flight over 4 queues, 300 cycles of host
        latency; the PI variants strip Type 1 PI on reads and check and pass
        it on writes
+
+The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` still
+select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.
+
+The bound of ``stage_starvation`` assumes that staging pages are granted in
+the order they were requested. A 4,104-byte block then waits at most for the
+112 staging pages of 16 beats ahead of it and for its own 257 beats, which
+the backend takes at 0.25 beats a cycle. We allow twice that for each of the
+two blocks, plus 4,000 cycles for the fetch, the host reads and the status.
+The slowest write took about 21,000 cycles on both builds.
 
 The performance tests print a line starting with ``measure:`` and fail when
 the target is missed (40 cycles beyond the host latency, and 85% of 16 bytes
@@ -343,17 +394,61 @@ for every submission and completion, ``+axi_trace`` for every burst and
 Cover points
 ------------
 
-These are the events the tests are written to reach. They are checked by
-reading the logs for now and will become covergroups.
+The covergroups in ``dv/tb/tb_cover.svh`` use plain coverpoints and
+crosses, so they compile in both simulators. Each run prints one line per
+group starting with ``cover:`` with its coverage in percent. The runs are
+not merged yet, so the coverage of the regression is read from the logs.
 
-- each opcode with success and with each error status it can return
-- PRP1 only, PRP1 and PRP2, a list, a list chained at its last entry
-- 512 and 4096-byte blocks, metadata 0, 8, 16, 20 and 32 bytes, PI first and
-  last, extended and separate metadata, PI types 1 to 3
-- each PI action: insert, strip, overwrite, check and pass, check disable
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sampled
+     - Bins and crosses
+   * - ``cg_io_command``
+     - every I/O submission to a valid NSID
+     - opcode (Flush, Write, Read, Compare, Write Zeroes, unknown) crossed
+       with block size (512, 4096) and metadata (none, extended,
+       separate), and opcode crossed with PI type (0 to 3)
+   * - ``cg_admin_command``
+     - every admin submission
+     - each admin opcode the block serves, and the rest
+   * - ``cg_prp``
+     - every Read, Write and Compare with a PRP data buffer
+     - layout (PRP1 only, PRP1 and PRP2, a list, a list chained at its
+       last entry) crossed with opcode and with PRP1 offset (0 or not)
+   * - ``cg_status``
+     - every CQE
+     - each status the block can return (DNR and M removed) crossed with
+       admin or I/O queue
+   * - ``cg_wrap``
+     - every SQ tail and CQ head wrap of the host
+     - SQ or CQ crossed with admin or I/O and with size (2 to 4, 5 to 64,
+       65 to 4,096 entries)
+   * - ``cg_msix_event``
+     - every OKAY write response of a CQE on a CQ with interrupts
+     - vector mask crossed with function mask, MSI-X enable
+   * - ``cg_msix_unmask``
+     - every unmask of a masked vector
+     - with and without events that arrived while it was masked
+
+Besides the covergroups, the tests are written to reach these events:
+
+- 512 and 4096-byte blocks with metadata of 8, 16, 20 and 32 bytes, PI
+  first and last, and each PI action (insert, strip, overwrite, check and
+  pass, check disable)
 - a CQ wrap on the admin and on an I/O CQ, a full CQ that stalls its SQ
-- an SQ whose every slot is reused as soon as the reported head allows
 - SLVERR on data read, data write, list read, SQ fetch and CQE write
-- each media status: unrecovered read, write fault, compare failure
-- vector mask, function mask and unmask with a pending bit
 - read beats of two IDs interleaved, write data before its address
+
+Not covered yet
+---------------
+
+- SGL transfers, Abort, Asynchronous Event Request and forwarded firmware
+  commands, which the block does not build yet.
+- Invalid doorbell events, which need an outstanding Asynchronous Event
+  Request.
+- Merged functional coverage over the regression, and line and branch
+  coverage from the Verilator build.
+- The DNR bit of Command Sequence Error, which the specification leaves
+  open.

@@ -92,6 +92,7 @@ module tb_axi_mem #(
 
   // OBSERVATION
   longint unsigned cqe_write_cycle[int unsigned];
+  longint unsigned cqe_resp_cycle[int unsigned];  // testbench cycle of the last good B of each CQ
   int unsigned cqe_write_count[int unsigned];
   longint unsigned first_fetch_cycle;
   bit [127:0] cqe_log[$];  // CQE beats for the host driver's posting check
@@ -324,7 +325,11 @@ module tb_axi_mem #(
         late_writes++;
         if (late_writes == 1)
           fail($sformatf(
-               "AW id %h address %h started after the controller reset began", awid, awaddr));
+               "AW id %h address %h started %0d cycles after the controller reset began",
+               awid,
+               awaddr,
+               cycle - quiet_cycle
+               ));
       end
       aw_pending = awvalid && !awready;
 
@@ -402,7 +407,11 @@ module tb_axi_mem #(
       end
 
       // B
-      if (bvalid && bready) b_busy = 0;
+      if (bvalid && bready) begin
+        b_busy = 0;
+        if (bid[IdW-1-:2] == 2'd3 && bresp == pln_pkg::AXI_RESP_OKAY)
+          cqe_resp_cycle[bid[IdW-3:0]] = tb.cycle;
+      end
       if (!b_busy) begin
         int pick;
         pick = -1;

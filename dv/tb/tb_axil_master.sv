@@ -26,7 +26,7 @@ module tb_axil_master #(
 
   int unsigned delay_percent = 30;  // chance of an idle cycle before each channel
   longint unsigned cycle;
-  longint unsigned w_accept_cycle;  // of the last write
+  longint unsigned w_accept_cycle;  // when both halves of the last write were taken
 
   always @(posedge clk) cycle <= cycle + 1;
   bit    busy;
@@ -86,9 +86,9 @@ module tb_axil_master #(
       end
       if (wvalid && wready) begin
         w_done = 1;
-        w_accept_cycle = cycle;
         wvalid <= 1'b0;
       end
+      if (aw_done && w_done) w_accept_cycle = cycle;
       if (!aw_done && !awvalid && rng.chance(60)) begin
         awvalid <= 1'b1;
         awaddr  <= addr[AddrW-1:0];
@@ -122,6 +122,52 @@ module tb_axil_master #(
     resp = rresp;
     rready <= 1'b0;
     busy = 0;
+  endtask
+
+  // Both accesses start at once in the current cycle. The caller holds the
+  // port (lock) and releases it afterwards.
+  task automatic read_now(input int unsigned addr, output int unsigned data,
+                          output int unsigned accept_cycles);
+    arvalid <= 1'b1;
+    araddr <= addr[AddrW-1:0];
+    accept_cycles = 0;
+    do begin
+      @(posedge clk);
+      accept_cycles++;
+    end while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    if (rresp != 0) $error("axil: read %h got response %0d", addr, rresp);
+    rready <= 1'b0;
+  endtask
+
+  task automatic write_now(input int unsigned addr, input int unsigned data);
+    bit aw_done;
+    bit w_done;
+    awvalid <= 1'b1;
+    awaddr  <= addr[AddrW-1:0];
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    wstrb   <= 4'hF;
+    bready  <= 1'b1;
+    aw_done = 0;
+    w_done  = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        wvalid <= 1'b0;
+      end
+    end
+    do @(posedge clk); while (!bvalid);
+    if (bresp != 0) $error("axil: write %h = %h got response %0d", addr, data, bresp);
+    bready <= 1'b0;
   endtask
 
   task automatic write32(input int unsigned addr, input int unsigned data);

@@ -97,6 +97,7 @@ module tb_backend #(
   int unsigned latency_min = 10;  // credit to first beat and last block to status
   int unsigned latency_max = 80;
   int unsigned ready_percent = 85;
+  int unsigned wr_ready_percent = 85;
   int unsigned valid_percent = 90;
 
   // NAMESPACE FORMATS, index is NSID minus one
@@ -218,7 +219,8 @@ module tb_backend #(
     cmds[tag].done = 1;
     status.tag = tag;
     status.code = code;
-    status.blk = blk;
+    // the block number of an aborted status is don't care
+    status.blk = (code == ST_ABORTED) ? rng.range(0, 'hFFFF) : blk;
     status.due = cycle + rng.range(latency_min, latency_max);
     foreach (statuses[i]) if (statuses[i].due > status.due) status.due = statuses[i].due;
     statuses.push_back(status);
@@ -411,8 +413,13 @@ module tb_backend #(
   endfunction
 
   // ABORT
+  // Half of the aborts finish the block on the wire and offer the queued
+  // statuses before the acknowledgement, which the controller must take and
+  // drop.
   bit          abort_quiet;
   int unsigned abort_delay;
+  bit          abort_started;
+  bit          abort_present;
 
   function automatic void drop_all();
     foreach (cmds[t]) cmds[t].active = 0;
@@ -479,10 +486,14 @@ module tb_backend #(
 
       // abort handshake
       if (abort_req) begin
+        if (!abort_started) begin
+          abort_started = 1;
+          abort_present = rng.chance(50);
+        end
         abort_seen = 1;
         jobs.delete();
-        statuses.delete();
-        if (!frame_busy && !status_busy) begin
+        if (!abort_present) statuses.delete();
+        if (!frame_busy && !status_busy && statuses.size() == 0) begin
           drop_all();
           if (abort_delay == 0) abort_ack <= 1'b1;
           else abort_delay--;
@@ -490,12 +501,13 @@ module tb_backend #(
       end else begin
         abort_ack <= 1'b0;
         abort_delay = rng.range(0, 20);
+        abort_started = 0;
       end
 
       // read beat offered
       // An abort stops the frame after the beat on the wire, because nothing
       // more of a dropped command may be sent.
-      if (frame_busy && abort_req && !(rd_valid && !rd_ready)) begin
+      if (frame_busy && abort_req && !abort_present && !(rd_valid && !rd_ready)) begin
         frame_busy = 0;
       end
       if (!frame_busy && !abort_req) begin
@@ -531,9 +543,8 @@ module tb_backend #(
       end
 
       // status offered
-      if (!status_busy && statuses.size() != 0 && statuses[0].due <= cycle && rng.chance(
-              valid_percent
-          )) begin
+      if (!status_busy && statuses.size() != 0 && (statuses[0].due <= cycle || abort_req) &&
+          rng.chance(valid_percent)) begin
         status_t status;
         status = statuses.pop_front();
         status_busy = 1;
@@ -546,7 +557,7 @@ module tb_backend #(
       end
 
       desc_ready <= rng.chance(ready_percent);
-      wr_ready   <= rng.chance(ready_percent);
+      wr_ready   <= rng.chance(wr_ready_percent);
     end
   end
 

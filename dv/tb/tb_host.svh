@@ -25,6 +25,7 @@ int unsigned sq_cqid[NumQ];
 int unsigned sq_next_cid[NumQ];
 longint unsigned sq_seq_tail[NumQ];  // entries submitted since creation
 longint unsigned sq_seq_head[NumQ];  // entries reported consumed since creation
+int unsigned sq_full_waits[NumQ];  // submissions that found the SQ full
 bit sq_live[NumQ];
 int unsigned cq_head[NumQ];
 bit cq_phase[NumQ];
@@ -264,6 +265,7 @@ endtask
 
 task automatic msix_mask(int unsigned vector, bit masked);
   reg_write(RegMsixTable + 16 * vector + 12, masked);
+  if (!masked && u_msix.table_mask[vector]) cover_unmask_vector(vector);
   u_msix.table_mask[vector] = masked;
   if (masked) u_msix.mask_cycle[vector] = u_msix.cycle;
 endtask
@@ -354,6 +356,7 @@ task automatic submit(int unsigned sqid, inout sqe_t sqe, output int unsigned ke
   int              dw0;
   cmd_rec_t        rec;
   longint unsigned entry;
+  if (!sq_has_room(sqid)) sq_full_waits[sqid]++;
   while (!sq_has_room(sqid)) @(posedge clk);
   do begin
     cid = sq_next_cid[sqid];
@@ -365,6 +368,7 @@ task automatic submit(int unsigned sqid, inout sqe_t sqe, output int unsigned ke
   entry  = sq_base[sqid] + sq_tail[sqid] * 64;
   for (int i = 0; i < 16; i++) host_write32(entry + 4 * i, sqe[i]);
   pm_submit(sqid, sqe, status, dw0);
+  cover_submit(sqid, sqe);
   key = cmd_key(sqid, cid);
   rec = '{default: 0};
   rec.sqid = sqid;
@@ -393,6 +397,7 @@ task automatic submit(int unsigned sqid, inout sqe_t sqe, output int unsigned ke
         rec.expect_dw0
     );
   sq_tail[sqid] = (sq_tail[sqid] + 1) % sq_size[sqid];
+  if (sq_tail[sqid] == 0) cover_wrap.sample(0, sqid != 0, sq_size[sqid]);
   if (ring) ring_sq(sqid);
 endtask
 
@@ -494,6 +499,7 @@ function automatic void check_cqe(int unsigned cqid, int unsigned dw[4]);
               ));
   end
 
+  cover_status.sample(status & 'h7FF, sqid != 0);
   cmds[key].done = 1;
   cmds[key].status = status;
   cmds[key].dw0 = dw[0];
@@ -520,6 +526,7 @@ task automatic reap(int unsigned cqid);
     if (cq_head[cqid] == cq_size[cqid]) begin
       cq_head[cqid]  = 0;
       cq_phase[cqid] = ~cq_phase[cqid];
+      cover_wrap.sample(1, cqid != 0, cq_size[cqid]);
     end
   end
   if (count != 0) begin
@@ -855,6 +862,7 @@ task automatic io_command(int unsigned sqid, int unsigned opcode, int unsigned n
     if (len <= 131072 + 8192) begin
       build_prp(len, offset, chain, prp1, prp2);
       sqe_prp(sqe, prp1, prp2);
+      cover_layout(opcode, prp1);
       if (host_pi && ns_ext[nsid-1] && ns_pit[nsid-1] != 0)
         host_stream_pi(nsid, blocks, offset, cdw14, cdw15 & 'hFFFF);
       place_err_window(err_target);
@@ -1034,7 +1042,9 @@ task automatic check_media();
 endtask
 
 // Every CQ with interrupts enabled that received CQEs must have had a message
-// on its vector after its last CQE, or have the vector's pending bit set.
+// on its vector whose AW rose after the write response of its last CQE, or
+// have the vector's pending bit set. Events that come while a message waits
+// share it, so the count of messages is not checked.
 task automatic check_interrupts();
   int unsigned pba[3];
   for (int w = 0; w < (NumVec + 31) / 32; w++) reg_read(RegMsixPba + 4 * w, pba[w]);
@@ -1042,7 +1052,11 @@ task automatic check_interrupts();
     int unsigned vector;
     if (!cq_ien[q] || !u_mem.cqe_write_count.exists(q)) continue;
     vector = cq_vector[q];
-    if (u_msix.count[vector] != 0 && u_msix.last_cycle[vector] >= u_mem.cqe_write_cycle[q])
+    if (!u_mem.cqe_resp_cycle.exists(q)) begin
+      tb_fail($sformatf("CQ %0d: no write response for its last CQE", q));
+      continue;
+    end
+    if (u_msix.count[vector] != 0 && u_msix.last_issue[vector] > u_mem.cqe_resp_cycle[q])
       continue;
     if (pba[vector/32][vector%32]) continue;
     tb_fail($sformatf("CQ %0d: no message on vector %0d after its last CQE", q, vector));
@@ -1062,6 +1076,7 @@ task automatic final_checks();
   check_host_memory();
   check_media();
   check_interrupts();
+  cover_report();
 endtask
 
 function automatic void report_and_finish(bit failed_now = 0);

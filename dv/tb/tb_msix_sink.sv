@@ -31,6 +31,7 @@ module tb_msix_sink #(
   // OBSERVATION
   int unsigned count[NumVec];
   longint unsigned last_cycle[NumVec];
+  longint unsigned last_issue[NumVec];  // testbench cycle at which the last message's AW rose
   int unsigned total;
   int unsigned errors;
   int unsigned ready_percent = 80;
@@ -38,6 +39,8 @@ module tb_msix_sink #(
   bit aw_pending;
 
   longint unsigned addr_queue[$];
+  longint unsigned issue_queue[$];
+  longint unsigned aw_rise;
   int unsigned data_queue[$];
   int unsigned pending_b;
   longint unsigned cycle;
@@ -53,6 +56,7 @@ module tb_msix_sink #(
       mask_cycle[v] = 0;
       count[v] = 0;
       last_cycle[v] = 0;
+      last_issue[v] = 0;
     end
   end
 
@@ -62,7 +66,7 @@ module tb_msix_sink #(
   endfunction
 
   // A message is matched by its data, which the host makes unique per vector.
-  function automatic void deliver(longint unsigned addr, int unsigned data);
+  function automatic void deliver(longint unsigned addr, int unsigned data, longint unsigned issued);
     int vector;
     vector = -1;
     foreach (table_data[v]) if (table_data[v] == data && table_addr[v] == addr) vector = v;
@@ -78,6 +82,7 @@ module tb_msix_sink #(
       fail($sformatf("message on vector %0d under function mask", vector));
     count[vector]++;
     last_cycle[vector] = cycle;
+    last_issue[vector] = issued;
   endfunction
 
   always @(posedge clk) begin
@@ -92,12 +97,14 @@ module tb_msix_sink #(
       bvalid  <= 1'b0;
       bresp   <= 2'b00;
       addr_queue.delete();
+      issue_queue.delete();
       data_queue.delete();
       pending_b = 0;
       cycle = 0;
     end else if (flush_req) begin
       cycle++;
       addr_queue.delete();
+      issue_queue.delete();
       data_queue.delete();
       pending_b = 0;
       bvalid <= 1'b0;
@@ -111,17 +118,19 @@ module tb_msix_sink #(
       end
       if (awvalid && !aw_pending && cycle > quiet_cycle)
         fail($sformatf("message to %h started after the controller reset began", awaddr));
+      if (awvalid && !aw_pending) aw_rise = tb.cycle;
       aw_pending = awvalid && !awready;
       if (awvalid && awready) begin
         if (!cfg_msix_en) fail("message with MSI-X disabled");
         addr_queue.push_back(awaddr);
+        issue_queue.push_back(aw_rise);
       end
       if (wvalid && wready) begin
         if (wstrb != 4'hF) fail($sformatf("message strobes %b", wstrb));
         data_queue.push_back(wdata);
       end
       while (addr_queue.size() != 0 && data_queue.size() != 0) begin
-        deliver(addr_queue.pop_front(), data_queue.pop_front());
+        deliver(addr_queue.pop_front(), data_queue.pop_front(), issue_queue.pop_front());
         pending_b++;
       end
       if (bvalid && bready) pending_b--;

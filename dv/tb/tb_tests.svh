@@ -8,6 +8,7 @@
 `include "test_pi.svh"
 `include "test_reset.svh"
 `include "test_arb.svh"
+`include "test_mutant_kills.svh"
 
 // TEST SELECTION
 initial begin
@@ -30,13 +31,13 @@ initial begin
     "io_random": test_io_random();
     "cq_wrap": test_cq_wrap();
     "slverr_data": test_slverr_data();
-    "slverr_list_read": test_slverr_list(0);
-    "slverr_list_write": test_slverr_list(1);
+    "list_err_read", "slverr_list_read": test_list_err(0);
+    "list_err_write", "slverr_list_write": test_list_err(1);
     "slverr_fetch": test_slverr_fatal(0);
     "slverr_cqe": test_slverr_fatal(1);
     "media_errors": test_media_errors();
     "msix": test_msix();
-    "sq_full": test_sq_full();
+    "sq_full_head", "sq_full": test_sq_full_head();
     "cq_unreaped": test_cq_unreaped();
     "perf_latency": test_perf_latency();
     "perf_read": test_perf_stream(0, 0);
@@ -53,6 +54,12 @@ initial begin
     "io_wrr": test_io_wrr();
     "msix_coalesce": test_msix_coalesce();
     "sq_delete_full": test_sq_delete_full();
+    "shutdown_delete_sq": test_shutdown_delete_sq();
+    "stage_starvation": test_stage_starvation();
+    "reset_first_access": test_reset_first_access();
+    "queue_16m_cross": test_queue_16m_cross();
+    "fetch_rr_group": test_fetch_rr_group();
+    "be_flush_fields": test_be_flush_fields();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();

@@ -109,3 +109,77 @@ task automatic test_sq_delete_full();
     admin(sqe, status, dw0);
   end
 endtask
+
+// STAGING STARVATION
+// Seven queues keep long writes of 520-byte blocks going while the backend
+// takes write data on a quarter of the cycles, so staging stays full. An
+// eighth queue writes 4,104-byte blocks, each of which needs 17 free pages
+// at once. With reservations granted in order, a block waits at most for
+// the 112 staging pages ahead of it and its own 257 beats to drain, so a
+// command of 2 blocks must complete within twice that time at the backend's
+// rate plus 4,000 cycles for fetch, host reads and status.
+localparam int unsigned StarveReadyPercent = 25;
+localparam int unsigned StarveBigBlocks = 2;
+localparam int unsigned StarveBound = StarveBigBlocks * 2 * (112 * 16 + 257) * 100 /
+    StarveReadyPercent + 4000;
+
+bit starve_stop;
+int unsigned starve_writers;
+
+task automatic small_block_writer(int unsigned sqid);
+  int unsigned     keys[$];
+  int unsigned     key;
+  longint unsigned lba;
+  lba = longint'(sqid) << 20;
+  while (!starve_stop) begin
+    if (keys.size() == 2) wait_cmd(keys.pop_front());
+    io_command(sqid, pln_pkg::OPC_NVM_WRITE, 1, lba, 16, key);
+    keys.push_back(key);
+    lba += 16;
+  end
+  starve_writers--;
+endtask
+
+task automatic test_stage_starvation();
+  int unsigned     key;
+  longint unsigned start;
+  longint unsigned worst;
+  bring_up();
+  set_namespace(1, 1 << 24, 0, 8, 1, 0, 0);
+  set_namespace(2, 1 << 16, 1, 8, 1, 0, 0);
+  for (int unsigned q = 1; q <= 8; q++) create_pair(q, 8);
+  u_be.wr_ready_percent = StarveReadyPercent;
+
+  starve_stop = 0;
+  starve_writers = 7;
+  for (int unsigned q = 1; q <= 7; q++) begin
+    fork
+      automatic int unsigned sqid = q;
+      small_block_writer(sqid);
+    join_none
+  end
+  wait_cycles(4000);
+
+  worst = 0;
+  for (int unsigned i = 0; i < 4; i++) begin
+    start = cycle;
+    io_command(8, pln_pkg::OPC_NVM_WRITE, 2, StarveBigBlocks * i, StarveBigBlocks, key);
+    while (!cmds[key].done && cycle - start < StarveBound) @(posedge clk);
+    if (!cmds[key].done) begin
+      tb_fail($sformatf(
+              "4 KiB write %0d not complete %0d cycles after submission under 512-byte traffic",
+              i,
+              StarveBound
+              ));
+      break;
+    end
+    if (cycle - start > worst) worst = cycle - start;
+  end
+  $display("tb: slowest 4 KiB write %0d cycles, bound %0d, %0d small writes completed", worst,
+           StarveBound, completed);
+
+  starve_stop = 1;
+  while (starve_writers != 0) @(posedge clk);
+  wait_idle();
+  u_be.wr_ready_percent = 85;
+endtask

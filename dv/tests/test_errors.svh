@@ -40,7 +40,7 @@ endtask
 
 // A PRP list page that fails in mid-command, for reads and writes. The list
 // chains, and the error is on its second page.
-task automatic test_slverr_list(bit write);
+task automatic test_list_err(bit write);
   int unsigned key;
   int unsigned opcode;
   bring_up();

@@ -156,6 +156,7 @@ task automatic test_io_random();
   u_mem.ready_percent = 60;
   u_mem.valid_percent = 70;
   u_be.ready_percent = 60;
+  u_be.wr_ready_percent = 60;
   u_be.valid_percent = 70;
   count = plusarg_int("commands", 120);
   lba = 0;

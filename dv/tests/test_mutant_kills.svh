@@ -111,3 +111,39 @@ task automatic test_fetch_rr_group();
         "SQ 6 fetched at cycle %0d, after the last entry of SQ 2 at %0d", sq6_cycle, sq2_last_cycle
         ));
 endtask
+
+// UNUSED DESCRIPTOR FIELDS
+// A Flush descriptor carries its operation, tag and namespace, and every other
+// field must be 0.
+task automatic test_be_flush_fields();
+  int unsigned key;
+  int unsigned flushes_seen;
+  bring_up();
+  set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  set_namespace(2, 4096, 1, 8, 0, 0, 0);
+  create_pair(1, 16);
+  flushes_seen = 0;
+  fork
+    forever begin
+      @(posedge clk);
+      if (be_desc_valid && be_desc_ready && be_desc_op == 3'(pln_pkg::BE_OP_FLUSH)) begin
+        flushes_seen++;
+        if (be_desc_slba != '0 || be_desc_nlb != '0 || be_desc_fua || be_desc_pract ||
+            be_desc_prchk != '0 || be_desc_ilbrt != '0 || be_desc_lbat != '0 ||
+            be_desc_lbatm != '0)
+          tb_fail($sformatf("Flush descriptor of tag %0h with fields that are not 0", be_desc_tag));
+      end
+    end
+  join_none
+
+  // reads and writes between the flushes leave their fields in the pipeline
+  for (int unsigned i = 0; i < 24; i++) begin
+    case (i % 3)
+      0: io_command(1, pln_pkg::OPC_NVM_FLUSH, 1 + i % 2, 0, 1, key);
+      1: io_command(1, pln_pkg::OPC_NVM_WRITE, 1, 100 + i, 2, key, .cdw12_extra(32'h4000_0000));
+      default: io_command(1, pln_pkg::OPC_NVM_READ, 2, 7 + i, 1, key);
+    endcase
+  end
+  wait_idle();
+  if (flushes_seen != 8) tb_fail($sformatf("%0d Flush descriptors seen, expected 8", flushes_seen));
+endtask

@@ -12,6 +12,7 @@ task automatic perf_settings(int unsigned latency);
   u_mem.ready_percent = 100;
   u_mem.valid_percent = 100;
   u_be.ready_percent = 100;
+  u_be.wr_ready_percent = 100;
   u_be.valid_percent = 100;
   u_be.latency_min = 10;
   u_be.latency_max = 10;

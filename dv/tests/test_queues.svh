@@ -1,6 +1,8 @@
 // A small SQ kept full at long host latency with commands that finish at
-// once, so every slot is reused as soon as a reported head allows.
-task automatic test_sq_full();
+// once, so every slot is reused as soon as a reported head allows. A head
+// reported before the fetch's data returns lets the host overwrite an entry
+// still being read, which shows as a wrong completion.
+task automatic test_sq_full_head();
   int unsigned key;
   bring_up();
   set_namespace(1, 4096, 0, 0, 0, 0, 0);
@@ -15,6 +17,8 @@ task automatic test_sq_full();
     endcase
   end
   wait_idle();
+  if (sq_full_waits[1] < 30)
+    tb_fail($sformatf("SQ 1 was found full by %0d of 120 submissions", sq_full_waits[1]));
 endtask
 
 // One CQ is not reaped while the other queues run. Its SQ must stall without
