@@ -23,7 +23,7 @@ the plan added the rows marked C.
      - high
      - Separate fetch pointer (moves at issue) and head (moves when the
        fetch's last beat returns). CQEs report the head.
-     - ``sq_full``
+     - ``sq_full_head``
    * - R2
      - A Write is aborted while waiting for a channel, or a Read loses its PRP
        list to SLVERR after some blocks were delivered. The backend waits for
@@ -32,7 +32,7 @@ the plan added the rows marked C.
      - Cancel descriptor and exactly one status per descriptor. A failing
        write sends its failing block flagged and nothing after it. The
        context and its pages are held until the backend's status.
-     - ``slverr_list_read``, ``slverr_list_write``; the Abort case is not
+     - ``list_err_read``, ``list_err_write``; the Abort case is not
        yet written (the error unit is not built)
    * - R3
      - A 4 KiB read described by sixteen 256-byte SGL data blocks: the pipe

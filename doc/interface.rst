@@ -460,7 +460,8 @@ When CC.SHN is written as 01b or 10b while CSTS.RDY is 1, CSTS.SHST becomes
 01b and fetching stops. Commands that were already fetched run to completion,
 except Asynchronous Event Requests, which stay outstanding. Armed aborts
 complete as not aborted. A Delete I/O SQ that is still waiting for its queue to
-drain completes with Command Sequence Error and leaves the SQ in place. Once no
+drain completes with Command Sequence Error (0h/0Ch, DNR set) and leaves the
+SQ in place. Once no
 other command is in flight, a flush-all descriptor goes to the backend, and
 CSTS.SHST becomes 10b when its status returns. Writing CC.SHN as 00b sets SHST
 back to 00b. Fetching resumes only after a controller reset.
