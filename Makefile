@@ -45,6 +45,12 @@ include tools/synth.mk
 synth: $(BUILDS:%=synth-%)
 
 # MUTATION CHECK
-.PHONY: mutants
+# CI runs the rows of the units whose rows are all killed or proved equivalent.
+MUTANT_UNITS_CI := ctrl queue fetch decode dma stage pi cpl intr mbox
+
+.PHONY: mutants mutants-ci
 mutants:
 	dv/mutants/run.sh
+
+mutants-ci:
+	dv/mutants/run.sh $(MUTANT_UNITS_CI)
