@@ -217,14 +217,15 @@ module pln_ctx_state
   // MERGE
   // The event is compared with all three candidate rows at once, and the
   // match then selects the result.
-  function automatic logic beats(input logic failed, input logic [BlkW-1:0] blk,
+  function automatic logic beats(input logic [BlkW-1:0] ev_blk, input logic [2:0] ev_rank,
+                                 input logic failed, input logic [BlkW-1:0] blk,
                                  input logic [2:0] rank);
-    return !failed || (s2_ev.blk < blk) || ((s2_ev.blk == blk) && (s2_ev_rank < rank));
+    return !failed || (ev_blk < blk) || ((ev_blk == blk) && (ev_rank < rank));
   endfunction
 
-  assign wins_hist1 = beats(hist1.row.failed, hist1.row.blk, hist1_rank);
-  assign wins_hist2 = beats(hist2_row.failed, hist2_row.blk, hist2_rank);
-  assign wins_ram   = beats(s2_ram_row.failed, s2_ram_row.blk, s2_ram_rank);
+  assign wins_hist1 = beats(s2_ev.blk, s2_ev_rank, hist1.row.failed, hist1.row.blk, hist1_rank);
+  assign wins_hist2 = beats(s2_ev.blk, s2_ev_rank, hist2_row.failed, hist2_row.blk, hist2_rank);
+  assign wins_ram   = beats(s2_ev.blk, s2_ev_rank, s2_ram_row.failed, s2_ram_row.blk, s2_ram_rank);
 
   always_comb begin
     if (s2_hit1) ev_wins = s2_failed && wins_hist1;
