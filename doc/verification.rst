@@ -450,5 +450,5 @@ Not covered yet
   Request.
 - Merged functional coverage over the regression, and line and branch
   coverage from the Verilator build.
-- The DNR bit of Command Sequence Error, which the specification leaves
-  open.
+- The DNR bit of Command Sequence Error is now specified as set, and the
+  test still accepts either value.
