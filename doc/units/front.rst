@@ -198,10 +198,13 @@ emptied an SQ or the last credit. A claim in that cycle gets n = 0.
 Queue administration
 ~~~~~~~~~~~~~~~~~~~~
 
-pln_queue_adm takes one ``qop`` at a time. It checks the request in the cycle
+pln_queue_adm takes one ``qop`` at a time. It checks the request two cycles
 after the handshake, in the order of the interface specification, and sends a
-failure straight to ``qop_done``. A success goes through the pipeline as an
-update (new CQ row with credit = QSIZE and room, new SQ row, CQ invalid).
+failure straight to ``qop_done``. The checks work on a copy of the queue id
+taken in the cycle between, because the compare against the CQ of every SQ
+would otherwise load the id that the pipeline's arbiter and SQ RAM read enable
+also use. A success goes through the pipeline as an update (new CQ row with
+credit = QSIZE and room, new SQ row, CQ invalid).
 Delete I/O SQ first marks the SQ deleting. The SQ is drained when its fetch
 pointer equals its tail and no claimed command is waiting for its post, which
 is checked at the mark and after every claim and post of that SQ. A second

@@ -127,14 +127,13 @@ for coalescing. A vector is deliverable when ``cfg_msix_en`` is high,
 ``cfg_msix_fmask`` is low and its mask bit is clear. The two ports are
 registered at the input, so the pick and the arm check see a change one cycle
 later. Deliverable pending vectors are picked round robin by
-``pln_intr_pick`` (the two-stage pick of pln_cpl without its offer register,
-so one offer every third cycle). The pick clears the pending bit and reads the
-table entry. On
-the next cycle the vector is checked again, including a mask write in that
-same cycle, and only then are AWVALID and WVALID raised together (WSTRB
-1111b). If the check fails the pending bit is set again. One message is in
-flight at a time, from the pick until the B handshake. The B response code is
-ignored.
+``pln_intr_pick`` (the same two-stage pick with a registered offer as in
+pln_cpl, so one offer every fourth cycle). The pick clears the pending bit and
+reads the table entry. On the next cycle the vector is checked again,
+including a mask write in that same cycle, and only then are AWVALID and
+WVALID raised together (WSTRB 1111b). If the check fails the pending bit is
+set again. One message is in flight at a time, from the pick until the B
+handshake. The B response code is ignored.
 
 We derive the following rules for the specification:
 

@@ -64,7 +64,11 @@ module pln_dma_chk
     input logic              wr_fire_data,
     input logic              wr_d_cqe,
     input logic              wr_blk_end,
-    input logic              wr_need_next
+    input logic              wr_need_next,
+    input logic              wr_desc_valid,
+    input logic              wr_desc_pop,
+    input logic [DataW+17:0] wr_desc,  // the head descriptor
+    input logic [       2:0] wr_aw_credit
 );
 
   default clocking cb @(posedge clk);
@@ -208,6 +212,14 @@ module pln_dma_chk
   assert property (wr_fire_data && !wr_d_cqe && wr_blk_end |->
                    (wr_need_next ? (hw_valid && hw_last) : cur_last));
 
+  // W DESCRIPTORS
+  // At most four descriptors in the FIFO and one in the head register can
+  // wait for their first W beat.
+  a_wr_head_hold :
+  assert property (wr_desc_valid && !wr_desc_pop |=> wr_desc_valid && $stable(wr_desc));
+  a_wr_aw_credit :
+  assert property (wr_aw_credit <= 3'd5);
+
 endmodule
 
 bind pln_dma pln_dma_chk u_pln_dma_chk (
@@ -271,5 +283,9 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .wr_fire_data (u_wr.fire_data),
     .wr_d_cqe     (u_wr.d_cqe),
     .wr_blk_end   (u_wr.blk_end),
-    .wr_need_next (u_wr.need_next)
+    .wr_need_next (u_wr.need_next),
+    .wr_desc_valid(u_wr.desc_valid),
+    .wr_desc_pop  (u_wr.desc_pop),
+    .wr_desc      (u_wr.desc_out),
+    .wr_aw_credit (u_wr.aw_credit)
 );

@@ -32,6 +32,9 @@ module pln_queue_chk
     input logic                qop_ready,
     input logic                qop_done_valid,
     input status_t             qop_done_status,
+    input logic                adm_issue_valid,
+    input logic    [     15:0] adm_req_qid,
+    input logic    [     15:0] adm_check_qid,
     input logic    [ MaxQ-1:0] sq_ready,
     input logic    [ NumQ-1:0] sq_valid,
     input logic                p3_claim,
@@ -100,6 +103,8 @@ module pln_queue_chk
   assert property (qop_open <= 2'd1);
   a_seq_error_in_shutdown :
   assert property (qop_done_valid && qop_done_status == ST_CMD_SEQ_ERROR |-> shutdown);
+  a_adm_check_copy :
+  assert property (adm_issue_valid || qop_done_valid |-> adm_check_qid == adm_req_qid);
 
   // RINGS AND CREDITS
   a_fetch_behind_tail :
@@ -150,6 +155,9 @@ bind pln_queue pln_queue_chk #(
     .qop_ready      (queue_if.qop_ready),
     .qop_done_valid (queue_if.qop_done_valid),
     .qop_done_status(queue_if.qop_done_status),
+    .adm_issue_valid(adm_issue_valid),
+    .adm_req_qid    (qop_q.qid),
+    .adm_check_qid  (u_adm.qid),
     .sq_ready       (queue_if.sq_ready),
     .sq_valid       (sq_valid),
     .p3_claim       (p3_valid && p3_op.ok && p3_op.kind == OP_CLAIM),

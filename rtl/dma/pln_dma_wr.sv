@@ -195,6 +195,9 @@ module pln_dma_wr
   assign {aw_id, aw_addr, aw_len} = aw_out;
 
   // BURST DESCRIPTORS
+  logic             queue_valid;
+  logic             queue_pop;
+  logic [DescW-1:0] queue_out;
   logic             desc_valid;
   logic             desc_pop;
   logic [DescW-1:0] desc_out;
@@ -217,12 +220,30 @@ module pln_dma_wr
       .in_valid (issue),
       .in_ready (desc_in_ready),
       .in_data  (desc_in),
-      .out_valid(desc_valid),
-      .out_ready(desc_pop),
-      .out_data (desc_out),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // DESCRIPTOR HEAD
+  // The W stage works from a register behind the FIFO, so the FIFO's read
+  // multiplexer stays off the realignment path. The head is refilled in the
+  // cycle it is used up, which keeps one beat a cycle across bursts.
+  assign queue_pop = queue_valid && (!desc_valid || desc_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      desc_valid <= 1'b0;
+    end else if (!desc_valid || desc_pop) begin
+      desc_valid <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!desc_valid || desc_pop) desc_out <= queue_out;
+  end
 
   assign {d_cqe, d_data, d_lo, d_hend, d_len, d_blk_end} = desc_out;
 
@@ -373,6 +394,6 @@ module pln_dma_wr
     end
   end
 
-  assign idle = !busy && !aw_valid && !desc_valid && !w_valid;
+  assign idle = !busy && !aw_valid && !queue_valid && !desc_valid && !w_valid;
 
 endmodule

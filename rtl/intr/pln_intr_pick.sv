@@ -1,4 +1,4 @@
-// Two-stage round-robin pick over many request bits, one offer every third cycle.
+// Two-stage round-robin pick over many request bits, one registered offer every fourth cycle.
 module pln_intr_pick #(
     parameter  int unsigned Num  = 65,
     localparam int unsigned IdxW = (Num > 1) ? $clog2(Num) : 1
@@ -21,7 +21,8 @@ module pln_intr_pick #(
   typedef enum logic [1:0] {
     PHASE_LOAD,
     PHASE_GROUP,
-    PHASE_TOP
+    PHASE_TOP,
+    PHASE_OFFER
   } phase_e;
 
   phase_e                                phase;
@@ -37,11 +38,14 @@ module pln_intr_pick #(
   logic   [NumGroups-1:0]                top_gnt;
   logic   [GroupIdxW-1:0]                top_idx;
   logic                                  top_valid;
+  logic                                  offer_full;
+  logic   [     IdxW-1:0]                offer_held;
+  logic   [     IdxW-1:0]                top_pick;
   logic                                  served;
 
   // PHASES
-  // The snapshot stays put through the group and top phases, so the group
-  // arbiters still show the held winners when the top pick is taken.
+  // The snapshot stays put through the group, top and offer phases, so the
+  // arbiters still show the winners of the registered offer when it is taken.
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       phase <= PHASE_LOAD;
@@ -49,7 +53,8 @@ module pln_intr_pick #(
       unique case (phase)
         PHASE_LOAD:  phase <= PHASE_GROUP;
         PHASE_GROUP: phase <= PHASE_TOP;
-        PHASE_TOP:   phase <= PHASE_LOAD;
+        PHASE_TOP:   phase <= PHASE_OFFER;
+        PHASE_OFFER: phase <= PHASE_LOAD;
       endcase
     end
   end
@@ -100,13 +105,25 @@ module pln_intr_pick #(
       .gnt_valid(top_valid)
   );
 
-  assign offer_valid = (phase == PHASE_TOP) && top_valid;
-  assign served = offer_valid && take;
-
   if (NumGroups > 1) begin : g_wide
-    assign offer_idx = {top_idx, held_idx[top_idx]};
+    assign top_pick = {top_idx, held_idx[top_idx]};
   end else begin : g_narrow
-    assign offer_idx = IdxW'(held_idx[0]);
+    assign top_pick = IdxW'(held_idx[0]);
   end
+
+  // OFFER REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      offer_full <= 1'b0;
+      offer_held <= '0;
+    end else if (phase == PHASE_TOP) begin
+      offer_full <= top_valid;
+      offer_held <= top_pick;
+    end
+  end
+
+  assign offer_valid = (phase == PHASE_OFFER) && offer_full;
+  assign offer_idx = offer_held;
+  assign served = offer_valid && take;
 
 endmodule

@@ -31,6 +31,7 @@ module pln_queue_adm
 
   typedef enum logic [2:0] {
     QE_IDLE,
+    QE_COPY,
     QE_CHECK,
     QE_ISSUE,
     QE_WAIT,
@@ -41,19 +42,29 @@ module pln_queue_adm
   state_e             state;
   status_t            status;
   status_t            check_status;
+  logic    [    15:0] qid;  // copy of req.qid for the checks
   logic               attached;
   logic    [RowW-1:0] qid_row;
   logic    [RowW-1:0] cqid_row;
   logic               keep_go;
 
-  assign qid_row  = req.qid[RowW-1:0];
+  assign qid_row  = qid[RowW-1:0];
   assign cqid_row = req.cqid[RowW-1:0];
+
+  // CHECK COPY
+  // The checks compare the id with the CQ of every SQ, a load that would
+  // slow the req.qid path into the pipeline's arbiter and SQ RAM. They use a
+  // copy taken one cycle after the handshake instead, which synthesis cannot
+  // merge with req.
+  always_ff @(posedge clk) begin
+    if (state == QE_COPY) qid <= req.qid;
+  end
 
   // CHECKS
   always_comb begin
     attached = 1'b0;
     for (int unsigned q = 0; q < NumQ; q++) begin
-      attached |= sq_valid[q] && (16'(sq_cqid[q]) == req.qid);
+      attached |= sq_valid[q] && (16'(sq_cqid[q]) == qid);
     end
   end
 
@@ -63,7 +74,7 @@ module pln_queue_adm
     logic base_bad;
     logic cqid_bad;
 
-    qid_bad = (req.qid == '0) || (req.qid > 16'(NumIoq));
+    qid_bad = (qid == '0) || (qid > 16'(NumIoq));
     size_bad = (req.qsize == '0) || (req.qsize > 16'(Mqes));
     base_bad = !req.pc || (req.base[11:0] != '0);
     cqid_bad = (req.cqid == '0) || (req.cqid > 16'(NumIoq)) || !cq_valid[cqid_row];
@@ -109,8 +120,9 @@ module pln_queue_adm
     end else begin
       case (state)
         QE_IDLE: begin
-          if (qop_valid) state <= QE_CHECK;
+          if (qop_valid) state <= QE_COPY;
         end
+        QE_COPY: state <= QE_CHECK;
         QE_CHECK: begin
           issue_free <= 1'b0;
           issue_keep <= 1'b0;
