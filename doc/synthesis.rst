@@ -8,10 +8,12 @@ one of the platform's SRAM or register file macros. ``make synth`` runs both
 builds and leaves the netlists and reports in ``build/syn/large`` and
 ``build/syn/small``. The commands and settings live in ``tools/``.
 
-Every figure below was measured by ``make synth`` on commit ``b795033`` with
-the uncommitted edits of ``pln_ctrl``, ``pln_mbox`` and ``pln_queue`` that were
-in the tree at the time. The units are still changing, so the figures will
-move by a few percent from run to run.
+Every figure below was measured by ``make synth`` on commit ``83881d4`` with
+the uncommitted edits of ``pln_queue_adm``, ``pln_intr_pick`` and the DMA unit
+that were in the tree at the time. The units are still changing, and the
+figures move by a few percent from run to run. The slack of one path can
+move by more than 100 ps between runs, so the worst paths of two runs of
+nearly the same RTL are often different paths.
 
 Setup
 -----
@@ -69,107 +71,107 @@ Area
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 13,727
-     - 48.2%
-     - 0
-     - 14,833
-     - 0
+     - 7,598
+     - 34.5%
+     - 788
+     - 8,680
+     - 788
    * - ``pln_dma``
-     - 3,447
-     - 12.1%
+     - 3,511
+     - 16.0%
      - 0
-     - 3,470
+     - 3,524
      - 0
    * - ``pln_queue``
-     - 2,067
-     - 7.3%
+     - 2,090
+     - 9.5%
      - 0
-     - 2,177
+     - 2,264
      - 1,483
    * - ``pln_stage``
-     - 2,018
-     - 7.1%
+     - 2,016
+     - 9.2%
      - 11,008
-     - 2,020
+     - 2,010
      - 11,008
    * - ``pln_ctx``
-     - 1,721
-     - 6.0%
+     - 1,730
+     - 7.9%
      - 3,035
-     - 1,676
+     - 1,691
      - 16,321
    * - ``pln_decode``
-     - 1,129
-     - 4.0%
+     - 1,140
+     - 5.2%
      - 0
-     - 1,198
+     - 1,197
      - 0
    * - ``pln_cpl``
-     - 941
-     - 3.3%
+     - 944
+     - 4.3%
      - 3,956
-     - 1,785
+     - 1,768
      - 3,956
-   * - ``pln_pi_engine``
-     - 813
-     - 2.9%
-     - 0
-     - 789
-     - 0
    * - ``pln_intr``
-     - 798
-     - 2.8%
+     - 802
+     - 3.6%
      - 0
-     - 1,252
+     - 1,258
      - 742
    * - ``pln_pi`` without the engine
-     - 536
+     - 521
+     - 2.4%
+     - 0
+     - 521
+     - 0
+   * - ``pln_pi_engine``
+     - 425
      - 1.9%
      - 0
-     - 529
+     - 424
      - 0
    * - ``pln_be``
-     - 394
-     - 1.4%
+     - 382
+     - 1.7%
      - 0
-     - 395
+     - 382
      - 0
    * - ``pln_fetch``
-     - 338
-     - 1.2%
+     - 340
+     - 1.5%
      - 989
-     - 508
+     - 505
      - 989
    * - ``pln_mbox``
-     - 300
-     - 1.1%
+     - 260
+     - 1.2%
      - 0
-     - 990
+     - 969
      - 0
    * - ``pln_bar``
-     - 174
-     - 0.6%
+     - 171
+     - 0.8%
      - 0
-     - 173
+     - 177
      - 0
    * - ``pln_ctrl``
-     - 73
+     - 74
      - 0.3%
      - 0
-     - 74
+     - 73
      - 0
    * - ``pln_top`` itself
      - 3
      - 0.0%
      - 0
-     - 6
+     - 5
      - 0
    * - Total
-     - 28,478
+     - 22,006
      - 100%
-     - 18,987
-     - 31,871
-     - 34,498
+     - 19,775
+     - 25,447
+     - 35,287
 
 .. list-table:: Area budgets, measured by ``make synth``
    :header-rows: 1
@@ -180,32 +182,28 @@ Area
      - Result
    * - Standard-cell area, large over small
      - at most 1.6
-     - 1.12
+     - 1.16
      - met
    * - ``pln_pi_engine`` share of the small build's standard-cell area
      - at most 10%
-     - 2.9%
+     - 1.9%
      - met
 
-The whole of ``pln_pi`` with its engine is 4.7% of the small build.
+The whole of ``pln_pi`` with its engine is 4.3% of the small build.
 
 The ratio stays low because the state that grows with the build (context
 entries and context state) sits in macros, while the eight DMA channels, the
 protection pipe and the DMA engine are the same in both builds.
 
-``pln_xfer`` is almost half of the standard-cell area. Each of its eight
-channels holds a PRP ring of 8 x 128 bits (104 of them used) and a segment FIFO
-in flip-flops, because each array alone is under the 4,096-bit macro
-threshold. In the small
-build their flip-flops take 3,700 um2, with their read multiplexers on top.
-The architecture plans the PRP prefetch as one RAM of 8 channels x 8 x 128
-bits, which would map onto a register file macro.
+``pln_xfer`` is a third of the standard-cell area. The PRP rings and the
+segment FIFOs of its eight channels are each one RAM shared by the channels,
+and both map onto register file macros (788 um2 in all).
 
 Timing
 ------
 
-Both builds miss 533 MHz, and the miss comes from one construct, the CRC of
-the protection engine.
+Both builds meet 533 MHz by the layout estimate and miss it at an ideal
+clock.
 
 .. list-table:: Worst setup slack at 1,876 ps, measured by ``make synth``
    :header-rows: 1
@@ -214,16 +212,21 @@ the protection engine.
      - Layout estimate
      - Ideal clock
    * - Large
-     - -785 ps
-     - -936 ps
+     - 0.1 ps
+     - -82 ps
    * - Small
-     - -947 ps
-     - -1,082 ps
+     - 13.7 ps
+     - -151 ps
 
-The ten worst endpoints of each build are bits of the engine's first CRC
-stage. In the large build they all start at ``s0_data[7]`` of ``pln_pi``. In
-the small build nine start at the cover select ``s0_cover[2]`` and one at
-``s0_data[6]``. They run through 55 to 63 cells.
+The worst path of the layout estimate is the same construct in both builds.
+It runs in ``pln_xfer`` from ``rsv_cnt`` of one channel through the
+scheduler's job pick to the order FIFO (``u_sched.u_ord_fifo.count``) in the
+large build and to the job slice (``u_sched.u_job_skid``) in the small one.
+
+In the small build the ten worst endpoints at an ideal clock all start at the
+read pointer of the order FIFO of ``pln_fetch``. In the large build they are
+bits of the request snapshot of ``pln_intr_pick``, reached from the ``rst_n``
+port through six cells.
 
 .. list-table:: Ten worst paths at an ideal clock, measured by ``make synth``
    :header-rows: 1
@@ -234,97 +237,80 @@ the small build nine start at the cover select ``s0_cover[2]`` and one at
      - Large endpoint
      - Depth
      - Slack
-   * - ``u_engine/s1_part[7]``
-     - 61
-     - -1,082 ps
-     - ``u_engine/s1_part[15]``
-     - 57
-     - -936 ps
-   * - ``u_engine/s1_part[9]``
-     - 63
-     - -1,059 ps
-     - ``u_engine/s1_part[11]``
-     - 57
-     - -923 ps
-   * - ``u_engine/s1_part[15]``
-     - 60
-     - -1,057 ps
-     - ``u_engine/s1_part[13]``
-     - 56
-     - -920 ps
-   * - ``u_engine/s1_part[0]``
-     - 61
-     - -1,051 ps
-     - ``u_engine/s1_part[0]``
-     - 56
-     - -897 ps
-   * - ``u_engine/s1_part[11]``
-     - 61
-     - -1,033 ps
-     - ``u_engine/s1_part[4]``
-     - 56
-     - -891 ps
-   * - ``u_engine/s1_part[2]``
-     - 60
-     - -984 ps
-     - ``u_engine/s1_part[7]``
-     - 56
-     - -890 ps
-   * - ``u_engine/s1_part[3]``
-     - 60
-     - -978 ps
-     - ``u_engine/s1_part[2]``
-     - 56
-     - -888 ps
-   * - ``u_engine/s1_part[13]``
-     - 60
-     - -978 ps
-     - ``u_engine/s1_part[9]``
-     - 55
-     - -883 ps
-   * - ``u_engine/s1_part[4]``
-     - 60
-     - -977 ps
-     - ``u_engine/s1_part[3]``
-     - 56
-     - -883 ps
-   * - ``u_engine/s1_part[12]``
-     - 59
-     - -972 ps
-     - ``u_engine/s1_part[12]``
-     - 55
-     - -867 ps
+   * - ``u_fetch/u_order_fifo.count[2]``
+     - 21
+     - -151 ps
+     - ``u_intr/u_pick.snap[11]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/u_order_fifo.count[1]``
+     - 18
+     - -124 ps
+     - ``u_intr/u_pick.snap[27]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/u_order_fifo.count[0]``
+     - 19
+     - -94 ps
+     - ``u_intr/u_pick.snap[37]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/out_sqid[0]``
+     - 17
+     - -13 ps
+     - ``u_intr/u_pick.snap[41]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/out_sqid[6]``
+     - 17
+     - -13 ps
+     - ``u_intr/u_pick.snap[43]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/u_order_fifo.rd_ptr[1]``
+     - 17
+     - -7 ps
+     - ``u_intr/u_pick.snap[45]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/u_order_fifo.rd_ptr[0]``
+     - 17
+     - 0 ps
+     - ``u_intr/u_pick.snap[53]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/out_sqid[4]``
+     - 16
+     - 1 ps
+     - ``u_intr/u_pick.snap[61]``
+     - 6
+     - -82 ps
+   * - ``u_fetch/out_sqid[5]``
+     - 16
+     - 1 ps
+     - ``u_intr/u_pick.snap[51]``
+     - 6
+     - -78 ps
+   * - ``u_fetch/out_sqid[2]``
+     - 16
+     - 3 ps
+     - ``u_intr/u_pick.snap[60]``
+     - 6
+     - -78 ps
 
-Depth counts the cells after the launching register.
+Depth counts the cells after the launching register or port.
 
-The engine computes ``part`` with ``crc_beat``, which shifts the 128 data bits
-into the CRC one bit at a time. Synthesis keeps that loop as a chain of XOR
-gates instead of a tree. ``crc_zeros`` in the second stage has the same form.
-Each CRC bit should be written as the XOR reduction of the data under a
-constant mask (``^(shifted & Mask[k])``), with the 16 masks computed by a
-constant function at elaboration, and likewise for the zero extension. That
-form is about seven XOR levels deep.
-
-As a check we let synthesis rebuild hand-written XOR chains as trees (the
-``SYN_REBUILD`` setting of the synthesis make include). ``make synth`` then
-met the layout estimate in both builds, with 30 ps to spare in the large build
-and 8 ps in the small one. The engine path fell to 12 or 13 cells with about
-400 ps to spare, and the standard-cell area fell by 1.3%. The worst path of
-the layout estimate then runs in ``pln_dma`` from the read pointer of the
-return FIFO in ``u_rd_track`` to the output skid buffer of ``u_rd_align``.
-We keep that setting off, so the figures above show the RTL as written.
+The protection engine meets the clock with 496 ps (small) and 363 ps (large)
+to spare.
 
 Paths near the clock
 --------------------
 
-While one path is out of reach, synthesis stops spending area on paths that
-miss by less, so the other negative slacks of the default run overstate those
-paths. The table therefore comes from the run with the XOR chains rebuilt
-(``make synth`` with ``SYN_REBUILD`` set). It lists every unit whose worst
-path still misses at an ideal clock. The layout estimate meets all of them, so
-they are paths to watch after layout rather than firm failures.
+The table lists every unit whose worst path misses at an ideal clock in either
+build. The layout estimate meets all of them, so they are paths to watch after
+layout rather than firm failures.
 
-.. list-table:: Worst path into each unit at an ideal clock, CRC rebuilt
+.. list-table:: Worst path into each unit at an ideal clock
    :header-rows: 1
 
    * - Unit
@@ -332,56 +318,30 @@ they are paths to watch after layout rather than firm failures.
      - Small
      - Path (start to end, cells)
      - Construct
-   * - ``pln_ctx``
-     - -371 ps
-     - 41 ps
-     - ``u_state.s2_ev`` to ``u_state.u_out_fifo``, 28
-     - Stage 2 of ``pln_ctx_state`` does the forward compare against
-       ``hist1`` and ``hist2``, the first-failing-block compare with
-       ``status_rank`` and the completion test in one cycle.
-   * - ``pln_decode``
-     - -251 ps
-     - 220 ps
-     - ``s1_sqe`` to ``u_range.end_lo``, 28
-     - ``{carry, end_lo} = slba[31:0] + nlb`` in one stage straight from
-       ``s1_sqe``. A 16-bit add with the upper half incremented apart
-       (carry select) shortens it.
+   * - ``pln_fetch``
+     - 13 ps
+     - -151 ps
+     - ``u_order_fifo.rd_ptr`` to ``u_order_fifo.count``, 21
+     - The head tag of the order FIFO selects ``tag_sent``, ``tag_err`` and
+       ``tag_rx_done`` of that tag, the send or drop decision follows, and the
+       pop updates the FIFO in the same cycle.
    * - ``pln_intr``
-     - -223 ps
-     - 179 ps
-     - ``cfg_msix_fmask`` to the group arbiter mask, 19
-     - The ``cfg_msix_fmask`` port enters the arbitration without a register.
-   * - ``pln_cpl``
-     - -114 ps
-     - 140 ps
-     - ``u_pick.held_valid`` to ``head``, 30
-     - ``pop_cq`` from the pick selects ``head[pop_cq]`` and ``tail[pop_cq]``
-       (65-way in the large build), ``pop_last`` compares them, and the
-       result decides the ``nonempty`` and ``head`` writes in the same cycle.
-   * - ``pln_xfer``
-     - -106 ps
-     - -119 ps
-     - ``u_prp.r_left`` to ``u_prp.r_left``, 37 to 39
-     - ``r_left_mid = r_left - lo_entry``, then ``r_left_mid > 1`` and a second
-       decrement in ``pln_xfer_prp``. Both decrements can be computed from
-       ``r_left`` in parallel.
+     - -82 ps
+     - 478 ps
+     - ``rst_n`` to ``u_pick.snap``, 6
+     - The port's input delay and its buffer tree to the cleared snapshot
+       flops. Another run of the same ``pln_intr`` RTL met this path with
+       187 ps.
    * - ``pln_queue``
-     - -103 ps
-     - 53 ps
-     - ``p3_op`` to ``sq_del_done``, 33
-     - Stage 3 reads ``credit[row(p3_op.cq)]`` through a 65-way multiplexer
-       and takes ``min3`` of it before the writes.
-   * - ``pln_dma``
-     - -92 ps
-     - 0 ps
-     - ``cfg_mrrs`` to ``u_rd_issue.u_ar_skid``, 18 to 20
-     - ``pln_dma_rd_issue`` derives the read boundary from the ``cfg_mrrs``
-       port in the same cycle as the split. The limit should be decoded into
-       a register first. The same port reaches ``tag_beats`` of ``pln_fetch``
-       with 20 ps to spare.
-
-``pln_bar`` drives ``s_bar_awready``, ``s_bar_wready`` and ``s_bar_arready``
-from ``rst_n`` through logic, so these ports have a path from input to output
-that uses both port budgets. In the default runs it missed the layout estimate
-by 79 ps (small) and 126 ps (large), part of which is the relaxation described
-above. Registered ready signals remove that path.
+     - -71 ps
+     - 75 ps
+     - ``db_qid`` to the read enable of ``u_cq_ram``, 30
+     - The arbiter checks each source's rows against the pipeline
+       (``row_busy``), picks one, and the picked operation's kind and ``ok``
+       bit drive the SQ and CQ RAM read enables in the same cycle.
+   * - ``pln_xfer``
+     - -66 ps
+     - 40 ps
+     - ``g_chan[2].job_cnt`` to ``g_chan[6].job_cnt``, 36
+     - The scheduler's job pick over the eight channels and the take back to
+       the channel counters in one cycle.
