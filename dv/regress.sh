@@ -69,7 +69,10 @@ run_one() {
   if [ "${name#unit_}" != "$name" ]; then
     local unit=${name#unit_} verdict=FAIL
     if [ $verilator = 1 ]; then
-      echo "NORUN $name $build $seed unit testbenches run with the event simulator only" >"$out/${name}_${build}_${seed}.result"
+      timeout 900 "$out/vl_unit_$unit/Vtb_$unit" "+seed=$seed" "+verilator+seed+$seed" >"$log" 2>&1
+      rc=$?
+      if [ $rc -eq 0 ] && grep -Eq "^($unit: [0-9]+ passed, 0 failed|PASS tb_$unit)\$" "$log"; then verdict=PASS; fi
+      echo "$verdict $name $build $seed $((SECONDS - start))s $log" >"$out/${name}_${build}_${seed}.result"
       return
     fi
     local seed_opt=()
@@ -115,6 +118,14 @@ if [ $verilator = 1 ]; then
   builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
   for build in $builds; do
     [ -f "$lists/pln_$build.f" ] && { build_ok "$build" || touch "$out/build_$build.failed"; } &
+  done
+  for unit in $(printf '%s\n' "${runs[@]}" | awk '$1 ~ /^unit_/ {sub(/^unit_/, "", $1); print $1}' | sort -u); do
+    {
+      "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -f "dv/unit/$unit/files.f" \
+        --top-module "tb_$unit" -Mdir "$out/vl_unit_$unit" -o "Vtb_$unit" -j "$jobs" \
+        >"$out/build_unit_$unit.log" 2>&1 || touch "$out/build_unit_$unit.failed"
+    } &
+    builds="$builds unit_$unit"
   done
   wait
   for build in $builds; do
