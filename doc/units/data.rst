@@ -63,6 +63,11 @@ Pages and chains
 - ``blk_valid`` pulses once per block, two cycles after the bank write of its
   last beat. When both writers finish a block in the same cycle, ``dw`` is
   reported first and ``bw`` one cycle later.
+- ``blk_err`` is high with ``blk_valid`` when a ``dw`` beat of the block had
+  ``dw_err``. Each channel keeps an error bit for the block being written,
+  which is folded into the block's last beat as it enters the writer queue
+  and then cleared. The flag therefore reaches ``pln_xfer`` in order with the
+  block it belongs to. Blocks from ``bw`` never carry it.
 
 Reads
 ~~~~~
@@ -249,7 +254,8 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
 
 - staging: no write to a page that is not reserved, no link of a reserved
   page, no free of a page that is not reserved, no free-list or output queue
-  overflow, no read request for a block that is not yet written;
+  overflow, no read request for a block that is not yet written, and a
+  ``blk_err`` on exactly the ``dw`` blocks that had a beat with ``dw_err``;
 - block pipe: the staged block ends exactly on the requested beat count, every
   result has a job, and statuses are known;
 - backend port: quiet during and after reset and while ``be_abort_req`` is

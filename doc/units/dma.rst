@@ -23,7 +23,7 @@ independently at one beat (16 bytes) a cycle in each direction.
      - 32-entry read tracker, R matching, return FIFO and steering
    * - ``pln_dma_rd_align``
      - ``rtl/dma/pln_dma_rd_align.sv``
-     - per-channel realignment of data returns into staging, ``derr``
+     - per-channel realignment of data returns into staging, ``dw_err``
    * - ``pln_dma_wr``
      - ``rtl/dma/pln_dma_wr.sv``
      - write arbitration, MPS split, AW slice, W realignment
@@ -91,8 +91,11 @@ next block starts at lane 0. When the carry and the last beat together exceed
 16 bytes, two beats leave and the input stalls for one cycle.
 
 An error response still delivers its beats. The realigner keeps a sticky error
-per channel and pulses ``derr`` once, on the last beat of each data request
-with at least one failing beat.
+per channel for the block it is building and clears it at the block end. A
+staging beat has ``dw_err`` set when any return of its block up to the one
+that completes the beat failed, so the last beat of a block carries the error
+of every read of the block. The error thus travels in order with the data, and
+``pln_stage`` reports it with the block.
 
 Writes
 ------
@@ -103,9 +106,11 @@ mask is decoded into a register in the same way as the read limit. A two-way
 round robin between the engine's next burst and a CQE write chooses the next
 AW, so a CQE can be placed between the bursts of a long data request. Each AW
 pushes a burst descriptor (first lane, last lane, length, block end, or the
-CQE itself) into a four-entry FIFO, and W beats follow in that order. A
-burst's first W beat waits for its AW handshake, so W never leads AW on the
-bus.
+CQE itself) into a four-entry FIFO, and W beats follow in that order. The W
+stage works from a head register behind the FIFO, which is refilled in the
+cycle its burst ends, so the FIFO's read multiplexer is kept off the
+realignment path without a gap between bursts. A burst's first W beat waits
+for its AW handshake, so W never leads AW on the bus.
 
 The W stage realigns the host stream to host address lanes with a rotate of
 two stream beats, the held beat and the head of ``hw``, by the difference
@@ -193,8 +198,10 @@ Assertions
 stable until accepted, AxSIZE and AxBURST, the 4 KiB rule, ARLEN and AWLEN
 limits, at most 32 open reads, WLAST placement and W after AW, the client
 request limits, one context per channel, that every R and B beat matches an
-open transaction, that the tracker holds at most one tail per ID, and that the
-block end of a write sits on ``hw_last``.
+open transaction, that the tracker holds at most one tail per ID, that the
+block end of a write sits on ``hw_last``, that the W descriptor head is held
+until its burst ends, and that at most five AW handshakes wait for their
+first W beat.
 
 Unit testbench
 --------------
@@ -206,9 +213,9 @@ out of order across IDs. Host read data is a function of the address, and
 pages whose address bits 15:12 equal 7 answer with SLVERR. MRRS and MPS are
 chosen from the seed.
 
-The testbench checks every fetch and list beat, every staging beat per
-channel, every written host byte (and that no other byte is written), the
-order and error flag of ``wdone`` and ``cdone``, and the ``derr`` count per
-channel. It runs three phases: full traffic, a halt in the middle of traffic
-that must reach ``dma_idle`` with no transaction open, and full traffic again
-after ``init_req``. It ends with ``dma: N passed, N failed``.
+The testbench checks every fetch and list beat, every staging beat per channel,
+every written host byte (and that no other byte is written), the order and
+error flag of ``wdone`` and ``cdone``, and ``dw_err`` on every staging beat. It
+runs three phases: full traffic, a halt in the middle of traffic that must
+reach ``dma_idle`` with no transaction open, and full traffic again after
+``init_req``. It ends with ``dma: N passed, N failed``.

@@ -216,8 +216,8 @@ its event.
    * - Event
      - Failing block
      - Action
-   * - ``dma_if.derr`` (write)
-     - the oldest block not yet counted by ``stage_if.blk``
+   * - ``stage_if.blk_err`` (write)
+     - the block counted by the same ``stage_if.blk`` pulse
      - no new reservations, no new block's reads, the block in progress finishes
        its reads; the failing block's job has ``flag`` = 1; later reserved blocks
        are sent as jobs too (unstarted ones without waiting for staging) and the
@@ -233,7 +233,7 @@ its event.
        started; those blocks complete normally
    * - ``pi_if.res`` failure (write)
      - ``res.blk``
-     - as for ``derr``, without the flag
+     - as for ``blk_err``, without the flag
    * - ``pi_if.res`` failure (read)
      - ``res.blk``
      - kept; every block still goes to the host
@@ -258,8 +258,9 @@ ready. ``init_req`` clears what is left afterwards.
   presented until they are taken or cleared by ``init_req``. ``pln_dma`` takes
   none of them during ``halt``, while ``pln_be`` and the pipe still take
   theirs.
-- Counters keep following what returns (staging blocks, ``derr``, list beats,
-  ``wdone``, results), and a channel that completes still sends its event.
+- Counters keep following what returns (staging blocks and their errors, list
+  beats, ``wdone``, results), and a channel that completes still sends its
+  event.
 
 During ``halt``, ``xfer_idle`` is high once the binder is between binds and
 every job sent to the pipe has its result. Jobs are counted from the job
@@ -272,10 +273,13 @@ work are not waited for, because the backend drops them.
 Rules for verification
 ----------------------
 
-- ``pln_dma`` must raise ``derr`` for a read after the ``stage_if.blk`` pulses
-  of the channel's earlier blocks and no later than the pulse of the block
-  that contains it. The failing block is found by counting these pulses, so a
-  ``derr`` outside that window is charged to a neighbouring block.
+- A failed host read of a write is reported only with ``blk_err`` on the
+  ``stage_if.blk`` pulse of its own block, because the channel charges the
+  error to the block that this pulse counts. The error is therefore seen only
+  once the failing block is whole in staging, and later blocks may have
+  started their reads by then. They are sent as jobs and dropped by the pipe.
+- The job of the first block reported with ``blk_err`` has ``flag`` = 1, and
+  so does every ``nodata`` job. No other job of a write is flagged.
 - A list beat with ``lrsp_err`` loses both its qwords. Entries in later beats
   are not used, because the walker stops at the first missing page.
 - Blocks reserved after a write failure and never read are read out of staging
@@ -296,13 +300,16 @@ Testbench
 ``dv/unit/xfer/tb_xfer.sv`` drives the unit with behavioural host memory,
 staging, block pipe and backend. It builds PRP lists (with chained list pages
 and odd list offsets), predicts the exact segments of every command and checks
-them, the job order, reference tags, the event of each command and the
-staging pages at the end. Error cases cover a lost list beat in a read and in
-a write, a data read error, a guard error of a write, a reference tag error of
-a read and a host write error before a protection error. After these checks
-the first fourteen commands run again and ``halt`` rises part way through.
-The models then take no host request and drop backend credits. The testbench
-checks that no request is raised under ``halt``, that ``xfer_idle`` rises
-once the models have answered, and that the same commands complete correctly
-after ``init_req``. ``+perf`` runs the throughput case above. It builds with
-the simulator and with Verilator (``--binary --timing --assert``).
+them, the job order, reference tags, the event of each command and the staging
+pages at the end, and that exactly the failing block of a data read error is
+flagged and every job without data is flagged. Error cases cover a lost list
+beat in a read and in a write, a data read error, a data read error on a 4-byte
+first read of a block (the block starts 4 bytes before a page end), a guard
+error of a write, a reference tag error of a read and a host write error before
+a protection error. After these checks the first fourteen commands run again
+and ``halt`` rises part way through. The models then take no host request and
+drop backend credits. The testbench checks that no request is raised under
+``halt``, that ``xfer_idle`` rises once the models have answered, and that the
+same commands complete correctly after ``init_req``. ``+perf`` runs the
+throughput case above. It builds with the simulator and with Verilator
+(``--binary --timing --assert``).

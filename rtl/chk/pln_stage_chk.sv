@@ -12,6 +12,9 @@ module pln_stage_chk
     input logic             rd_free,
     input logic [PageW-1:0] rd_free_page,
     input logic             dw_fire,
+    input logic [ChanW-1:0] dw_chan,
+    input logic             dw_last,
+    input logic             dw_err,
     input logic [PageW-1:0] dw_page,
     input logic             bw_fire,
     input logic [PageW-1:0] bw_page,
@@ -21,23 +24,41 @@ module pln_stage_chk
     input logic             bw_blk_take,
     input logic [ChanW-1:0] dw_blk_chan,
     input logic [ChanW-1:0] bw_blk_chan,
+    input logic             dw_blk_failed,
+    input logic             blk_valid,
+    input logic             blk_err,
     input logic             rq_fire,
     input logic [ChanW-1:0] rq_fire_chan
 );
 
   localparam int unsigned DataPages = NumPages - MboxPages;
+  localparam int unsigned HistDepth = 8;  // host read blocks of a channel in flight
+  localparam int unsigned HistW = $clog2(HistDepth);
 
   logic        [DataPages-1:0] reserved;
-  int unsigned                 written  [NumChan];
-  int unsigned                 requested[NumChan];
+  int unsigned                 written      [NumChan];
+  int unsigned                 requested    [NumChan];
+  logic        [  NumChan-1:0] err_open;
+  logic        [HistDepth-1:0] err_hist     [NumChan];  // error bit per host read block
+  logic        [    HistW-1:0] dw_in_blocks [NumChan];
+  logic        [    HistW-1:0] dw_out_blocks[NumChan];
+  logic                        dw_err_model;
+  logic                        dw_out_err;
+
+  assign dw_err_model = dw_err || err_open[dw_chan];
+  assign dw_out_err   = err_hist[dw_blk_chan][dw_out_blocks[dw_blk_chan]];
 
   // MODEL
   always_ff @(posedge clk) begin
     if (!rst_n || filling) begin
       reserved <= '0;
+      err_open <= '0;
       for (int c = 0; c < NumChan; c++) begin
-        written[c]   <= 0;
-        requested[c] <= 0;
+        written[c]       <= 0;
+        requested[c]     <= 0;
+        err_hist[c]      <= '0;
+        dw_in_blocks[c]  <= '0;
+        dw_out_blocks[c] <= '0;
       end
     end else begin
       if (rd_free) reserved[rd_free_page] <= 1'b0;
@@ -45,6 +66,12 @@ module pln_stage_chk
       if (dw_blk_take) written[dw_blk_chan] <= written[dw_blk_chan] + 1;
       else if (bw_blk_take) written[bw_blk_chan] <= written[bw_blk_chan] + 1;
       if (rq_fire) requested[rq_fire_chan] <= requested[rq_fire_chan] + 1;
+      if (dw_fire) err_open[dw_chan] <= dw_err_model && !dw_last;
+      if (dw_fire && dw_last) begin
+        err_hist[dw_chan][dw_in_blocks[dw_chan]] <= dw_err_model;
+        dw_in_blocks[dw_chan] <= dw_in_blocks[dw_chan] + 1'b1;
+      end
+      if (dw_blk_take) dw_out_blocks[dw_blk_chan] <= dw_out_blocks[dw_blk_chan] + 1'b1;
     end
   end
 
@@ -65,6 +92,25 @@ module pln_stage_chk
   a_read_written :
   assert property (rq_fire |-> written[rq_fire_chan] > requested[rq_fire_chan]);
 
+  // HOST READ ERRORS
+  // Every block reports exactly the error of its own beats, in block order.
+  a_blk_err_own_block :
+  assert property (dw_blk_take |-> dw_blk_failed == dw_out_err);
+  a_blk_err_pulse :
+  assert property (blk_err |-> blk_valid);
+  a_blk_err_host_read :
+  assert property (bw_blk_take |=> !blk_err);
+  a_err_hist_room :
+  assert property (dw_fire && dw_last |->
+                   HistW'(dw_in_blocks[dw_chan] - dw_out_blocks[dw_chan]) != HistW'(HistDepth - 1));
+
 endmodule
 
-bind pln_stage pln_stage_chk u_pln_stage_chk (.*);
+bind pln_stage pln_stage_chk u_pln_stage_chk (
+    .*,
+    .dw_chan  (stage_if.dw_chan),
+    .dw_last  (stage_if.dw_last),
+    .dw_err   (stage_if.dw_err),
+    .blk_valid(stage_if.blk_valid),
+    .blk_err  (stage_if.blk_err)
+);

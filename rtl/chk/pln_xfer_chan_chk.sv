@@ -4,23 +4,41 @@ module pln_xfer_chan_chk
 #(
     localparam int unsigned CntW = BlkW + 1
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            init,
-    input logic            busy,
-    input logic            write,
-    input logic [CntW-1:0] seg_cnt,
-    input logic [CntW-1:0] rsv_cnt,
-    input logic [CntW-1:0] cred_cnt,
-    input logic [CntW-1:0] stg_cnt,
-    input logic [CntW-1:0] job_cnt,
-    input logic [CntW-1:0] res_cnt,
-    input logic [CntW-1:0] total,
-    input logic            stg_blk,
-    input logic            res_valid,
-    input logic            rsv_grant,
-    input logic            rsv_pend
+    input logic               clk,
+    input logic               rst_n,
+    input logic               init,
+    input logic               busy,
+    input logic               write,
+    input logic    [CntW-1:0] seg_cnt,
+    input logic    [CntW-1:0] rsv_cnt,
+    input logic    [CntW-1:0] cred_cnt,
+    input logic    [CntW-1:0] stg_cnt,
+    input logic    [CntW-1:0] job_cnt,
+    input logic    [CntW-1:0] res_cnt,
+    input logic    [CntW-1:0] total,
+    input logic               stg_blk,
+    input logic               stg_err,
+    input logic               job_take,
+    input pi_job_t            job,
+    input logic               res_valid,
+    input logic               rsv_grant,
+    input logic               rsv_pend
 );
+
+  // MODEL
+  // The first block that staging reports with a failed host read.
+  logic            err_seen;
+  logic [CntW-1:0] err_blk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init || !busy) begin
+      err_seen <= 1'b0;
+      err_blk  <= '0;
+    end else if (stg_err && !err_seen) begin
+      err_seen <= 1'b1;
+      err_blk  <= stg_cnt;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -42,6 +60,12 @@ module pln_xfer_chan_chk
   assert property (res_valid |-> busy);
   a_grant_pending :
   assert property (rsv_grant |-> rsv_pend);
+  a_err_with_blk :
+  assert property (stg_err |-> stg_blk && write);
+  a_err_blk_flagged :
+  assert property (job_take && err_seen && (job_cnt == err_blk) |-> job.flag && !job.nodata);
+  a_flag_after_err :
+  assert property (job_take && job.flag && !job.nodata |-> err_seen && (job_cnt == err_blk));
 
 endmodule
 
@@ -59,6 +83,9 @@ bind pln_xfer_chan pln_xfer_chan_chk u_pln_xfer_chan_chk (
     .res_cnt  (res_cnt),
     .total    (total),
     .stg_blk  (stg_blk),
+    .stg_err  (stg_err),
+    .job_take (job_take),
+    .job      (job),
     .res_valid(res_valid),
     .rsv_grant(rsv_grant),
     .rsv_pend (rsv_pend)

@@ -34,6 +34,7 @@ module pln_xfer_chk
     input logic    [BlkPagesW-1:0]              rsv_pages,
     input logic                                 blk_valid,
     input logic    [    ChanW-1:0]              blk_chan,
+    input logic                                 blk_err,
     input logic                                 job_valid,
     input logic                                 job_ready,
     input pi_job_t                              job,
@@ -114,6 +115,8 @@ module pln_xfer_chk
   assert property (wdone_valid |-> chan_busy[wdone_chan]);
   a_blk_bound :
   assert property (blk_valid |-> chan_busy[blk_chan]);
+  a_blk_err_pulse :
+  assert property (blk_err |-> blk_valid);
   a_res_bound :
   assert property (res_valid |-> chan_busy[res_chan]);
   a_job_bound :
@@ -196,6 +199,7 @@ bind pln_xfer pln_xfer_chk #(
     .rsv_pages   (stage_if.rsv_pages),
     .blk_valid   (stage_if.blk_valid),
     .blk_chan    (stage_if.blk_chan),
+    .blk_err     (stage_if.blk_err),
     .job_valid   (pi_if.job_valid),
     .job_ready   (pi_if.job_ready),
     .job         (pi_if.job),

@@ -225,8 +225,7 @@ module pln_dma
       .dw_chan   (stage_if.dw_chan),
       .dw_data   (stage_if.dw_data),
       .dw_last   (stage_if.dw_last),
-      .derr_valid(dma_if.derr_valid),
-      .derr_chan (dma_if.derr_chan),
+      .dw_err    (stage_if.dw_err),
       .idle      (rd_align_idle)
   );
 

@@ -36,8 +36,6 @@ interface pln_dma_if;
   logic [DataW-1:0] lrsp_data;
   logic             lrsp_last;
   logic             lrsp_err;
-  logic             derr_valid;  // a data read of the channel returned an error response
-  logic [ChanW-1:0] derr_chan;
 
   // DATA WRITES (pln_xfer issues, the block pipe supplies the bytes)
   // Each request takes its bytes from the head of the pipe's host stream. The
@@ -93,8 +91,6 @@ interface pln_dma_if;
       output lrsp_data,
       output lrsp_last,
       output lrsp_err,
-      output derr_valid,
-      output derr_chan,
       input xwr_valid,
       output xwr_ready,
       input xwr_addr,
@@ -148,8 +144,6 @@ interface pln_dma_if;
       input lrsp_data,
       input lrsp_last,
       input lrsp_err,
-      input derr_valid,
-      input derr_chan,
       output xwr_valid,
       input xwr_ready,
       output xwr_addr,

@@ -16,6 +16,7 @@ interface pln_stage_if;
   logic [    ChanW-1:0] dw_chan;
   logic [    DataW-1:0] dw_data;
   logic                 dw_last;  // last beat of a block
+  logic                 dw_err;  // a read of the block failed, at least on its last beat
 
   // BLOCK WRITES FROM THE BACKEND (pln_be)
   logic                 bw_valid;
@@ -27,6 +28,7 @@ interface pln_stage_if;
   // BLOCK IN STAGING (to pln_xfer), one pulse per block whose last beat is written
   logic                 blk_valid;
   logic [    ChanW-1:0] blk_chan;
+  logic                 blk_err;  // a beat of the block had dw_err
 
   // BLOCK READS (block pipe)
   // A request reads the next block of the channel. Its pages return to the
@@ -59,6 +61,7 @@ interface pln_stage_if;
       input dw_chan,
       input dw_data,
       input dw_last,
+      input dw_err,
       input bw_valid,
       output bw_ready,
       input bw_chan,
@@ -66,6 +69,7 @@ interface pln_stage_if;
       input bw_last,
       output blk_valid,
       output blk_chan,
+      output blk_err,
       input rd_req_valid,
       output rd_req_ready,
       input rd_req_chan,
@@ -89,10 +93,18 @@ interface pln_stage_if;
       output rsv_chan,
       output rsv_pages,
       input blk_valid,
-      input blk_chan
+      input blk_chan,
+      input blk_err
   );
 
-  modport dma(output dw_valid, input dw_ready, output dw_chan, output dw_data, output dw_last);
+  modport dma(
+      output dw_valid,
+      input dw_ready,
+      output dw_chan,
+      output dw_data,
+      output dw_last,
+      output dw_err
+  );
 
   modport be(output bw_valid, input bw_ready, output bw_chan, output bw_data, output bw_last);
 

@@ -238,6 +238,22 @@ module pln_stage
     end
   end
 
+  // HOST READ ERRORS
+  // The error bit of a channel's open block is folded into its last beat, so
+  // the block event carries it in order with the data.
+  logic [NumChan-1:0] dw_err_seen;
+  logic               dw_blk_err;
+
+  assign dw_blk_err = stage_if.dw_err || dw_err_seen[stage_if.dw_chan];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl_if.init_req) begin
+      dw_err_seen <= '0;
+    end else if (dw_fire) begin
+      dw_err_seen[stage_if.dw_chan] <= dw_blk_err && !stage_if.dw_last;
+    end
+  end
+
   // WRITE QUEUES
   wr_beat_t dw_in;
   wr_beat_t bw_in;
@@ -246,6 +262,7 @@ module pln_stage
   logic     dw_head_valid;
   logic     bw_head_valid;
   logic     dw_head_take;
+  logic     dw_head_err;  // block error, on the last beat
   logic     bw_head_take;
 
   assign dw_in = '{
@@ -264,7 +281,7 @@ module pln_stage
   // The writer queues need no occupancy output.
   /* verilator lint_off PINCONNECTEMPTY */
   pln_fifo #(
-      .Width(WrW),
+      .Width(WrW + 1),
       .Depth(2)
   ) u_dw_queue (
       .clk      (clk),
@@ -272,10 +289,10 @@ module pln_stage
       .clr      (ctrl_if.init_req),
       .in_valid (dw_fire),
       .in_ready (dw_in_ready),
-      .in_data  (dw_in),
+      .in_data  ({dw_in, dw_blk_err}),
       .out_valid(dw_head_valid),
       .out_ready(dw_head_take),
-      .out_data (dw_head),
+      .out_data ({dw_head, dw_head_err}),
       .count    ()
   );
 
@@ -302,6 +319,7 @@ module pln_stage
   logic             bw_blk_pend;
   logic [ChanW-1:0] dw_blk_chan;
   logic [ChanW-1:0] bw_blk_chan;
+  logic             dw_blk_failed;
   logic             dw_blk_take;
   logic             bw_blk_take;
 
@@ -314,15 +332,19 @@ module pln_stage
       bw_blk_pend        <= 1'b0;
       dw_blk_chan        <= '0;
       bw_blk_chan        <= '0;
+      dw_blk_failed      <= 1'b0;
       stage_if.blk_valid <= 1'b0;
       stage_if.blk_chan  <= '0;
+      stage_if.blk_err   <= 1'b0;
     end else begin
       stage_if.blk_valid <= dw_blk_take || bw_blk_take;
+      stage_if.blk_err   <= dw_blk_take && dw_blk_failed;
       if (dw_blk_take) stage_if.blk_chan <= dw_blk_chan;
       else if (bw_blk_take) stage_if.blk_chan <= bw_blk_chan;
       if (dw_head_take && dw_head.last) begin
-        dw_blk_pend <= 1'b1;
-        dw_blk_chan <= dw_head.chan;
+        dw_blk_pend   <= 1'b1;
+        dw_blk_chan   <= dw_head.chan;
+        dw_blk_failed <= dw_head_err;
       end else if (dw_blk_take) begin
         dw_blk_pend <= 1'b0;
       end

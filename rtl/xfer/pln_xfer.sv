@@ -86,12 +86,12 @@ module pln_xfer
   logic     [  NumChan-1:0]                iss_ok;
   logic     [  NumChan-1:0]                iss_seg;
   logic                                    iss_last;
-  logic     [  NumChan-1:0]                derr;
   logic     [  NumChan-1:0]                credit_req;
   logic     [  NumChan-1:0]                credit_take;
   logic     [  NumChan-1:0]                cancel_req;
   logic     [  NumChan-1:0]                cancel_take;
   logic     [  NumChan-1:0]                stg_blk;
+  logic     [  NumChan-1:0]                stg_err;
   logic     [  NumChan-1:0]                job_req;
   pi_job_t  [  NumChan-1:0]                job;
   logic     [  NumChan-1:0]                job_take;
@@ -242,10 +242,10 @@ module pln_xfer
         .iss_ok     (iss_ok[c]),
         .iss_seg    (iss_seg[c]),
         .iss_last   (iss_last),
-        .derr       (derr[c]),
         .credit_req (credit_req[c]),
         .credit_take(credit_take[c]),
         .stg_blk    (stg_blk[c]),
+        .stg_err    (stg_err[c]),
         .job_req    (job_req[c]),
         .job        (job[c]),
         .job_take   (job_take[c]),
@@ -469,12 +469,12 @@ module pln_xfer
       .iss_ok     (iss_ok),
       .iss_seg    (iss_seg),
       .iss_last   (iss_last),
-      .derr       (derr),
       .credit_req (credit_req),
       .credit_take(credit_take),
       .cancel_req (cancel_req),
       .cancel_take(cancel_take),
       .stg_blk    (stg_blk),
+      .stg_err    (stg_err),
       .job_req    (job_req),
       .job        (job),
       .job_take   (job_take),

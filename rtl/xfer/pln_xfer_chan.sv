@@ -41,12 +41,12 @@ module pln_xfer_chan
     output logic                     iss_ok,
     input  logic                     iss_seg,
     input  logic                     iss_last,
-    input  logic                     derr,
     // CREDITS
     output logic                     credit_req,
     input  logic                     credit_take,
     // STAGING
     input  logic                     stg_blk,
+    input  logic                     stg_err,      // the block had a failed host read
     // JOBS
     output logic                     job_req,
     output pi_job_t                  job,
@@ -294,7 +294,7 @@ module pln_xfer_chan
   fail_t f_new;
   fail_t f_next;
 
-  assign derr_now = derr && write && busy;
+  assign derr_now = stg_err && write && busy;
   assign list_now = list_fail && busy;
 
   function automatic fail_t pick(input fail_t a, input fail_t b);

@@ -32,7 +32,6 @@ module pln_xfer_sched
     input  logic             [NumChan-1:0]                iss_ok,
     output logic             [NumChan-1:0]                iss_seg,
     output logic                                          iss_last,
-    output logic             [NumChan-1:0]                derr,
     // CREDITS AND CANCEL
     input  logic             [NumChan-1:0]                credit_req,
     output logic             [NumChan-1:0]                credit_take,
@@ -40,6 +39,7 @@ module pln_xfer_sched
     output logic             [NumChan-1:0]                cancel_take,
     // STAGING AND JOBS
     output logic             [NumChan-1:0]                stg_blk,
+    output logic             [NumChan-1:0]                stg_err,
     input  logic             [NumChan-1:0]                job_req,
     input  pi_job_t          [NumChan-1:0]                job,
     output logic             [NumChan-1:0]                job_take,
@@ -120,8 +120,8 @@ module pln_xfer_sched
     for (int unsigned c = 0; c < NumChan; c++) begin
       rsv_grant[c] = rsv_out_valid && stage_if.rsv_ready && (stage_if.rsv_chan == ChanW'(c));
       lrsp_valid[c] = dma_if.lrsp_valid && (dma_if.lrsp_chan == ChanW'(c));
-      derr[c] = dma_if.derr_valid && (dma_if.derr_chan == ChanW'(c));
       stg_blk[c] = stage_if.blk_valid && (stage_if.blk_chan == ChanW'(c));
+      stg_err[c] = stg_blk[c] && stage_if.blk_err;
       res_valid[c] = pi_if.res_valid && (pi_if.res.chan == ChanW'(c));
     end
   end

@@ -413,8 +413,9 @@ module tb_dma;
   logic [127:0] dw_exp[8][$];
   logic [15:0] dw_exp_mask[8][$];
   bit dw_exp_last[8][$];
-  int derr_exp[8];
-  int derr_got[8];
+  bit dw_exp_err[8][$];
+  int err_blk_exp[8];
+  int err_blk_got[8];
   int lists_done = 0;
   int lists_gen = 0;
   int dw_beats_left = 0;
@@ -427,16 +428,20 @@ module tb_dma;
     lists_left = NumList;
     for (int c = 0; c < 8; c++) begin
       chan_ctx[c] = CtxW'(c * 37 + 5);
-      derr_exp[c] = 0;
-      derr_got[c] = 0;
+      err_blk_exp[c] = 0;
+      err_blk_got[c] = 0;
     end
     for (int k = 0; k < NumRdBlk; k++) begin
       int c, len, done, nreq;
       logic [7:0] bytes[$];
+      int req_end[$];
+      bit req_err[$];
+      bit blk_err;
       c = $urandom_range(0, 7);
       len = 4 * $urandom_range(1, 180);
       nreq = $urandom_range(1, 4);
       done = 0;
+      blk_err = 1'b0;
       for (int r = 0; r < nreq && done < len; r++) begin
         xrd_t x;
         int   n;
@@ -450,7 +455,9 @@ module tb_dma;
         done += n;
         x.blk_last = (done == len);
         err = bad_page(x.addr);
-        if (err) derr_exp[c]++;
+        blk_err |= err;
+        req_end.push_back(done);
+        req_err.push_back(blk_err);
         for (int i = 0; i < n; i++) bytes.push_back(host_byte(x.addr + 64'(i)));
         xrd_q.push_back(x);
         if (lists_left > 0 && $urandom_range(0, 1) == 0) begin
@@ -466,9 +473,16 @@ module tb_dma;
           lists_gen++;
         end
       end
+      if (blk_err) err_blk_exp[c]++;
+      // A staging beat carries the error of every request up to the one that
+      // completes it.
       for (int b = 0; b < (len + 15) / 16; b++) begin
         logic [127:0] d;
         logic [ 15:0] m;
+        int           r;
+        r = 0;
+        while (req_end[r] < (b + 1) * 16 && req_end[r] < len) r++;
+        dw_exp_err[c].push_back(req_err[r]);
         d = '0;
         m = '0;
         for (int i = 0; i < 16; i++) begin
@@ -497,6 +511,7 @@ module tb_dma;
         dw_exp[c].delete();
         dw_exp_mask[c].delete();
         dw_exp_last[c].delete();
+        dw_exp_err[c].delete();
       end
     end else begin
       if (dma_if.xrd_valid && dma_if.xrd_ready) begin
@@ -540,6 +555,7 @@ module tb_dma;
         logic [127:0] d;
         logic [15:0] m;
         bit l;
+        bit e;
         bit ok;
         if (dw_exp[stage_if.dw_chan].size() == 0) begin
           check(1'b0, "unexpected staging write");
@@ -547,15 +563,16 @@ module tb_dma;
           d  = dw_exp[stage_if.dw_chan].pop_front();
           m  = dw_exp_mask[stage_if.dw_chan].pop_front();
           l  = dw_exp_last[stage_if.dw_chan].pop_front();
-          ok = (l == stage_if.dw_last);
+          e  = dw_exp_err[stage_if.dw_chan].pop_front();
+          ok = (l == stage_if.dw_last) && (e == stage_if.dw_err);
           for (int i = 0; i < 16; i++) begin
             if (m[i] && d[i*8+:8] != stage_if.dw_data[i*8+:8]) ok = 1'b0;
           end
           check(ok, $sformatf("staging beat of channel %0d", stage_if.dw_chan));
           dw_beats_left--;
+          if (stage_if.dw_last && stage_if.dw_err) err_blk_got[stage_if.dw_chan]++;
         end
       end
-      if (dma_if.derr_valid) derr_got[dma_if.derr_chan]++;
       dma_if.lrsp_ready <= chance(80);
       stage_if.dw_ready <= chance(85);
     end
@@ -739,7 +756,8 @@ module tb_dma;
     check(wdone_left == 0, {phase, ": all wdone received"});
     check(cdone_exp.size() == 0, {phase, ": all cdone received"});
     for (int c = 0; c < 8; c++) begin
-      check(derr_got[c] == derr_exp[c], $sformatf("%s: derr count of channel %0d", phase, c));
+      check(err_blk_got[c] == err_blk_exp[c], $sformatf("%s: failed blocks of channel %0d", phase, c
+            ));
     end
     begin
       int missing;
@@ -802,8 +820,8 @@ module tb_dma;
     ctrl_if.halt <= 1'b0;
     hw_stop <= 1'b0;
     for (int c = 0; c < 8; c++) begin
-      derr_exp[c] = 0;
-      derr_got[c] = 0;
+      err_blk_exp[c] = 0;
+      err_blk_got[c] = 0;
     end
 
     // TRAFFIC AFTER INIT
@@ -811,11 +829,12 @@ module tb_dma;
     run_to_end("after init");
 
     begin
-      int derr_total;
-      derr_total = 0;
-      for (int c = 0; c < 8; c++) derr_total += derr_exp[c];
-      $display("dma: peak reads outstanding %0d, derr %0d, wdone errors %0d, cdone errors %0d",
-               rd_max_seen, derr_total, wdone_errs, cdone_errs);
+      int err_blk_total;
+      err_blk_total = 0;
+      for (int c = 0; c < 8; c++) err_blk_total += err_blk_exp[c];
+      $display(
+          "dma: peak reads outstanding %0d, failed blocks %0d, wdone errors %0d, cdone errors %0d",
+          rd_max_seen, err_blk_total, wdone_errs, cdone_errs);
     end
     $display("dma: %0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $error("dma: unit test failed");

@@ -67,7 +67,6 @@ module tb_xfer;
     int unsigned due;
     int unsigned chan;
     bit          err;
-    int unsigned after;  // staged blocks of the channel before a read error
   } event_t;
 
   typedef struct {
@@ -95,9 +94,8 @@ module tb_xfer;
   status_t         pi_fail_st                          [NumIoCtx];
   bit              pipe_failed                         [NumIoCtx];
   int              flag_blk                            [NumIoCtx];
-  event_t          derr_q                              [       $];
-  int unsigned     stage_pushed                        [ NumChan];
-  int unsigned     stage_seen                          [ NumChan];
+  int              want_flag                           [NumIoCtx];
+  bit              blk_bad                             [ NumChan];
   longint unsigned next_page = 64'h0000_0001_0000_0000;
   int unsigned     dispatch_q                          [       $];
   beat_t           list_q                              [       $];
@@ -283,6 +281,7 @@ module tb_xfer;
     job_blk[ctx]     = 0;
     pi_fail_blk[ctx] = -1;
     flag_blk[ctx]    = -1;
+    want_flag[ctx]   = -1;
   endtask
 
   task automatic go(input int unsigned ctx);
@@ -363,16 +362,7 @@ module tb_xfer;
         s.bytes = dma_if.xrd_bytes;
         s.last  = dma_if.xrd_blk_last;
         got_seg[dma_if.xrd_ctx].push_back(s);
-        foreach (bad_data[i]) begin
-          if (bad_data[i] == dma_if.xrd_addr) begin
-            event_t de;
-            de.due   = now + DataLat / 2;
-            de.chan  = dma_if.xrd_chan;
-            de.err   = 1'b1;
-            de.after = stage_pushed[dma_if.xrd_chan];
-            derr_q.push_back(de);
-          end
-        end
+        foreach (bad_data[i]) if (bad_data[i] == dma_if.xrd_addr) blk_bad[dma_if.xrd_chan] = 1'b1;
         if (perf) begin
           host_free_at = ((host_free_at > now + DataLat) ? host_free_at : now + DataLat) +
               (dma_if.xrd_bytes + 15) / 16;
@@ -380,10 +370,10 @@ module tb_xfer;
         if (dma_if.xrd_blk_last) begin
           ev.due  = perf ? host_free_at : now + DataLat;
           ev.chan = dma_if.xrd_chan;
-          ev.err  = 1'b0;
+          ev.err  = blk_bad[dma_if.xrd_chan];
           if (stage_q.size() != 0 && stage_q[$].due > ev.due) ev.due = stage_q[$].due;
           stage_q.push_back(ev);
-          stage_pushed[dma_if.xrd_chan]++;
+          blk_bad[dma_if.xrd_chan] = 1'b0;
         end
       end
     end
@@ -452,30 +442,20 @@ module tb_xfer;
     if (rst_n && stage_if.rsv_valid && stage_if.rsv_ready) free_pages -= stage_if.rsv_pages;
   end
 
-  // Reads of one context return in order, so a read error is reported after
-  // the earlier blocks of its channel are whole in staging and before its own.
+  // A block whose host reads failed is reported with blk_err, in order with
+  // the other blocks of its channel.
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_if.blk_valid <= 1'b0;
-      dma_if.derr_valid  <= 1'b0;
+      stage_if.blk_err   <= 1'b0;
     end else begin
-      automatic bit derr_due;
-      automatic int unsigned derr_chan;
-      derr_due  = (derr_q.size() != 0) && (stage_seen[derr_q[0].chan] >= derr_q[0].after);
-      derr_chan = derr_due ? derr_q[0].chan : 0;
       stage_if.blk_valid <= 1'b0;
-      dma_if.derr_valid  <= 1'b0;
-      if (derr_due && derr_q[0].due <= now) begin
-        automatic event_t ev = derr_q.pop_front();
-        dma_if.derr_valid <= 1'b1;
-        dma_if.derr_chan  <= ev.chan;
-      end
-      if (stage_q.size() != 0 && stage_q[0].due <= now &&
-          !(derr_due && stage_q[0].chan == derr_chan)) begin
+      stage_if.blk_err   <= 1'b0;
+      if (stage_q.size() != 0 && stage_q[0].due <= now) begin
         automatic event_t ev = stage_q.pop_front();
         stage_if.blk_valid <= 1'b1;
         stage_if.blk_chan  <= ev.chan;
-        stage_seen[ev.chan]++;
+        stage_if.blk_err   <= ev.err;
       end else if (be_q.size() != 0 && be_q[0].due <= now) begin
         automatic event_t ev = be_q.pop_front();
         stage_if.blk_valid <= 1'b1;
@@ -538,6 +518,10 @@ module tb_xfer;
       end
       if (j.first != (j.blk == 0) || j.to_media != (sqes[c].opc == OPC_NVM_WRITE)) begin
         $error("ctx %0d: job flags", c);
+        errors++;
+      end
+      if (j.nodata && !j.flag) begin
+        $error("ctx %0d: block %0d without data is not flagged", c, j.blk);
         errors++;
       end
       if (j.pit == 2'd1 && j.reftag != sqes[c].cdw14 + j.blk) begin
@@ -605,7 +589,8 @@ module tb_xfer;
             dma_if.xwr_bytes,
             dma_if.xwr_blk_last
         );
-      if (stage_if.blk_valid) $display("%0d blk chan %0d", now, stage_if.blk_chan);
+      if (stage_if.blk_valid)
+        $display("%0d blk chan %0d err %0d", now, stage_if.blk_chan, stage_if.blk_err);
       if (pi_if.job_valid && pi_if.job_ready)
         $display(
             "%0d job chan %0d ctx %0d blk %0d nodata %0d flag %0d",
@@ -739,6 +724,7 @@ module tb_xfer;
     bad_data.push_back(expect_seg[26][5].addr);
     want_status[26] = ST_DATA_XFER_ERROR;
     want_blk[26]    = 5;
+    want_flag[26]   = 5;
     prefix_only[26] = 1'b1;
 
     // guard error in block 3 of a write
@@ -764,14 +750,24 @@ module tb_xfer;
     want_status[29] = ST_REFTAG_CHECK;
     want_blk[29]    = 2;
 
-    for (int unsigned i = 0; i < 30; i++) go(i);
+    // Block 4 of a write starts 4 bytes before a page end, so its first read
+    // is one beat right behind the last read of block 3. The failure must be
+    // charged to block 4, and block 3 must reach the media.
+    make_cmd(30, 1'b1, 0, 8, 2044, 0, 1'b0, -1);
+    bad_data.push_back(expect_seg[30][4].addr);
+    want_status[30] = ST_DATA_XFER_ERROR;
+    want_blk[30]    = 4;
+    want_flag[30]   = 4;
+    prefix_only[30] = 1'b1;
+
+    for (int unsigned i = 0; i < 31; i++) go(i);
 
     fork
       begin
         wait (ev_seen[0] && ev_seen[1] && ev_seen[2] && ev_seen[3] && ev_seen[4] && ev_seen[5] &&
               ev_seen[6] && ev_seen[7] && ev_seen[8] && ev_seen[9] && ev_seen[10] &&
               ev_seen[11] && ev_seen[12] && ev_seen[13]);
-        for (int unsigned i = 14; i < 30; i++) wait (ev_seen[i]);
+        for (int unsigned i = 14; i < 31; i++) wait (ev_seen[i]);
         repeat (50) @(posedge clk);
       end
       begin
@@ -782,7 +778,7 @@ module tb_xfer;
     join_any
     disable fork;
 
-    for (int unsigned i = 0; i < 30; i++) begin
+    for (int unsigned i = 0; i < 31; i++) begin
       if (!ev_seen[i]) begin
         $error("ctx %0d: no xfer event", i);
         errors++;
@@ -793,9 +789,8 @@ module tb_xfer;
                want_status[i], want_blk[i]);
         errors++;
       end
-      if (want_status[i] == ST_DATA_XFER_ERROR && bad_data.size() != 0 && i == 26 &&
-          flag_blk[i] != int'(want_blk[i])) begin
-        $error("ctx %0d: flagged block %0d", i, flag_blk[i]);
+      if (flag_blk[i] != want_flag[i]) begin
+        $error("ctx %0d: flagged block %0d, expected %0d", i, flag_blk[i], want_flag[i]);
         errors++;
       end
       if (want_cancel[i] != cancel_seen[i]) begin
@@ -847,7 +842,7 @@ module tb_xfer;
       begin
         @(posedge clk);
         wait (ctrl_if.xfer_idle && list_q.size() == 0 && stage_q.size() == 0 &&
-              derr_q.size() == 0 && wdone_q.size() == 0 && res_q.size() == 0);
+              wdone_q.size() == 0 && res_q.size() == 0);
       end
       begin
         repeat (20000) @(posedge clk);
@@ -863,10 +858,7 @@ module tb_xfer;
     @(posedge clk);
     ctrl_if.init_req = 1'b0;
     free_pages = StagePages;
-    foreach (stage_pushed[c]) begin
-      stage_pushed[c] = 0;
-      stage_seen[c]   = 0;
-    end
+    foreach (blk_bad[c]) blk_bad[c] = 1'b0;
     @(posedge clk);
     wait (ctrl_if.xfer_init_done);
     ctrl_if.halt <= 1'b0;
@@ -893,6 +885,11 @@ module tb_xfer;
       if (ev_status[i] != want_status[i] || ev_blk[i] != want_blk[i]) begin
         $error("ctx %0d after the halt: status %h blk %0d, expected %h blk %0d", i, ev_status[i],
                ev_blk[i], want_status[i], want_blk[i]);
+        errors++;
+      end
+      if (flag_blk[i] != want_flag[i]) begin
+        $error("ctx %0d after the halt: flagged block %0d, expected %0d", i, flag_blk[i],
+               want_flag[i]);
         errors++;
       end
       if (want_status[i] == ST_SUCCESS && got_seg[i] != expect_seg[i]) begin
