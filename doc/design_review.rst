@@ -97,11 +97,11 @@ the plan added the rows marked C.
      - Outstanding AERs do not count against the admin CQ. An event
        completion takes its CQ entry when it is written and waits on the
        admin CQ's pending list if the CQ is full.
-     - not yet written (AER not built)
+     - not yet written (AER not built); the rule is in the specification
    * - C2
      - ``rst_n`` alone in mid-traffic. The bridge still expects the rest of
-       a write burst, and old read data returns with an ID that the new
-       session uses.
+       a write burst, and old read data returns with an ID that is in use
+       again after the reset.
      - high
      - After ``rst_n`` the block raises a flush request to the bridge and the
        MSI-X path and an abort to the backend, and issues no traffic until
