@@ -9,7 +9,7 @@ builds and leaves the netlists and reports in ``build/syn/large`` and
 ``build/syn/small``. The commands and settings live in ``tools/``.
 
 Every figure below was measured by ``make synth`` on commit ``83881d4`` with
-the uncommitted edits of ``pln_queue_adm``, ``pln_intr_pick`` and the DMA unit
+the uncommitted edits of ``pln_queue_adm``, the interrupt unit's pick and the DMA unit
 that were in the tree at the time. The units are still changing, and the
 figures move by a few percent from run to run. The slack of one path can
 move by more than 100 ps between runs, so the worst paths of two runs of
@@ -225,7 +225,7 @@ large build and to the job slice (``u_sched.u_job_skid``) in the small one.
 
 In the small build the ten worst endpoints at an ideal clock all start at the
 read pointer of the order FIFO of ``pln_fetch``. In the large build they are
-bits of the request snapshot of ``pln_intr_pick``, reached from the ``rst_n``
+bits of the request snapshot of the interrupt unit's pick, reached from the ``rst_n``
 port through six cells.
 
 .. list-table:: Ten worst paths at an ideal clock, measured by ``make synth``

@@ -17,6 +17,7 @@ rtl/if/pln_mbox_if.sv
 rtl/common/pln_fifo.sv
 rtl/common/pln_skid.sv
 rtl/common/pln_rr_arb.sv
+rtl/common/pln_group_pick.sv
 rtl/common/pln_ram_1rw.sv
 rtl/common/pln_ram_1rw_tiles.sv
 rtl/common/pln_ram_1r1w.sv
@@ -56,9 +57,7 @@ rtl/stage/pln_stage.sv
 rtl/pi/pln_pi_engine.sv
 rtl/pi/pln_pi.sv
 rtl/be/pln_be.sv
-rtl/cpl/pln_cpl_pick.sv
 rtl/cpl/pln_cpl.sv
-rtl/intr/pln_intr_pick.sv
 rtl/intr/pln_intr.sv
 rtl/mbox/pln_mbox.sv
 rtl/pln_top.sv

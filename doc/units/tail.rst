@@ -23,7 +23,7 @@ linked through a next-context RAM indexed by context. Both RAMs have 2^CtxW
 entries, because the unit has no context count parameter.
 
 A CQ is ready when its list is not empty and ``queue_if.cq_room`` is set. The
-ready vector is picked by ``pln_cpl_pick``: a snapshot, then a round-robin
+ready vector is picked by ``pln_group_pick`` (``rtl/common``): a snapshot, then a round-robin
 arbiter per group of 8 CQs, then a round-robin arbiter over the groups. The
 winner is registered and offered in the fourth cycle, so there is one offer
 every fourth cycle. The offer is checked against the live ready vector,
@@ -127,8 +127,8 @@ for coalescing. A vector is deliverable when ``cfg_msix_en`` is high,
 ``cfg_msix_fmask`` is low and its mask bit is clear. The two ports are
 registered at the input, so the pick and the arm check see a change one cycle
 later. Deliverable pending vectors are picked round robin by
-``pln_intr_pick`` (the same two-stage pick with a registered offer as in
-pln_cpl, so one offer every fourth cycle). The pick clears the pending bit and
+``pln_group_pick``, the same two-stage pick with a registered offer that
+pln_cpl uses, so one offer every fourth cycle. The pick clears the pending bit and
 reads the table entry. On the next cycle the vector is checked again,
 including a mask write in that same cycle, and only then are AWVALID and
 WVALID raised together (WSTRB 1111b). If the check fails the pending bit is

@@ -241,7 +241,7 @@ module pln_cpl
   assign pop_go = offer_valid && cq_ready[offer_cq] && ctrl_if.run && !pop_valid && !post_valid
                 && post_room;
 
-  pln_cpl_pick #(
+  pln_group_pick #(
       .Num(NumQ)
   ) u_pick (
       .clk        (clk),

@@ -232,7 +232,7 @@ module pln_intr
   assign take = offer_valid && ready_vec[offer_vec] && (send_state == SEND_IDLE)
               && !win_fire && !ctrl_if.halt;
 
-  pln_intr_pick #(
+  pln_group_pick #(
       .Num(NumVec)
   ) u_pick (
       .clk        (clk),

@@ -1,5 +1,5 @@
 // Two-stage round-robin pick over many request bits, one registered offer every fourth cycle.
-module pln_intr_pick #(
+module pln_group_pick #(
     parameter  int unsigned Num  = 65,
     localparam int unsigned IdxW = (Num > 1) ? $clog2(Num) : 1
 ) (
