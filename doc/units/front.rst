@@ -131,7 +131,7 @@ Flops hold what is needed every cycle: SQ valid, deleting, drained, entries
 pending (fetch pointer behind the tail), priority and CQ id, CQ valid, room,
 post in the pipeline, and the 12-bit credit of every CQ.
 
-Every request passes one four-stage pipeline.
+Every request passes one five-stage pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +140,9 @@ Every request passes one four-stage pipeline.
      - Work
    * - P0
      - round robin over six sources (admin load, queue administration,
-       doorbell, fdone, post, claim), RAM read
+       doorbell, fdone, post, claim)
+   * - R
+     - picked operation registered, RAM read
    * - P1
      - RAM output
    * - P2
@@ -150,8 +152,10 @@ Every request passes one four-stage pipeline.
    * - P4
      - ``grant_*``, ``post_rsp_*`` and ``dberr_*`` registered
 
-A source is held back while an operation on the same SQ row or CQ row is in P1
-to P3, so a row is written before it is read again. Requests on other queues
+A source is held back while an operation on the same SQ row or CQ row is in R
+to P3, so a row is written before it is read again. The RAM read enables come
+from the R register rather than from the pick, to keep the row compares and
+the round robin off them. Requests on other queues
 issue back to back. The credit of the operation's CQ is read in P2 and
 written in P3. A claim is not held back by a doorbell or post of its CQ, so
 the value written by the operation in P3 is forwarded to the P2 read when the
@@ -159,8 +163,8 @@ CQ matches (the admin load forwards its new CQ 0 credit and zero).
 
 The doorbell and fdone inputs have one-entry slots that free at issue. A claim
 or a post occupies its port until it reaches P3, so ``claim_ready`` and
-``post_ready`` are low for 5 cycles per request. ``grant_valid`` follows the
-claim handshake by 5 cycles at the least, and ``post_rsp_valid`` follows the
+``post_ready`` are low for 6 cycles per request. ``grant_valid`` follows the
+claim handshake by 6 cycles at the least, and ``post_rsp_valid`` follows the
 post handshake in the same way.
 
 ``cq_room`` of a CQ is low from the post handshake until that post reaches P3,
@@ -202,8 +206,7 @@ pln_queue_adm takes one ``qop`` at a time. It checks the request two cycles
 after the handshake, in the order of the interface specification, and sends a
 failure straight to ``qop_done``. The checks work on a copy of the queue id
 taken in the cycle between, because the compare against the CQ of every SQ
-would otherwise load the id that the pipeline's arbiter and SQ RAM read enable
-also use. A success goes through the pipeline as an update (new CQ row with
+would otherwise load the id that the pipeline's arbiter also uses. A success goes through the pipeline as an update (new CQ row with
 credit = QSIZE and room, new SQ row, CQ invalid).
 Delete I/O SQ first marks the SQ deleting. The SQ is drained when its fetch
 pointer equals its tail and no claimed command is waiting for its post, which

@@ -130,6 +130,8 @@ module pln_queue
   op_t                                     issue_op;
 
   // PIPELINE
+  logic                                    rd_valid;
+  op_t                                     rd_op;
   logic                                    p1_valid;
   op_t                                     p1_op;
   logic                                    p2_valid;
@@ -264,11 +266,13 @@ module pln_queue
     logic busy;
     busy = 1'b0;
     if (sq_touch(kind, ok)) begin
+      busy |= rd_valid && sq_touch(rd_op.kind, rd_op.ok) && rd_op.sq == sq;
       busy |= p1_valid && sq_touch(p1_op.kind, p1_op.ok) && p1_op.sq == sq;
       busy |= p2_valid && sq_touch(p2_op.kind, p2_op.ok) && p2_op.sq == sq;
       busy |= p3_valid && sq_touch(p3_op.kind, p3_op.ok) && p3_op.sq == sq;
     end
     if (cq_touch(kind, ok)) begin
+      busy |= rd_valid && cq_touch(rd_op.kind, rd_op.ok) && rd_op.cq == cq;
       busy |= p1_valid && cq_touch(p1_op.kind, p1_op.ok) && p1_op.cq == cq;
       busy |= p2_valid && cq_touch(p2_op.kind, p2_op.ok) && p2_op.cq == cq;
       busy |= p3_valid && cq_touch(p3_op.kind, p3_op.ok) && p3_op.cq == cq;
@@ -427,8 +431,10 @@ module pln_queue
   assign issue_op = src_op[gnt_idx];
 
   // STATE RAMS
-  assign sq_rd_en = gnt_valid && issue_op.ok && sq_reads(issue_op.kind);
-  assign cq_rd_en = gnt_valid && issue_op.ok && cq_reads(issue_op.kind);
+  // The rows are read a cycle after the pick, from its register, so the row
+  // compares and the pick stay off the RAM read enables.
+  assign sq_rd_en = rd_valid && rd_op.ok && sq_reads(rd_op.kind);
+  assign cq_rd_en = rd_valid && rd_op.ok && cq_reads(rd_op.kind);
 
   pln_ram_1r1w #(
       .Depth(NumQ),
@@ -436,7 +442,7 @@ module pln_queue
   ) u_sq_ram (
       .clk    (clk),
       .rd_en  (sq_rd_en),
-      .rd_addr(row(issue_op.sq)),
+      .rd_addr(row(rd_op.sq)),
       .rd_data(sq_rd_data),
       .wr_en  (sq_wr_en),
       .wr_addr(sq_wr_addr),
@@ -450,7 +456,7 @@ module pln_queue
   ) u_cq_ram (
       .clk    (clk),
       .rd_en  (cq_rd_en),
-      .rd_addr(row(issue_op.cq)),
+      .rd_addr(row(rd_op.cq)),
       .rd_data(cq_rd_data),
       .wr_en  (cq_wr_en),
       .wr_addr(cq_wr_addr),
@@ -461,18 +467,21 @@ module pln_queue
   // PIPELINE REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl_if.init_req) begin
+      rd_valid <= 1'b0;
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
     end else begin
-      p1_valid <= gnt_valid;
+      rd_valid <= gnt_valid;
+      p1_valid <= rd_valid;
       p2_valid <= p1_valid;
       p3_valid <= p2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    p1_op <= issue_op;
+    rd_op <= issue_op;
+    p1_op <= rd_op;
     p2_op <= p1_op;
     p3_op <= p2_op;
     if (p1_valid) begin
