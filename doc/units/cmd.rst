@@ -92,7 +92,12 @@ The buffer is a 16 x 512-bit ``pln_ram_1r1w``, one row per tag and entry,
 written one 128-bit lane per returned beat. Returns are always accepted
 unless the ``fdone`` queue is full, and always while ``halt`` is high.
 
-Fetches are handed to decode in issue order. An entry is sent as soon as its
+Fetches are handed to decode in issue order. The issued tags wait in a
+four-entry order FIFO, and the oldest is moved into a head register once the
+register is empty. The send or drop decision is computed for every tag and
+the head register picks one, so the decision does not wait for the FIFO
+read. The head is refilled in the cycle after a fetch is done, which leaves
+one idle cycle between fetches. An entry is sent as soon as its
 four beats are in, so a fetch can deliver its first entry before its last
 beat returns. ``fetch_if.ent_sqe`` is the buffer's read port output, held
 while ``ent_valid`` is high and not taken. The tag is freed after its last

@@ -28,6 +28,8 @@ module pln_fetch_chk
     input logic             frsp_valid,
     input logic [      1:0] frsp_tag,
     input logic [      3:0] tag_busy,
+    input logic             head_valid,
+    input logic [      1:0] head_tag,
     input logic             ent_valid,
     input logic             ent_ready,
     input logic [ QidW-1:0] ent_sqid,
@@ -73,6 +75,8 @@ module pln_fetch_chk
   assert property (frd_valid |-> !tag_busy[frd_tag]);
   a_frsp_busy_tag :
   assert property (frsp_valid |-> tag_busy[frsp_tag]);
+  a_head_busy_tag :
+  assert property (head_valid |-> tag_busy[head_tag]);
   a_ent_stable :
   assert property (ent_valid && !ent_ready |=> ent_valid && $stable(
       ent_sqid
@@ -122,6 +126,8 @@ bind pln_fetch pln_fetch_chk u_pln_fetch_chk (
     .frsp_valid    (dma_if.frsp_valid),
     .frsp_tag      (dma_if.frsp_tag),
     .tag_busy      (tag_busy),
+    .head_valid    (head_valid),
+    .head_tag      (head_tag),
     .ent_valid     (fetch_if.ent_valid),
     .ent_ready     (fetch_if.ent_ready),
     .ent_sqid      (fetch_if.ent_sqid),

@@ -387,8 +387,8 @@ module pln_fetch
   // Fetches are handed to decode in issue order, so entries of one SQ never
   // pass each other even when their fetches return out of order.
   logic            order_valid;
-  logic [TagW-1:0] head_tag;
-  logic            order_pop;
+  logic [TagW-1:0] order_tag;
+  logic            order_load;
   // A fetch is issued only with a free tag, so the order queue never fills.
   // The bound checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -407,11 +407,47 @@ module pln_fetch
       .in_ready (order_in_ready),
       .in_data  (issue_tag),
       .out_valid(order_valid),
-      .out_ready(order_pop),
-      .out_data (head_tag),
+      .out_ready(order_load),
+      .out_data (order_tag),
       .count    (order_count)
   );
 
+  // HEAD REGISTER
+  // The head is refilled only once it is empty, which keeps the send decision
+  // off the FIFO pointers at the cost of one cycle between fetches.
+  logic            head_valid;
+  logic [TagW-1:0] head_tag;
+  logic            head_done;
+
+  assign order_load = !head_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      head_valid <= 1'b0;
+      head_tag   <= '0;
+    end else if (!head_valid) begin
+      head_valid <= order_valid;
+      head_tag   <= order_tag;
+    end else if (head_done) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  // PER-TAG DECISION
+  logic [NumTags-1:0] tag_ready;  // next entry fully received
+  logic [NumTags-1:0] tag_last;
+  logic [NumTags-1:0] tag_drop;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      tag_ready[t] = !tag_err[t] &&
+          (tag_beats[t] >= RxCntW'({tag_sent[t][EntW-1:0], BeatW'(0)} + BeatsPerEnt));
+      tag_last[t] = (3'(tag_sent[t][EntW-1:0]) + 3'd1 == tag_n[t]);
+      tag_drop[t] = tag_err[t] && tag_rx_done[t];
+    end
+  end
+
+  // SEND
   logic [EntW-1:0] send_idx;
   logic            send_ready;
   logic            send_last;
@@ -423,12 +459,11 @@ module pln_fetch
   logic            out_deleting;
 
   assign send_idx = tag_sent[head_tag][EntW-1:0];
-  assign send_ready = order_valid && !tag_err[head_tag] &&
-      (tag_beats[head_tag] >= RxCntW'({send_idx, BeatW'(0)} + BeatsPerEnt));
-  assign send_last = (3'(send_idx) + 3'd1 == tag_n[head_tag]);
+  assign send_ready = head_valid && tag_ready[head_tag];
+  assign send_last = tag_last[head_tag];
   assign send = send_ready && (!out_valid || fetch_if.ent_ready);
-  assign drop = order_valid && tag_err[head_tag] && tag_rx_done[head_tag];
-  assign order_pop = (send && send_last) || drop;
+  assign drop = head_valid && tag_drop[head_tag];
+  assign head_done = (send && send_last) || drop;
   assign buf_rd_en = send;
   assign buf_rd_addr = {head_tag, send_idx};
 
@@ -483,7 +518,7 @@ module pln_fetch
         if (send && (head_tag == TagW'(t))) begin
           tag_sent[t] <= tag_sent[t] + 1'b1;
         end
-        if (order_pop && (head_tag == TagW'(t))) begin
+        if (head_done && (head_tag == TagW'(t))) begin
           tag_busy[t] <= 1'b0;
         end
       end
