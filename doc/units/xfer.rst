@@ -173,7 +173,10 @@ rules between them are:
 - a block is ready for the pipe when ``stage_if.blk`` has counted it.
 
 The scheduler picks one ready channel a cycle by round robin and sends its
-job. A read job also queues the channel for host writes, and the write issue
+job. The round robin works on the channels' requests registered a cycle
+earlier, and a pick is taken only while its channel still requests. This
+keeps the pick off the channels' job counters, and a new request waits one
+cycle longer. A read job also queues the channel for host writes, and the write issue
 stage sends that block's segments to ``dma_if.xwr`` in job order. Job fields
 are taken from the channel's registers and counters: ``first`` is block 0,
 ``last`` is block NLB (or a no-data frame), and ``reftag`` is kept per channel

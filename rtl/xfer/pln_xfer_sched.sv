@@ -275,8 +275,10 @@ module pln_xfer_sched
   // A read job also queues its channel for host writes, so write requests
   // reach pln_dma in job order.
   logic [NumChan-1:0] job_ok;
+  logic [NumChan-1:0] job_elig;
   logic [NumChan-1:0] job_gnt;
   logic [  ChanW-1:0] job_idx;
+  logic               job_pick;
   logic               job_any;
   logic               job_in_ready;
   logic               job_take_any;
@@ -292,19 +294,28 @@ module pln_xfer_sched
     end
   end
 
+  // The arbiter picks from the eligibility of the cycle before, and the take
+  // also needs the request now. This keeps the pick off the job counters at
+  // the cost of one cycle before a new request is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) job_elig <= '0;
+    else job_elig <= job_ok;
+  end
+
   pln_rr_arb #(
       .Num(NumChan)
   ) u_job_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (job_ok),
-      .take     (job_in_ready),
+      .req      (job_elig),
+      .take     (job_take_any),
       .gnt      (job_gnt),
       .gnt_idx  (job_idx),
-      .gnt_valid(job_any)
+      .gnt_valid(job_pick)
   );
 
-  assign job_take = job_gnt & {NumChan{job_in_ready}};
+  assign job_any = job_pick && ((job_gnt & job_ok) != '0);
+  assign job_take = job_gnt & job_ok & {NumChan{job_in_ready}};
   assign job_take_any = job_any && job_in_ready;
 
   pln_skid #(
