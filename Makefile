@@ -54,3 +54,9 @@ mutants:
 
 mutants-ci:
 	dv/mutants/run.sh $(MUTANT_UNITS_CI)
+
+# COVERAGE
+# Line and branch coverage of the RTL under Verilator, outside CI for now.
+.PHONY: coverage
+coverage:
+	dv/coverage.sh

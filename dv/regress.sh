@@ -9,6 +9,7 @@ lists=${FILELIST_DIR:-rtl}
 tb_list=${TB_FILELIST:-dv/tb/tb.f}
 out=${REGRESS_OUT:-build/tb/regress}
 jobs=${JOBS:-$(nproc)}
+read -r -a vl_opts <<<"${VL_BUILD_OPTS:-}"
 
 if [ -z "${SIM:-}" ]; then
   echo "regress: SIM is not set (the simulator command prefix)" >&2
@@ -47,16 +48,16 @@ known_reason() {
 build_ok() {
   local build=$1
   local dir=$out/vl_$build
-  if [ -x "$dir/Vtb" ] && [ -f "$dir/.stamp" ] &&
+  if [ -x "$dir/Vtb" ] && [ -f "$dir/.stamp" ] && [ "$(cat "$dir/.stamp")" = "${VL_BUILD_OPTS:-}" ] &&
     [ -z "$(find rtl dv/tb dv/tests dv/model -newer "$dir/.stamp" -type f | head -1)" ]; then
     return 0
   fi
   # The testbench's initial process becomes one very large C++ function, which
   # compiles in minutes at -O0 and in half an hour at -O1.
-  "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${vl_opts[@]}" \
     -f "$lists/pln_$build.f" -f "$tb_list" "$PWD/$out/model/libpln_model.a" --top-module tb \
     -Mdir "$dir" -CFLAGS -O0 -j "$jobs" >"$out/build_$build.log" 2>&1 || return 1
-  touch "$dir/.stamp"
+  printf '%s' "${VL_BUILD_OPTS:-}" >"$dir/.stamp"
 }
 
 run_one() {
@@ -64,12 +65,15 @@ run_one() {
   local extra=()
   read -r -a extra <<<"${4:-}"
   local log=$out/${name}_${build}_${seed}.log
+  # A build with extra options may write coverage, and each run gets its own file.
+  local vl_run=()
+  [ ${#vl_opts[@]} -gt 0 ] && vl_run=("+verilator+coverage+file+$out/${name}_${build}_${seed}.dat")
   local start=$SECONDS rc
   # Unit testbenches: a line "unit_<unit> - <seed>" runs dv/unit/<unit>.
   if [ "${name#unit_}" != "$name" ]; then
     local unit=${name#unit_} verdict=FAIL
     if [ $verilator = 1 ]; then
-      timeout 900 "$out/vl_unit_$unit/Vtb_$unit" "+seed=$seed" "+verilator+seed+$seed" >"$log" 2>&1
+      timeout 900 "$out/vl_unit_$unit/Vtb_$unit" "+seed=$seed" "+verilator+seed+$seed" "${vl_run[@]}" >"$log" 2>&1
       rc=$?
       if [ $rc -eq 0 ] && grep -Eq "^($unit: [0-9]+ passed, 0 failed|PASS tb_$unit)\$" "$log"; then verdict=PASS; fi
       echo "$verdict $name $build $seed $((SECONDS - start))s $log" >"$out/${name}_${build}_${seed}.result"
@@ -91,7 +95,7 @@ run_one() {
   fi
   if [ $verilator = 1 ]; then
     timeout 900 "$out/vl_$build/Vtb" "+test=$name" "+seed=$seed" "+verilator+seed+$seed" \
-      +verilator+error+limit+100 +verilator+rand+reset+2 "${extra[@]}" >"$log" 2>&1
+      +verilator+error+limit+100 +verilator+rand+reset+2 "${vl_run[@]}" "${extra[@]}" >"$log" 2>&1
   else
     local init=()
     if [ -n "${SIM_RANDOM_INIT_FMT:-}" ]; then
@@ -121,7 +125,7 @@ if [ $verilator = 1 ]; then
   done
   for unit in $(printf '%s\n' "${runs[@]}" | awk '$1 ~ /^unit_/ {sub(/^unit_/, "", $1); print $1}' | sort -u); do
     {
-      "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -f "dv/unit/$unit/files.f" \
+      "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${vl_opts[@]}" -f "dv/unit/$unit/files.f" \
         --top-module "tb_$unit" -Mdir "$out/vl_unit_$unit" -o "Vtb_$unit" -j "$jobs" \
         >"$out/build_unit_$unit.log" 2>&1 || touch "$out/build_unit_$unit.failed"
     } &
