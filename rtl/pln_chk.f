@@ -1,3 +1,4 @@
+rtl/chk/pln_axil_slave_chk.sv
 rtl/chk/pln_bar_chk.sv
 rtl/chk/pln_be_chk.sv
 rtl/chk/pln_cpl_chk.sv

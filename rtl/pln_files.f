@@ -16,6 +16,7 @@ rtl/if/pln_err_if.sv
 rtl/if/pln_mbox_if.sv
 rtl/common/pln_fifo.sv
 rtl/common/pln_skid.sv
+rtl/common/pln_axil_slave.sv
 rtl/common/pln_rr_arb.sv
 rtl/common/pln_group_pick.sv
 rtl/common/pln_ram_1rw.sv

@@ -8,10 +8,7 @@ module pln_bar
     input  logic                   rst_n,
     input  logic                   s_bar_awvalid,
     output logic                   s_bar_awready,
-    // Address bits [1:0] are ignored, because every access is a dword with strobes.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [13:0] s_bar_awaddr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_bar_wvalid,
     output logic                   s_bar_wready,
     input  logic            [31:0] s_bar_wdata,
@@ -21,9 +18,7 @@ module pln_bar
     output logic            [ 1:0] s_bar_bresp,
     input  logic                   s_bar_arvalid,
     output logic                   s_bar_arready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [13:0] s_bar_araddr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   s_bar_rvalid,
     input  logic                   s_bar_rready,
     output logic            [31:0] s_bar_rdata,
@@ -68,34 +63,21 @@ module pln_bar
   typedef enum logic [1:0] {
     WR_IDLE,
     WR_DB,
-    WR_WIN,
-    WR_RESP
+    WR_WIN
   } wr_state_e;
 
-  typedef enum logic [2:0] {
-    RD_IDLE,
-    RD_REG,
-    RD_WIN,
-    RD_WAIT,
-    RD_RESP
-  } rd_state_e;
-
-  logic             aw_full;
-  logic             aw_full_next;
-  logic             aw_ready;
-  logic      [13:2] aw_addr;
-  logic             w_full;
-  logic             w_full_next;
-  logic             w_ready;
-  logic      [31:0] w_data;
-  logic      [ 3:0] w_strb;
+  logic             wr_valid;
+  logic             wr_ready;
+  logic      [13:2] wr_addr;
+  logic      [31:0] wr_data;
+  logic      [ 3:0] wr_strb;
   wr_state_e        wr_state;
-  logic             ar_full;
-  logic             ar_full_next;
-  logic             ar_ready;
-  logic      [13:2] ar_addr;
-  rd_state_e        rd_state;
+  logic             rd_valid;
+  logic             rd_ready;
+  logic      [13:2] rd_addr;
   logic      [31:0] rd_data;
+  area_e            rd_area;
+  logic             rd_win_wait;
 
   logic      [31:0] cc_reg;
   logic      [31:0] aqa_reg;
@@ -113,6 +95,8 @@ module pln_bar
 
   logic             wr_start;
   area_e            wr_area;
+  logic             wr_db;
+  logic             wr_win;
   logic      [31:0] byte_mask;
   logic      [31:0] reg_rdata;
 
@@ -128,79 +112,77 @@ module pln_bar
     return (old & ~mask) | (data & mask);
   endfunction
 
-  // READY FLOPS
-  // Each ready is a flop loaded with the next empty state of its holding
-  // register. It is cleared by reset, so it is low in the release cycle too,
-  // and no path runs from rst_n to the ports.
-  assign aw_full_next = (aw_full || (s_bar_awvalid && s_bar_awready)) &&
-      !(wr_state == WR_RESP && s_bar_bready);
-  assign w_full_next = (w_full || (s_bar_wvalid && s_bar_wready)) &&
-      !(wr_state == WR_RESP && s_bar_bready);
-  assign ar_full_next = (ar_full || (s_bar_arvalid && s_bar_arready)) &&
-      !(rd_state == RD_RESP && s_bar_rready);
+  // AXI4-LITE SLAVE
+  pln_axil_slave #(
+      .AddrW(14)
+  ) u_slave (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_awvalid(s_bar_awvalid),
+      .s_awready(s_bar_awready),
+      .s_awaddr (s_bar_awaddr),
+      .s_wvalid (s_bar_wvalid),
+      .s_wready (s_bar_wready),
+      .s_wdata  (s_bar_wdata),
+      .s_wstrb  (s_bar_wstrb),
+      .s_bvalid (s_bar_bvalid),
+      .s_bready (s_bar_bready),
+      .s_bresp  (s_bar_bresp),
+      .s_arvalid(s_bar_arvalid),
+      .s_arready(s_bar_arready),
+      .s_araddr (s_bar_araddr),
+      .s_rvalid (s_bar_rvalid),
+      .s_rready (s_bar_rready),
+      .s_rdata  (s_bar_rdata),
+      .s_rresp  (s_bar_rresp),
+      .wr_valid (wr_valid),
+      .wr_ready (wr_ready),
+      .wr_addr  (wr_addr),
+      .wr_data  (wr_data),
+      .wr_strb  (wr_strb),
+      .rd_valid (rd_valid),
+      .rd_ready (rd_ready),
+      .rd_addr  (rd_addr),
+      .rd_data  (rd_data)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_ready <= 1'b0;
-      w_ready  <= 1'b0;
-      ar_ready <= 1'b0;
-    end else begin
-      aw_ready <= !aw_full_next;
-      w_ready  <= !w_full_next;
-      ar_ready <= !ar_full_next;
-    end
+  // WRITES
+  // Register writes are answered at once, doorbells and window writes once
+  // their request is taken.
+  assign wr_start  = (wr_state == WR_IDLE) && wr_valid;
+  assign wr_area   = area_of(wr_addr[13:10]);
+  assign wr_db     = (wr_area == AREA_DB) && (wr_strb == 4'hF);
+  assign wr_win    = (wr_area == AREA_WIN);
+  assign byte_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
+
+  always_comb begin
+    case (wr_state)
+      WR_IDLE: wr_ready = !wr_db && !wr_win;
+      WR_DB:   wr_ready = queue_if.db_ready;
+      WR_WIN:  wr_ready = win_fire && win_is_write;
+      default: wr_ready = 1'b0;
+    endcase
   end
 
-  // WRITE ADDRESS AND DATA
-  assign s_bar_awready = aw_ready;
-  assign s_bar_wready  = w_ready;
-  assign s_bar_bvalid  = (wr_state == WR_RESP);
-  assign s_bar_bresp   = AXI_RESP_OKAY;
-
-  assign wr_start      = (wr_state == WR_IDLE) && aw_full && w_full;
-  assign wr_area       = area_of(aw_addr[13:10]);
-  assign byte_mask     = {{8{w_strb[3]}}, {8{w_strb[2]}}, {8{w_strb[1]}}, {8{w_strb[0]}}};
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_full  <= 1'b0;
-      w_full   <= 1'b0;
       wr_state <= WR_IDLE;
     end else begin
-      if (s_bar_awvalid && s_bar_awready) aw_full <= 1'b1;
-      if (s_bar_wvalid && s_bar_wready) w_full <= 1'b1;
-
       case (wr_state)
         WR_IDLE: begin
           if (wr_start) begin
-            if (wr_area == AREA_DB && w_strb == 4'hF) wr_state <= WR_DB;
-            else if (wr_area == AREA_WIN) wr_state <= WR_WIN;
-            else wr_state <= WR_RESP;
+            if (wr_db) wr_state <= WR_DB;
+            else if (wr_win) wr_state <= WR_WIN;
           end
         end
         WR_DB: begin
-          if (queue_if.db_ready) wr_state <= WR_RESP;
+          if (queue_if.db_ready) wr_state <= WR_IDLE;
         end
         WR_WIN: begin
-          if (win_fire && win_is_write) wr_state <= WR_RESP;
-        end
-        WR_RESP: begin
-          if (s_bar_bready) begin
-            wr_state <= WR_IDLE;
-            aw_full  <= 1'b0;
-            w_full   <= 1'b0;
-          end
+          if (win_fire && win_is_write) wr_state <= WR_IDLE;
         end
         default: wr_state <= WR_IDLE;
       endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_bar_awvalid && s_bar_awready) aw_addr <= s_bar_awaddr[13:2];
-    if (s_bar_wvalid && s_bar_wready) begin
-      w_data <= s_bar_wdata;
-      w_strb <= s_bar_wstrb;
     end
   end
 
@@ -215,14 +197,14 @@ module pln_bar
       acq_high <= '0;
     end else if (wr_start && wr_area == AREA_REG) begin
       case ({
-        aw_addr[11:2], 2'b00
+        wr_addr[11:2], 2'b00
       })
-        OffCc: cc_reg <= merge(cc_reg, w_data, byte_mask);
-        OffAqa: aqa_reg <= merge(aqa_reg, w_data, byte_mask);
-        OffAsqLow: asq_low <= merge(asq_low, w_data, byte_mask & QueueBaseMask);
-        OffAsqHigh: asq_high <= merge(asq_high, w_data, byte_mask);
-        OffAcqLow: acq_low <= merge(acq_low, w_data, byte_mask & QueueBaseMask);
-        OffAcqHigh: acq_high <= merge(acq_high, w_data, byte_mask);
+        OffCc: cc_reg <= merge(cc_reg, wr_data, byte_mask);
+        OffAqa: aqa_reg <= merge(aqa_reg, wr_data, byte_mask);
+        OffAsqLow: asq_low <= merge(asq_low, wr_data, byte_mask & QueueBaseMask);
+        OffAsqHigh: asq_high <= merge(asq_high, wr_data, byte_mask);
+        OffAcqLow: acq_low <= merge(acq_low, wr_data, byte_mask & QueueBaseMask);
+        OffAcqHigh: acq_high <= merge(acq_high, wr_data, byte_mask);
         default: ;
       endcase
     end
@@ -244,21 +226,22 @@ module pln_bar
 
   // DOORBELLS
   assign queue_if.db_valid = (wr_state == WR_DB);
-  assign queue_if.db_qid = aw_addr[9:3];
-  assign queue_if.db_cq = aw_addr[2];
-  assign queue_if.db_value = w_data[15:0];
+  assign queue_if.db_qid = wr_addr[9:3];
+  assign queue_if.db_cq = wr_addr[2];
+  assign queue_if.db_value = wr_data[15:0];
 
   // READS
-  assign s_bar_arready = ar_ready;
-  assign s_bar_rvalid = (rd_state == RD_RESP);
-  assign s_bar_rdata = rd_data;
-  assign s_bar_rresp = AXI_RESP_OKAY;
+  // Register reads are answered in the first cycle, window reads when the
+  // read data comes back.
+  assign rd_area  = area_of(rd_addr[13:10]);
+  assign rd_ready = (rd_area != AREA_WIN) || (rd_win_wait && intr_if.win_rvalid);
+  assign rd_data  = rd_win_wait ? intr_if.win_rdata : reg_rdata;
 
   always_comb begin
     reg_rdata = '0;
-    if (area_of(ar_addr[13:10]) == AREA_REG) begin
+    if (rd_area == AREA_REG) begin
       case ({
-        ar_addr[11:2], 2'b00
+        rd_addr[11:2], 2'b00
       })
         OffCapLow: reg_rdata = CapLow;
         OffCapHigh: reg_rdata = CapHigh;
@@ -284,46 +267,16 @@ module pln_bar
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_full  <= 1'b0;
-      rd_state <= RD_IDLE;
-    end else begin
-      case (rd_state)
-        RD_IDLE: begin
-          if (s_bar_arvalid && s_bar_arready) begin
-            ar_full  <= 1'b1;
-            rd_state <= (area_of(s_bar_araddr[13:10]) == AREA_WIN) ? RD_WIN : RD_REG;
-          end
-        end
-        RD_REG:  rd_state <= RD_RESP;
-        RD_WIN: begin
-          if (win_fire && !win_is_write) rd_state <= RD_WAIT;
-        end
-        RD_WAIT: begin
-          if (intr_if.win_rvalid) rd_state <= RD_RESP;
-        end
-        RD_RESP: begin
-          if (s_bar_rready) begin
-            rd_state <= RD_IDLE;
-            ar_full  <= 1'b0;
-          end
-        end
-        default: rd_state <= RD_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_bar_arvalid && s_bar_arready) ar_addr <= s_bar_araddr[13:2];
-    if (rd_state == RD_REG) rd_data <= reg_rdata;
-    else if (rd_state == RD_WAIT && intr_if.win_rvalid) rd_data <= intr_if.win_rdata;
+    if (!rst_n) rd_win_wait <= 1'b0;
+    else if (win_fire && !win_is_write) rd_win_wait <= 1'b1;
+    else if (intr_if.win_rvalid) rd_win_wait <= 1'b0;
   end
 
   // MSI-X WINDOW
   // Reads and writes share one request channel. The side that did not go last
   // wins a tie, and a presented request is held until it is taken.
   assign wr_wants_win = (wr_state == WR_WIN);
-  assign rd_wants_win = (rd_state == RD_WIN);
+  assign rd_wants_win = rd_valid && (rd_area == AREA_WIN) && !rd_win_wait;
   assign win_fire = intr_if.win_valid && intr_if.win_ready;
 
   always_ff @(posedge clk) begin
@@ -346,8 +299,8 @@ module pln_bar
 
   assign intr_if.win_valid = win_busy;
   assign intr_if.win_write = win_is_write;
-  assign intr_if.win_addr  = win_is_write ? {aw_addr[12:2], 2'b00} : {ar_addr[12:2], 2'b00};
-  assign intr_if.win_wdata = w_data;
-  assign intr_if.win_wstrb = win_is_write ? w_strb : 4'h0;
+  assign intr_if.win_addr  = win_is_write ? {wr_addr[12:2], 2'b00} : {rd_addr[12:2], 2'b00};
+  assign intr_if.win_wdata = wr_data;
+  assign intr_if.win_wstrb = win_is_write ? wr_strb : 4'h0;
 
 endmodule

@@ -1,17 +1,7 @@
-// Bus and handshake rules of pln_bar.
+// Doorbell and window rules of pln_bar.
 module pln_bar_chk (
     input logic        clk,
     input logic        rst_n,
-    input logic        s_bar_awready,
-    input logic        s_bar_wready,
-    input logic        s_bar_arready,
-    input logic        s_bar_bvalid,
-    input logic        s_bar_bready,
-    input logic [ 1:0] s_bar_bresp,
-    input logic        s_bar_rvalid,
-    input logic        s_bar_rready,
-    input logic [31:0] s_bar_rdata,
-    input logic [ 1:0] s_bar_rresp,
     input logic        db_valid,
     input logic        db_ready,
     input logic [ 6:0] db_qid,
@@ -28,24 +18,6 @@ module pln_bar_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  // RESET
-  // The readies are flops, so they fall at the first edge that samples rst_n
-  // low and stay low up to the edge after rst_n rises.
-  a_no_ready_in_reset :
-  assert property (!rst_n |=> !s_bar_awready && !s_bar_wready && !s_bar_arready);
-
-  // RESPONSES
-  a_b_hold :
-  assert property (disable iff (!rst_n) s_bar_bvalid && !s_bar_bready |=> s_bar_bvalid);
-  a_r_hold :
-  assert property (disable iff (!rst_n) s_bar_rvalid && !s_bar_rready |=> s_bar_rvalid && $stable(
-      s_bar_rdata
-  ));
-  a_bresp_okay :
-  assert property (disable iff (!rst_n) s_bar_bvalid |-> s_bar_bresp == 2'b00);
-  a_rresp_okay :
-  assert property (disable iff (!rst_n) s_bar_rvalid |-> s_bar_rresp == 2'b00);
-
   // DOORBELLS AND WINDOW
   a_db_hold :
   assert property (disable iff (!rst_n) db_valid && !db_ready |=> db_valid && $stable(
@@ -61,27 +33,17 @@ module pln_bar_chk (
 endmodule
 
 bind pln_bar pln_bar_chk u_pln_bar_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_bar_awready(s_bar_awready),
-    .s_bar_wready (s_bar_wready),
-    .s_bar_arready(s_bar_arready),
-    .s_bar_bvalid (s_bar_bvalid),
-    .s_bar_bready (s_bar_bready),
-    .s_bar_bresp  (s_bar_bresp),
-    .s_bar_rvalid (s_bar_rvalid),
-    .s_bar_rready (s_bar_rready),
-    .s_bar_rdata  (s_bar_rdata),
-    .s_bar_rresp  (s_bar_rresp),
-    .db_valid     (queue_if.db_valid),
-    .db_ready     (queue_if.db_ready),
-    .db_qid       (queue_if.db_qid),
-    .db_cq        (queue_if.db_cq),
-    .db_value     (queue_if.db_value),
-    .win_valid    (intr_if.win_valid),
-    .win_ready    (intr_if.win_ready),
-    .win_write    (intr_if.win_write),
-    .win_addr     (intr_if.win_addr),
-    .win_wdata    (intr_if.win_wdata),
-    .win_wstrb    (intr_if.win_wstrb)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .db_valid (queue_if.db_valid),
+    .db_ready (queue_if.db_ready),
+    .db_qid   (queue_if.db_qid),
+    .db_cq    (queue_if.db_cq),
+    .db_value (queue_if.db_value),
+    .win_valid(intr_if.win_valid),
+    .win_ready(intr_if.win_ready),
+    .win_write(intr_if.win_write),
+    .win_addr (intr_if.win_addr),
+    .win_wdata(intr_if.win_wdata),
+    .win_wstrb(intr_if.win_wstrb)
 );

@@ -54,13 +54,7 @@ module pln_mbox
   sqe_t        mrd_sqe;
   logic        run;
   logic        halt;
-  // Registers are whole dwords, so the byte offset is not decoded.
-  logic [ 1:0] aw_offset;
-  logic [ 1:0] ar_offset;
   // verilator lint_on UNUSEDSIGNAL
-
-  assign aw_offset         = s_fw_awaddr[1:0];
-  assign ar_offset         = s_fw_araddr[1:0];
 
   assign mb_ready          = stage_if.mb_ready;
   assign mb_rvalid         = stage_if.mb_rvalid;
@@ -79,56 +73,50 @@ module pln_mbox
   assign ctx_if.mrd_ctx    = '0;
   assign fw_irq            = 1'b0;
 
-  // SLAVE ENABLE
-  // Ready stays low in the first cycle after rst_n rises.
-  logic live;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) live <= 1'b0;
-    else live <= 1'b1;
-  end
-
-  // WRITE CHANNELS
-  logic        aw_held;
-  logic        w_held;
+  // AXI4-LITE SLAVE
+  logic        wr_go;
   logic [13:2] wr_addr;
   logic [31:0] wr_data;
   logic [ 3:0] wr_strb;
-  logic        bvalid;
-  logic        wr_go;
+  logic [13:2] rd_addr;
+  logic [31:0] rd_value;
+  // Reads have no side effect, so the read request itself is not used.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        rd_go;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign s_fw_awready = live && !aw_held && !bvalid;
-  assign s_fw_wready  = live && !w_held && !bvalid;
-  assign wr_go        = aw_held && w_held;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held <= 1'b0;
-      w_held  <= 1'b0;
-      bvalid  <= 1'b0;
-    end else begin
-      if (s_fw_awvalid && s_fw_awready) aw_held <= 1'b1;
-      if (s_fw_wvalid && s_fw_wready) w_held <= 1'b1;
-      if (wr_go) begin
-        aw_held <= 1'b0;
-        w_held  <= 1'b0;
-        bvalid  <= 1'b1;
-      end else if (s_fw_bready) begin
-        bvalid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_fw_awvalid && s_fw_awready) wr_addr <= s_fw_awaddr[13:2];
-    if (s_fw_wvalid && s_fw_wready) begin
-      wr_data <= s_fw_wdata;
-      wr_strb <= s_fw_wstrb;
-    end
-  end
-
-  assign s_fw_bvalid = bvalid;
-  assign s_fw_bresp  = AXI_RESP_OKAY;
+  pln_axil_slave #(
+      .AddrW(14)
+  ) u_slave (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_awvalid(s_fw_awvalid),
+      .s_awready(s_fw_awready),
+      .s_awaddr (s_fw_awaddr),
+      .s_wvalid (s_fw_wvalid),
+      .s_wready (s_fw_wready),
+      .s_wdata  (s_fw_wdata),
+      .s_wstrb  (s_fw_wstrb),
+      .s_bvalid (s_fw_bvalid),
+      .s_bready (s_fw_bready),
+      .s_bresp  (s_fw_bresp),
+      .s_arvalid(s_fw_arvalid),
+      .s_arready(s_fw_arready),
+      .s_araddr (s_fw_araddr),
+      .s_rvalid (s_fw_rvalid),
+      .s_rready (s_fw_rready),
+      .s_rdata  (s_fw_rdata),
+      .s_rresp  (s_fw_rresp),
+      .wr_valid (wr_go),
+      .wr_ready (1'b1),
+      .wr_addr  (wr_addr),
+      .wr_data  (wr_data),
+      .wr_strb  (wr_strb),
+      .rd_valid (rd_go),
+      .rd_ready (1'b1),
+      .rd_addr  (rd_addr),
+      .rd_data  (rd_value)
+  );
 
   // NAMESPACE TABLE
   logic [ NumNs-1:0][63:0] nsze;
@@ -188,33 +176,12 @@ module pln_mbox
     end
   end
 
-  // READ CHANNEL
-  logic              rd_pending;
-  logic              rvalid;
-  logic [      13:2] rd_addr;
-  logic [      31:0] rd_value;
-  logic [      31:0] rdata;
+  // REGISTER READS
   logic              rd_ns;
   logic [NsIdxW-1:0] rd_idx;
 
-  assign s_fw_arready = live && !rd_pending && !rvalid;
-  assign rd_ns = (rd_addr[13:8] == NsPage) && (32'(rd_addr[7:4]) < NumNs);
+  assign rd_ns  = (rd_addr[13:8] == NsPage) && (32'(rd_addr[7:4]) < NumNs);
   assign rd_idx = NsIdxW'(rd_addr[7:4]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_pending <= 1'b0;
-      rvalid     <= 1'b0;
-    end else begin
-      rd_pending <= s_fw_arvalid && s_fw_arready;
-      if (rd_pending) rvalid <= 1'b1;
-      else if (s_fw_rready) rvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_fw_arvalid && s_fw_arready) rd_addr <= s_fw_araddr[13:2];
-  end
 
   always_comb begin
     rd_value = '0;
@@ -231,14 +198,6 @@ module pln_mbox
       endcase
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (rd_pending) rdata <= rd_value;
-  end
-
-  assign s_fw_rvalid = rvalid;
-  assign s_fw_rdata  = rdata;
-  assign s_fw_rresp  = AXI_RESP_OKAY;
 
   // FORWARDED COMMANDS
   // Until the firmware queue is built, every forwarded command completes at
