@@ -9,6 +9,8 @@ keeps the state of every SQ and CQ.
 pln_bar
 -------
 
+The bus handshake is done by ``pln_axil_slave`` (``rtl/common``), which
+pln_mbox uses as well, so pln_bar keeps only the decode and its side effects.
 The write and read channels are independent, and each holds one transaction.
 AW and W are captured into their own registers in any order, and the write is
 decoded once both are held. AWREADY and WREADY stay low until the B handshake,
@@ -19,6 +21,31 @@ Each ready is a flop, loaded with whether its holding register will be empty
 in the next cycle. Reset clears the flops, so the readies are low from the
 first edge that samples ``rst_n`` low up to the edge after it rises, and no
 port path runs from ``rst_n`` to a ready.
+
+The slave offers the held write to the unit on ``wr_valid`` with ``wr_addr``,
+``wr_data`` and ``wr_strb``, and raises BVALID in the cycle after the unit
+answers with ``wr_ready``. A held read goes out on ``rd_valid`` with
+``rd_addr``. The slave registers ``rd_data`` when ``rd_ready`` is high and
+raises RVALID in the next cycle. Both requests are held until answered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``wr_valid``, ``wr_ready``
+     - out, in
+     - write held on both channels and not yet answered
+   * - ``wr_addr``, ``wr_data``, ``wr_strb``
+     - out
+     - dword address (bits [13:2]), data and byte enables of that write
+   * - ``rd_valid``, ``rd_ready``
+     - out, in
+     - read held and not yet answered
+   * - ``rd_addr``, ``rd_data``
+     - out, in
+     - dword address of the read, and its data in the ``rd_ready`` cycle
 
 .. list-table::
    :header-rows: 1
@@ -46,9 +73,6 @@ request is held until ``win_ready``. Address bits [1:0] are ignored everywhere.
 CC, AQA, ASQ and ACQ are reset by ``rst_n`` only, so a controller reset keeps
 them. Reserved bits of CC and AQA read 0, and ASQ and ACQ bits [11:0] are never
 stored. CSTS is built from ``bar_if.csts`` at the read.
-
-The ready outputs are gated by ``rst_n`` and by a flop that rises one cycle
-after reset, so they are low during reset and in the first cycle after it.
 
 pln_ctrl
 --------
@@ -251,9 +275,13 @@ the carry into bits [63:24].
 Checkers
 --------
 
-- pln_bar_chk: ready low from the edge after a reset sample up to the edge
-  after the release, B and R held until taken, OKAY
-  responses, doorbell and window requests held until taken.
+- pln_axil_slave_chk (both slaves): ready low from the edge after a reset
+  sample up to the edge after the release, AW, W and AR held with a stable
+  payload until taken, B and R held until taken with R data stable, OKAY
+  responses, one write and one read in flight with exactly one response each,
+  and the ``wr_*`` and ``rd_*`` requests held until answered.
+- pln_bar_chk: doorbell and window requests held until taken, and no strobes
+  on window reads.
 - pln_ctrl_chk: pulses, run only with RDY, ``fetch_en`` only while running and
   not fatal and not shut down, ``shutdown`` falls only while halted,
   ``init_req`` only while halted, SHST never 11b.

@@ -169,10 +169,12 @@ timer", while this unit treats TIME 0 as no coalescing.
 pln_mbox
 --------
 
-The firmware slave has the same rules as BAR0. AW and W are taken in any
-order, one write and one read are in flight, every response is OKAY and the
-ready outputs are low during ``rst_n`` and in the first cycle after it. Reads
-return RVALID two cycles after the AR handshake.
+The firmware slave is the same ``pln_axil_slave`` as BAR0 (see the front
+units), with the same rules. AW and W are taken in any order, one write and
+one read are in flight, every response is OKAY and the ready outputs are low
+during ``rst_n`` and in the first cycle after it. pln_mbox answers every
+request in its first cycle, so B follows one cycle after both AW and W are
+held, and RVALID comes two cycles after the AR handshake.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +213,10 @@ The forwarded command queue, the SQE window, the completion registers, the
 data window, reset cause, enable epoch, AER injection and error log reads are
 not built. ``stage_if.mb_valid``, ``ctx_if.mrd_valid`` and ``fw_irq`` are
 held low.
+
+The bound checker (``pln_mbox_chk``) holds the forwarded completion stable
+until taken and checks that the unbuilt requests stay low. The bus rules are
+in ``pln_axil_slave_chk``.
 
 C header
 --------
