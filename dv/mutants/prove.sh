@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
-# Proves a waived mutant equal to the design with eqy, once for each build in dv/mutants/eqy/row<ID>_*.eqy.
+# Proves a mutant equal to the design with each eqy set-up or SymbiYosys job of its row in dv/mutants/eqy.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
 
 id=${1:?usage: prove.sh ID [COMMIT]}
 rev=${2:-}
-configs=(dv/mutants/eqy/row"${id}"_*.eqy)
-if [ ! -f "${configs[0]}" ]; then
-  echo "prove: no eqy set-up for row $id" >&2
+shopt -s nullglob
+configs=(dv/mutants/eqy/row"${id}"_*.eqy dv/mutants/eqy/row"${id}"_*.sby)
+harness=(dv/mutants/eqy/row"${id}"_*.sv)
+shopt -u nullglob
+if [ ${#configs[@]} -eq 0 ]; then
+  echo "prove: no proof set-up for row $id" >&2
   exit 2
 fi
 
@@ -26,11 +29,16 @@ if ! python3 dv/mutants/table.py apply "$id" "$out/gate" >/dev/null; then
   echo "prove: the line of row $id is gone" >&2
   exit 2
 fi
+[ ${#harness[@]} -gt 0 ] && cp "${harness[@]}" "$out/"
 
 status=0
 for config in "${configs[@]}"; do
-  name=$(basename "$config" .eqy)
-  if (cd "$out" && eqy -f "$root/$config" -d "$name" >"$name.log" 2>&1); then
+  name=$(basename "${config%.*}")
+  case $config in
+    *.eqy) cmd=(eqy -f "$root/$config" -d "$name") ;;
+    *) cmd=(sby -f -d "$name" "$root/$config") ;;
+  esac
+  if (cd "$out" && "${cmd[@]}" >"$name.log" 2>&1); then
     echo "$name: equivalent"
   else
     echo "$name: not proved, see $out/$name.log"
