@@ -131,15 +131,35 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
 - ``be_flush_fields`` mixes Flush with reads and writes and checks that
   every Flush descriptor has 0 in the fields that Flush does not use.
 
-The proofs of waived rows are kept in ``dv/mutants/eqy/``, one eqy set-up
-per row and build. ``dv/mutants/prove.sh ID [COMMIT]`` reruns them on fresh
-copies of the design, with and without the mutant.
+Row 33 is caught by the unit testbench ``dv/unit/xfer_fair``. Eight writes
+and eight reads of 512-byte blocks with separate metadata run with every
+request taken at once, so the heads of several segment queues empty in the
+same cycle. A write channel with a reserved block must get a data read
+before 16 data reads of other channels pass it (two round robin stages of
+seven other channels each, plus two). The design stays at 7, while a
+segment read port that always favours the lowest channel lets channel 7
+wait for more than 50.
+
+Proofs are kept in ``dv/mutants/eqy/``, as an eqy set-up per row and
+build or as a SymbiYosys job with its miter. ``dv/mutants/prove.sh ID
+[COMMIT]`` reruns them on fresh copies of the design, with and without the
+mutant.
 
 A mutant that only changes a value which no consumer reads (a reset value
 that is always loaded before use, or an output while its valid is low) is
 equivalent in the chip but not at the block's ports. eqy cannot prove such
 a row by matching the two blocks, so it stays a survivor until a proof
 that includes the consumer or an invariant is written.
+
+Row 3 is such a row. ``g_room`` is loaded with every command before the
+generator becomes active, and ``pln_xfer`` takes ``seg_data`` only from a
+walker whose ``seg_valid`` is high. ``row3_prp.sby`` places the walker and
+its mutant side by side from reset, compares every port (``seg_data`` only
+while ``seg_valid`` is high), and asserts that every register matches and
+that ``g_room`` matches while the generator is active. k-induction of depth
+3 proves it in a few seconds. The row is still counted as a survivor,
+because rows 9 and 30 already hold the two waivers that the table allows,
+so the rows of ``xfer`` stay out of ``make mutants-ci``.
 
 No mutant ever goes into the design, and no design change is made to
 expose one.

@@ -316,3 +316,12 @@ drop backend credits. The testbench checks that no request is raised under
 same commands complete correctly after ``init_req``. ``+perf`` runs the
 throughput case above. It builds with the simulator and with Verilator
 (``--binary --timing --assert``).
+
+``dv/unit/xfer_fair/tb_xfer_fair.sv`` checks the share of host reads. Eight
+writes and eight reads of 24 blocks of 512 bytes with separate metadata run
+while host requests, credits and jobs are taken in every cycle. A write
+channel that holds a reserved block with reads still to issue must get a
+data read before 16 data reads of other channels pass it, because its
+segment head and then its read each wait at most for one round of the
+other seven channels. The segments, events and staging pages are checked
+as in the main testbench.
