@@ -137,8 +137,9 @@ request taken at once, so the heads of several segment queues empty in the
 same cycle. A write channel with a reserved block must get a data read
 before 16 data reads of other channels pass it (two round robin stages of
 seven other channels each, plus two). The design stays at 7, while a
-segment read port that always favours the lowest channel lets channel 7
-wait for more than 50.
+segment read port that always favours the lowest channel lets 54 reads
+pass channel 7 with seed 1. Some command layouts (seed 4, for example) do
+not build up the contention, so the row names seed 1.
 
 Proofs are kept in ``dv/mutants/eqy/``, as an eqy set-up per row and
 build or as a SymbiYosys job with its miter. ``dv/mutants/prove.sh ID
