@@ -108,8 +108,15 @@ seed 1.
    * - no build, line gone
      - the mutant does not build, or its old text is no longer in the file
      - neither, the row leaves the table
+   * - proved
+     - the row's proof in ``dv/mutants/eqy/`` holds again on this run
+     - passed
+   * - not proved
+     - the row's proof fails or cannot run
+     - failed
    * - waived
-     - the row is proved equivalent, with the reason in its result column
+     - the row is equivalent by reasoning alone, with the reason in its
+       result column
      - neither
 
 A build error or a wall-clock timeout is never a kill. The last line of
@@ -158,9 +165,10 @@ walker whose ``seg_valid`` is high. ``row3_prp.sby`` places the walker and
 its mutant side by side from reset, compares every port (``seg_data`` only
 while ``seg_valid`` is high), and asserts that every register matches and
 that ``g_room`` matches while the generator is active. k-induction of depth
-3 proves it in a few seconds. The row is still counted as a survivor,
-because rows 9 and 30 already hold the two waivers that the table allows,
-so the rows of ``xfer`` stay out of ``make mutants-ci``.
+3 proves it in a few seconds. A proved row is not a waiver. Its result
+column starts with ``proved``, and every run of ``run.sh`` proves it again,
+so a design change that breaks the proof fails the run. Rows 9 and 30 are
+the two waivers, equivalent by reasoning without a tool proof.
 
 No mutant ever goes into the design, and no design change is made to
 expose one.

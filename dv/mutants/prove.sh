@@ -15,7 +15,7 @@ if [ ${#configs[@]} -eq 0 ]; then
   exit 2
 fi
 
-out=build/mutants/prove/$id
+out=${MUTANT_OUT:-build/mutants/prove}/$id
 rm -rf "$out"
 mkdir -p "$out/gold" "$out/gate"
 for side in gold gate; do

@@ -106,7 +106,7 @@ builds_ok() {
 
 # BASELINE
 declare -A base
-mapfile -t tests < <(printf '%s\n' "${rows[@]}" | awk -F'\t' '$3 !~ /^equivalent/ {print $4}' | sort -u)
+mapfile -t tests < <(printf '%s\n' "${rows[@]}" | awk -F'\t' '$3 !~ /^(equivalent|proved)/ {print $4}' | sort -u)
 for test in "${tests[@]}"; do
   key=${test// /_}
   (
@@ -151,6 +151,16 @@ one_mutant() {
   esac >"$out/$id.result"
 }
 
+# A row proved equivalent by a tool is proved again on every run.
+prove_row() {
+  local id=$1
+  if MUTANT_OUT="$out/prove" dv/mutants/prove.sh "$id" $rev >"$out/$id.prove.log" 2>&1; then
+    echo proved >"$out/$id.result"
+  else
+    echo "not proved" >"$out/$id.result"
+  fi
+}
+
 waived=0
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id unit result test <<<"$row"
@@ -158,7 +168,11 @@ for row in "${rows[@]}"; do
     waived=$((waived + 1))
     continue
   fi
-  one_mutant "$id" "$test" &
+  if [[ $result == proved* ]]; then
+    prove_row "$id" &
+  else
+    one_mutant "$id" "$test" &
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait
@@ -175,12 +189,12 @@ for row in "${rows[@]}"; do
   fi
   verdict=$(cat "$out/$id.result" 2>/dev/null || echo "no result")
   case $verdict in
-    killed) passed=$((passed + 1)) ;;
+    killed | proved) passed=$((passed + 1)) ;;
     "line gone" | "no build") dropped=$((dropped + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
   printf '%-3s %-7s %-16s %s\n' "$id" "$unit" "$verdict" "$test"
-  [ $record = 1 ] && python3 "$table" record "$id" "$verdict"
+  [ $record = 1 ] && [ "$verdict" != proved ] && python3 "$table" record "$id" "$verdict"
 done
 
 if [ $waived -gt 2 ]; then
