@@ -494,6 +494,9 @@ module pln_fetch
   assign fetch_if.ent_sqe      = buf_rd_data;
 
   // TAG STATE
+  // The counters of a free tag are held at zero rather than cleared at issue.
+  // frd_ready comes late from the split engine of pln_dma, and a free tag
+  // neither receives nor sends, so only the busy bit waits for it.
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       tag_busy    <= '0;
@@ -504,7 +507,9 @@ module pln_fetch
     end else begin
       for (int t = 0; t < NumTags; t++) begin
         if (issue_fire && (issue_tag == TagW'(t))) begin
-          tag_busy[t]    <= 1'b1;
+          tag_busy[t] <= 1'b1;
+        end
+        if (!tag_busy[t]) begin
           tag_err[t]     <= 1'b0;
           tag_rx_done[t] <= 1'b0;
           tag_beats[t]   <= '0;
