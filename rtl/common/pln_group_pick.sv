@@ -46,6 +46,9 @@ module pln_group_pick #(
   // PHASES
   // The snapshot stays put through the group, top and offer phases, so the
   // arbiters still show the winners of the registered offer when it is taken.
+  // Only the phase and the valid bits are reset, to keep rst_n and clr off the
+  // wide registers. The snapshot is loaded before the group phase reads it,
+  // and an index is read only while its valid bit is set.
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       phase <= PHASE_LOAD;
@@ -60,11 +63,7 @@ module pln_group_pick #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      snap <= '0;
-    end else if (phase == PHASE_LOAD) begin
-      snap <= PadNum'(req);
-    end
+    if (phase == PHASE_LOAD) snap <= PadNum'(req);
   end
 
   // GROUP STAGE
@@ -85,11 +84,13 @@ module pln_group_pick #(
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       held_valid <= '0;
-      held_idx   <= '0;
     end else if (phase == PHASE_GROUP) begin
       held_valid <= group_valid;
-      held_idx   <= group_idx;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase == PHASE_GROUP) held_idx <= group_idx;
   end
 
   // TOP STAGE
@@ -115,11 +116,13 @@ module pln_group_pick #(
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       offer_full <= 1'b0;
-      offer_held <= '0;
     end else if (phase == PHASE_TOP) begin
       offer_full <= top_valid;
-      offer_held <= top_pick;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase == PHASE_TOP) offer_held <= top_pick;
   end
 
   assign offer_valid = (phase == PHASE_OFFER) && offer_full;
