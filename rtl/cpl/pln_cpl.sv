@@ -167,6 +167,8 @@ module pln_cpl
   logic [  QW-1:0]           pop_cq;
   logic                      pop_last;
   logic                      app_same;
+  logic                      app_last;
+  logic                      pop_empty_app;
   logic                      link_en;
   logic                      pop_valid;
   logic [  QW-1:0]           popped_cq;
@@ -174,12 +176,17 @@ module pln_cpl
   logic                      popped_more;
   logic [CtxW-1:0]           next_rd_data;
 
-  assign app_same = app_valid && (app_cq == pop_cq);
-  assign pop_last = head[pop_cq] == tail[pop_cq];
-  assign link_en  = app_valid && nonempty[app_cq] && !(pop_go && app_same && pop_last);
+  assign app_same      = app_valid && (app_cq == pop_cq);
+  assign pop_last      = head[pop_cq] == tail[pop_cq];
+  assign app_last      = head[app_cq] == tail[app_cq];
+  assign pop_empty_app = pop_go && app_same && app_last;
+  assign link_en       = app_valid && nonempty[app_cq] && !pop_empty_app;
 
   // A pop that empties a list while a context is appended to it leaves just
   // the new context, so the link write is skipped and no next pointer is read.
+  // The offer and the append name one CQ then, so the list ends are compared
+  // at the registered append CQ. This keeps the offer's row reads off the
+  // enables of every head.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       nonempty <= '0;
@@ -192,7 +199,7 @@ module pln_cpl
   always_ff @(posedge clk) begin
     if (app_valid) begin
       tail[app_cq] <= app_ctx;
-      if (!nonempty[app_cq] || (pop_go && app_same && pop_last)) head[app_cq] <= app_ctx;
+      if (!nonempty[app_cq] || pop_empty_app) head[app_cq] <= app_ctx;
     end
     if (pop_valid && popped_more) head[popped_cq] <= next_rd_data;
   end
