@@ -143,8 +143,6 @@ module pln_stage
   logic [  BeatW-1:0] dw_beat;
   logic [  PageW-1:0] bw_page;
   logic [  BeatW-1:0] bw_beat;
-  logic               dw_end;
-  logic               bw_end;
   logic [  PageW-1:0] dw_next;
   logic [  PageW-1:0] bw_next;
 
@@ -154,8 +152,6 @@ module pln_stage
   assign bw_beat = cur_beat[stage_if.bw_chan];
   assign dw_next = next_page[dw_page];
   assign bw_next = next_page[bw_page];
-  assign dw_end = stage_if.dw_last || (dw_beat == BeatW'(PageBeats - 1));
-  assign bw_end = stage_if.bw_last || (bw_beat == BeatW'(PageBeats - 1));
 
   assign stage_if.dw_ready = init_done && dw_in_ready && cur_ok[stage_if.dw_chan];
   assign stage_if.bw_ready = init_done && bw_in_ready && cur_ok[stage_if.bw_chan];
@@ -179,18 +175,21 @@ module pln_stage
     logic             free_here;
     logic             adv;
     logic             adv_end;
-    logic [PageW-1:0] adv_page;
+    logic             at_tail;
     logic [PageW-1:0] adv_next;
-    logic [BeatW-1:0] adv_beat;
 
     assign link_here = link_fire && (link_chan == ChanW'(c));
     assign free_here = rd_free && (rd_free_chan == ChanW'(c));
     assign adv = (dw_fire && (stage_if.dw_chan == ChanW'(c))) ||
         (bw_fire && (stage_if.bw_chan == ChanW'(c)));
-    assign adv_end = dw_fire && (stage_if.dw_chan == ChanW'(c)) ? dw_end : bw_end;
-    assign adv_page = dw_fire && (stage_if.dw_chan == ChanW'(c)) ? dw_page : bw_page;
+
+    // A writer that advances this channel stands on its cursor, so the page
+    // and beat are taken from the channel's own registers. Only the last flag
+    // and the next page come through the writer ports, which settle late.
+    assign adv_end = (dw_fire && (stage_if.dw_chan == ChanW'(c)) ? stage_if.dw_last :
+        stage_if.bw_last) || (cur_beat[c] == BeatW'(PageBeats - 1));
+    assign at_tail = (cur_page[c] == chain_tail[c]);
     assign adv_next = dw_fire && (stage_if.dw_chan == ChanW'(c)) ? dw_next : bw_next;
-    assign adv_beat = dw_fire && (stage_if.dw_chan == ChanW'(c)) ? dw_beat : bw_beat;
 
     // chain ends
     always_ff @(posedge clk) begin
@@ -220,8 +219,8 @@ module pln_stage
         cur_beat[c] <= '0;
       end else if (adv) begin
         if (!adv_end) begin
-          cur_beat[c] <= adv_beat + 1'b1;
-        end else if (adv_page != chain_tail[c]) begin
+          cur_beat[c] <= cur_beat[c] + 1'b1;
+        end else if (!at_tail) begin
           cur_page[c] <= adv_next;
           cur_beat[c] <= '0;
         end else if (link_here) begin
