@@ -17,6 +17,7 @@ module pln_fifo #(
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned Slots = 1 << PtrW;
 
   logic [Width-1:0] mem    [Depth];
   logic [ PtrW-1:0] rd_ptr;
@@ -28,7 +29,26 @@ module pln_fifo #(
   assign out_valid = (count != '0);
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
-  assign out_data  = mem[rd_ptr];
+
+  // READ
+  // The pointers wrap at Depth - 1. A depth that is not a power of two is
+  // read through a copy padded to a power of two. A padded word copies the
+  // word whose index keeps only the bits set in Depth - 1, so the mux levels
+  // it adds choose between equal words and drop out.
+  if (Slots == Depth) begin : g_read
+    assign out_data = mem[rd_ptr];
+  end else begin : g_read_padded
+    logic [Width-1:0] slot[Slots];
+
+    always_comb begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (i < Depth) slot[i] = mem[i];
+        else slot[i] = mem[i&(Depth-1)];
+      end
+    end
+
+    assign out_data = slot[rd_ptr];
+  end
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;

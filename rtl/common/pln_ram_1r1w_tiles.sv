@@ -48,6 +48,7 @@ module pln_ram_1r1w_tiles #(
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowSlots = (Rows > 1) ? 1 << RowW : 1;
   localparam int unsigned PadWidth = Cols * TileWidth;
 
   // TILE SELECT
@@ -55,10 +56,9 @@ module pln_ram_1r1w_tiles #(
   logic [TileAddrW-1:0] tile_wr_addr;
   logic [     RowW-1:0] rd_row;
   logic [     RowW-1:0] wr_row;
-  logic [     RowW-1:0] read_row;
   logic [ PadWidth-1:0] pad_wr_data;
   logic [ PadWidth-1:0] pad_wr_mask;
-  logic [ PadWidth-1:0] row_rd_data  [Rows];
+  logic [ PadWidth-1:0] row_rd_data  [RowSlots];
 
   assign tile_rd_addr = TileAddrW'(rd_addr);
   assign tile_wr_addr = TileAddrW'(wr_addr);
@@ -72,11 +72,24 @@ module pln_ram_1r1w_tiles #(
   assign pad_wr_data = PadWidth'(wr_data);
   assign pad_wr_mask = PadWidth'(wr_mask);
 
-  always_ff @(posedge clk) begin
-    if (rd_en) read_row <= rd_row;
-  end
+  // A row count that is not a power of two is padded to a power of two. A
+  // padded row copies the row whose index keeps only the bits set in Rows - 1,
+  // so the select levels it adds choose between equal rows and drop out.
+  if (Rows > 1) begin : g_read_rows
+    logic [RowW-1:0] read_row;
 
-  assign rd_data = Width'(row_rd_data[read_row]);
+    always_ff @(posedge clk) begin
+      if (rd_en) read_row <= rd_row;
+    end
+
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_pad
+      assign row_rd_data[r] = row_rd_data[r&(Rows-1)];
+    end
+
+    assign rd_data = Width'(row_rd_data[read_row]);
+  end else begin : g_read_one
+    assign rd_data = Width'(row_rd_data[0]);
+  end
 
   // TILES
   for (genvar r = 0; r < Rows; r++) begin : g_row

@@ -46,14 +46,14 @@ module pln_ram_1rw_tiles #(
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowSlots = (Rows > 1) ? 1 << RowW : 1;
   localparam int unsigned PadWidth = Cols * TileWidth;
 
   // TILE SELECT
   logic [TileAddrW-1:0] tile_addr;
   logic [     RowW-1:0] row;
-  logic [     RowW-1:0] read_row;
   logic [ PadWidth-1:0] pad_wdata;
-  logic [ PadWidth-1:0] row_rdata [Rows];
+  logic [ PadWidth-1:0] row_rdata [RowSlots];
 
   assign tile_addr = TileAddrW'(addr);
   if (Rows > 1) begin : g_rows
@@ -63,11 +63,24 @@ module pln_ram_1rw_tiles #(
   end
   assign pad_wdata = PadWidth'(wdata);
 
-  always_ff @(posedge clk) begin
-    if (ce && !we) read_row <= row;
-  end
+  // A row count that is not a power of two is padded to a power of two. A
+  // padded row copies the row whose index keeps only the bits set in Rows - 1,
+  // so the select levels it adds choose between equal rows and drop out.
+  if (Rows > 1) begin : g_read_rows
+    logic [RowW-1:0] read_row;
 
-  assign rdata = Width'(row_rdata[read_row]);
+    always_ff @(posedge clk) begin
+      if (ce && !we) read_row <= row;
+    end
+
+    for (genvar r = Rows; r < RowSlots; r++) begin : g_pad
+      assign row_rdata[r] = row_rdata[r&(Rows-1)];
+    end
+
+    assign rdata = Width'(row_rdata[read_row]);
+  end else begin : g_read_one
+    assign rdata = Width'(row_rdata[0]);
+  end
 
   // TILES
   for (genvar r = 0; r < Rows; r++) begin : g_row
