@@ -155,6 +155,10 @@ Flops hold what is needed every cycle: SQ valid, deleting, drained, entries
 pending (fetch pointer behind the tail), priority and CQ id, CQ valid, room,
 post in the pipeline, and the 12-bit credit of every CQ.
 
+Queue ids come from doorbell offsets and commands, so they can name a queue
+past ``NumIoq``. The flops are read by id through copies padded with zeros to
+a power of two, and such an id reads as a queue that does not exist.
+
 Every request passes one five-stage pipeline.
 
 .. list-table::

@@ -13,6 +13,7 @@ module pln_queue
 
   localparam int unsigned NumQ = NumIoq + 1;
   localparam int unsigned RowW = (NumQ > 1) ? $clog2(NumQ) : 1;
+  localparam int unsigned NumRows = 1 << RowW;
   localparam int unsigned BaseW = AddrW - 12;
   localparam int unsigned InflW = QIdxW + 1;
 
@@ -76,138 +77,137 @@ module pln_queue
   localparam int unsigned NumSrc = 6;
 
   // PER-QUEUE FLOPS
-  logic     [          NumQ-1:0]           sq_valid;
-  logic     [          NumQ-1:0]           sq_del;
-  logic     [          NumQ-1:0]           sq_del_done;
-  logic     [          NumQ-1:0]           sq_pend;  // fetch pointer behind the tail
-  logic     [          NumQ-1:0][     1:0] sq_prio_r;
-  logic     [          NumQ-1:0][QidW-1:0] sq_cqid_r;
-  logic     [          NumQ-1:0]           cq_valid;
-  logic     [          NumQ-1:0]           cq_room_r;
-  idx_t     [          NumQ-1:0]           credit;
-  logic     [          NumQ-1:0]           cq_has_credit;
-  logic     [          NumQ-1:0]           sq_ready_r;
-  logic     [          NumQ-1:0]           post_held;  // a post to this CQ is in the pipeline
+  logic     [  NumQ-1:0]           sq_valid;
+  logic     [  NumQ-1:0]           sq_del;
+  logic     [  NumQ-1:0]           sq_del_done;
+  logic     [  NumQ-1:0]           sq_pend;  // fetch pointer behind the tail
+  logic     [  NumQ-1:0][     1:0] sq_prio_r;
+  logic     [  NumQ-1:0][QidW-1:0] sq_cqid_r;
+  logic     [  NumQ-1:0]           cq_valid;
+  logic     [  NumQ-1:0]           cq_room_r;
+  idx_t     [  NumQ-1:0]           credit;
+  logic     [  NumQ-1:0]           cq_has_credit;
+  logic     [  NumQ-1:0]           sq_ready_r;
+  logic     [  NumQ-1:0]           post_held;  // a post to this CQ is in the pipeline
 
   // INPUT SLOTS
-  logic                                    adm_pend;
-  logic                                    db_full;
-  logic     [          QidW-1:0]           db_qid;
-  logic                                    db_cq;
-  logic     [              15:0]           db_value;
-  logic                                    fdone_full;
-  logic     [          QidW-1:0]           fdone_sqid;
-  logic     [               2:0]           fdone_n;
-  logic                                    post_busy;
-  logic                                    post_room;
-  logic                                    post_full;
-  logic     [          QidW-1:0]           post_cqid;
-  logic     [          QidW-1:0]           post_sqid;
-  logic                                    claim_busy;
-  logic                                    claim_full;
-  logic     [          QidW-1:0]           claim_sqid;
-  logic     [               2:0]           claim_max;
+  logic                            adm_pend;
+  logic                            db_full;
+  logic     [  QidW-1:0]           db_qid;
+  logic                            db_cq;
+  logic     [      15:0]           db_value;
+  logic                            fdone_full;
+  logic     [  QidW-1:0]           fdone_sqid;
+  logic     [       2:0]           fdone_n;
+  logic                            post_busy;
+  logic                            post_room;
+  logic                            post_full;
+  logic     [  QidW-1:0]           post_cqid;
+  logic     [  QidW-1:0]           post_sqid;
+  logic                            claim_busy;
+  logic                            claim_full;
+  logic     [  QidW-1:0]           claim_sqid;
+  logic     [       2:0]           claim_max;
 
   // QUEUE ADMINISTRATION
   // The opcode and PC are checked in pln_queue_adm only.
   /* verilator lint_off UNUSEDSIGNAL */
-  qop_req_t                                qop_q;
+  qop_req_t                        qop_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  op_e                                     qe_kind;
-  logic                                    adm_issue_valid;
-  qop_e                                    adm_issue_op;
-  logic                                    adm_issue_free;
-  logic                                    adm_issue_keep;
-  logic                                    adm_done;
+  op_e                             qe_kind;
+  logic                            adm_issue_valid;
+  qop_e                            adm_issue_op;
+  logic                            adm_issue_free;
+  logic                            adm_issue_keep;
+  logic                            adm_done;
 
   // ARBITRATION
-  op_t      [        NumSrc-1:0]           src_op;
-  logic     [        NumSrc-1:0]           src_want;
-  logic     [        NumSrc-1:0]           src_req;
-  logic     [        NumSrc-1:0]           src_gnt;
-  logic     [$clog2(NumSrc)-1:0]           gnt_idx;
-  logic                                    gnt_valid;
-  op_t                                     issue_op;
+  op_t      [NumSrc-1:0]           src_op;
+  logic     [NumSrc-1:0]           src_want;
+  logic     [NumSrc-1:0]           src_req;
+  logic     [NumSrc-1:0]           src_gnt;
+  logic                            gnt_valid;
+  op_t                             issue_op;
 
   // PIPELINE
-  logic                                    rd_valid;
-  op_t                                     rd_op;
-  logic                                    p1_valid;
-  op_t                                     p1_op;
-  logic                                    p2_valid;
-  op_t                                     p2_op;
-  sq_row_t                                 sq_row;
-  cq_row_t                                 cq_row;
-  logic                                    p3_valid;
-  op_t                                     p3_op;
+  logic                            rd_valid;
+  op_t                             rd_op;
+  logic                            p1_valid;
+  op_t                             p1_op;
+  logic                            p2_valid;
+  op_t                             p2_op;
+  sq_row_t                         sq_row;
+  cq_row_t                         cq_row;
+  logic                            p3_valid;
+  op_t                             p3_op;
 
   // RAM PORTS
-  logic                                    sq_rd_en;
-  logic                                    cq_rd_en;
-  sq_row_t                                 sq_rd_data;
-  cq_row_t                                 cq_rd_data;
-  logic                                    sq_wr_en;
-  logic     [          RowW-1:0]           sq_wr_addr;
-  sq_row_t                                 sq_wr_mask;
-  sq_row_t                                 sq_wr_data;
-  logic                                    cq_wr_en;
-  logic     [          RowW-1:0]           cq_wr_addr;
-  cq_row_t                                 cq_wr_mask;
-  cq_row_t                                 cq_wr_data;
+  logic                            sq_rd_en;
+  logic                            cq_rd_en;
+  sq_row_t                         sq_rd_data;
+  cq_row_t                         cq_rd_data;
+  logic                            sq_wr_en;
+  logic     [  RowW-1:0]           sq_wr_addr;
+  sq_row_t                         sq_wr_mask;
+  sq_row_t                         sq_wr_data;
+  logic                            cq_wr_en;
+  logic     [  RowW-1:0]           cq_wr_addr;
+  cq_row_t                         cq_wr_mask;
+  cq_row_t                         cq_wr_data;
 
   // STAGE 2 RESULTS
-  logic                                    c_bad_value;
-  idx_t                                    c_value;
-  logic                                    c_db_pend;
-  idx_t                                    c_rel;
-  idx_t                                    c_out;
-  idx_t                                    c_next_tail;
-  idx_t                                    c_next2_tail;
+  logic                            c_bad_value;
+  idx_t                            c_value;
+  logic                            c_db_pend;
+  idx_t                            c_rel;
+  idx_t                            c_out;
+  idx_t                            c_next_tail;
+  idx_t                            c_next2_tail;
   // Read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    c_cq_full;
-  idx_t                                    c_size;
+  logic                            c_cq_full;
+  idx_t                            c_size;
   /* verilator lint_on UNUSEDSIGNAL */
-  idx_t                                    c_avail;
-  logic     [           QIdxW:0]           c_to_end;
-  logic     [           QIdxW:0]           c_addr_low;
-  idx_t                                    c_new_head;
-  logic     [         InflW-1:0]           c_infl_dec;
-  logic                                    c_drained;
-  idx_t                                    c_head;
-  idx_t                                    c_cq_head;
-  idx_t                                    c_tail;
-  idx_t                                    c_fetch;
-  logic     [         InflW-1:0]           c_infl;
-  logic     [        BaseW-1:12]           c_base;
-  logic                                    c_phase;
-  logic     [          VecW-1:0]           c_iv;
-  logic                                    c_ien;
+  idx_t                            c_avail;
+  logic     [   QIdxW:0]           c_to_end;
+  logic     [   QIdxW:0]           c_addr_low;
+  idx_t                            c_new_head;
+  logic     [ InflW-1:0]           c_infl_dec;
+  logic                            c_drained;
+  idx_t                            c_head;
+  idx_t                            c_cq_head;
+  idx_t                            c_tail;
+  idx_t                            c_fetch;
+  logic     [ InflW-1:0]           c_infl;
+  logic     [BaseW-1:12]           c_base;
+  logic                            c_phase;
+  logic     [  VecW-1:0]           c_iv;
+  logic                            c_ien;
 
   // STAGE 3 VALUES
-  logic     [          NumQ-1:0]           credit_sel;  // one-hot CQ row of the P2 op
-  logic     [          NumQ-1:0]           credit_sel_p3;
-  idx_t                                    credit_read;
-  idx_t                                    c_credit;
-  logic                                    credit_wr;
-  idx_t                                    credit_new;
-  logic     [               2:0]           claim_n;
-  logic                                    claim_wrap;
-  idx_t                                    claim_fetch;
-  logic     [         InflW-1:0]           claim_infl;
-  logic                                    cqdb_ok;
-  logic                                    db_value_bad;
+  logic     [  NumQ-1:0]           credit_sel;  // one-hot CQ row of the P2 op
+  logic     [  NumQ-1:0]           credit_sel_p3;
+  idx_t                            credit_read;
+  idx_t                            c_credit;
+  logic                            credit_wr;
+  idx_t                            credit_new;
+  logic     [       2:0]           claim_n;
+  logic                            claim_wrap;
+  idx_t                            claim_fetch;
+  logic     [ InflW-1:0]           claim_infl;
+  logic                            cqdb_ok;
+  logic                            db_value_bad;
 
   // ERROR EVENTS
   // Kept for the error unit, which will take them as a port.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    dberr_valid;
-  logic                                    dberr_value;  // 1: bad value, 0: bad register
-  logic     [          QidW-1:0]           dberr_qid;
+  logic                            dberr_valid;
+  logic                            dberr_value;  // 1: bad value, 0: bad register
+  logic     [  QidW-1:0]           dberr_qid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                    init_seen;
-  logic                                    init_done;
+  logic                            init_seen;
+  logic                            init_done;
 
   // HELPERS
   function automatic logic in_range(input logic [QidW-1:0] qid);
@@ -220,6 +220,22 @@ module pln_queue
     return qid[RowW-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Ids can pass the last queue, so per-queue flops are read through copies
+  // padded with zeros to a power of two. Such an id reads as a queue that does
+  // not exist.
+  function automatic logic flag_at(input logic [NumQ-1:0] flags, input logic [QidW-1:0] qid);
+    logic [NumRows-1:0] rows;
+    rows = NumRows'(flags);
+    return rows[row(qid)];
+  endfunction
+
+  function automatic logic [QidW-1:0] cqid_at(input logic [NumQ-1:0][QidW-1:0] cqids,
+                                              input logic [QidW-1:0] qid);
+    logic [NumRows-1:0][QidW-1:0] rows;
+    rows = (NumRows * QidW)'(cqids);
+    return rows[row(qid)];
+  endfunction
 
   function automatic idx_t ring_inc(input idx_t index, input idx_t size);
     return (index == size) ? '0 : index + 1'b1;
@@ -298,7 +314,7 @@ module pln_queue
   assign queue_if.db_ready = !db_full;
   assign queue_if.fdone_ready = !fdone_full;
   assign queue_if.claim_ready = !claim_busy;
-  assign post_room = in_range(queue_if.post_cqid) && cq_room_r[row(queue_if.post_cqid)];
+  assign post_room = in_range(queue_if.post_cqid) && flag_at(cq_room_r, queue_if.post_cqid);
   assign queue_if.post_ready = !post_busy && post_room;
 
   always_ff @(posedge clk) begin
@@ -377,16 +393,16 @@ module pln_queue
     src_op[SrcDb].cq = db_qid;
     src_op[SrcDb].arg = db_value;
     if (db_cq) begin
-      src_op[SrcDb].ok = ctrl_if.run && in_range(db_qid) && cq_valid[row(db_qid)];
-      src_op[SrcDb].bad_reg = ctrl_if.run && !(in_range(db_qid) && cq_valid[row(db_qid)]);
+      src_op[SrcDb].ok = ctrl_if.run && in_range(db_qid) && flag_at(cq_valid, db_qid);
+      src_op[SrcDb].bad_reg = ctrl_if.run && !(in_range(db_qid) && flag_at(cq_valid, db_qid));
     end else begin
-      src_op[SrcDb].ok = ctrl_if.run && in_range(db_qid) && sq_valid[row(db_qid)] &&
-          !sq_del[row(db_qid)];
-      src_op[SrcDb].bad_reg = ctrl_if.run && !(in_range(db_qid) && sq_valid[row(db_qid)]);
+      src_op[SrcDb].ok = ctrl_if.run && in_range(db_qid) && flag_at(sq_valid, db_qid) &&
+          !flag_at(sq_del, db_qid);
+      src_op[SrcDb].bad_reg = ctrl_if.run && !(in_range(db_qid) && flag_at(sq_valid, db_qid));
     end
 
     src_op[SrcFdone].kind = OP_FDONE;
-    src_op[SrcFdone].ok = in_range(fdone_sqid) && sq_valid[row(fdone_sqid)];
+    src_op[SrcFdone].ok = in_range(fdone_sqid) && flag_at(sq_valid, fdone_sqid);
     src_op[SrcFdone].sq = fdone_sqid;
     src_op[SrcFdone].arg = 16'(fdone_n);
 
@@ -396,9 +412,9 @@ module pln_queue
     src_op[SrcPost].cq = post_cqid;
 
     src_op[SrcClaim].kind = OP_CLAIM;
-    src_op[SrcClaim].ok = in_range(claim_sqid) && sq_valid[row(claim_sqid)];
+    src_op[SrcClaim].ok = in_range(claim_sqid) && flag_at(sq_valid, claim_sqid);
     src_op[SrcClaim].sq = claim_sqid;
-    src_op[SrcClaim].cq = sq_cqid_r[row(claim_sqid)];
+    src_op[SrcClaim].cq = cqid_at(sq_cqid_r, claim_sqid);
     src_op[SrcClaim].arg = 16'(claim_max);
   end
 
@@ -416,6 +432,8 @@ module pln_queue
     end
   end
 
+  // The operation is selected by the one-hot grant, so the index is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
   pln_rr_arb #(
       .Num(NumSrc)
   ) u_arb (
@@ -424,11 +442,18 @@ module pln_queue
       .req      (src_req),
       .take     (1'b1),
       .gnt      (src_gnt),
-      .gnt_idx  (gnt_idx),
+      .gnt_idx  (),
       .gnt_valid(gnt_valid)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign issue_op = src_op[gnt_idx];
+  // An AND-OR over the one-hot grant keeps the grant encoder off the P0 path.
+  always_comb begin
+    logic [$bits(op_t)-1:0] picked;
+    picked = '0;
+    for (int unsigned i = 0; i < NumSrc; i++) picked |= src_op[i] & {$bits(op_t) {src_gnt[i]}};
+    issue_op = op_t'(picked);
+  end
 
   // STATE RAMS
   // The rows are read a cycle after the pick, from its register, so the row
@@ -762,13 +787,13 @@ module pln_queue
         OP_CLAIM: begin
           credit[row(p3_op.cq)]  <= credit_new;
           sq_pend[row(p3_op.sq)] <= claim_fetch != c_tail;
-          if (sq_del[row(p3_op.sq)] && claim_fetch == c_tail && claim_infl == '0) begin
+          if (flag_at(sq_del, p3_op.sq) && claim_fetch == c_tail && claim_infl == '0) begin
             sq_del_done[row(p3_op.sq)] <= 1'b1;
           end
         end
         OP_POST: begin
           cq_room_r[row(p3_op.cq)] <= c_next2_tail != c_cq_head;
-          if (sq_del[row(p3_op.sq)] && c_drained) sq_del_done[row(p3_op.sq)] <= 1'b1;
+          if (flag_at(sq_del, p3_op.sq) && c_drained) sq_del_done[row(p3_op.sq)] <= 1'b1;
         end
         OP_FDONE: ;
         default:  ;
@@ -799,7 +824,7 @@ module pln_queue
       c_fetch[5:0],
       6'd0
     };
-    queue_if.grant_deleting <= in_range(p3_op.sq) && sq_del[row(p3_op.sq)];
+    queue_if.grant_deleting <= in_range(p3_op.sq) && flag_at(sq_del, p3_op.sq);
     queue_if.post_rsp_addr <= {
       c_base[BaseW-1:12] + (BaseW - 12)'(c_addr_low[QIdxW]),
       c_addr_low[QIdxW-1:0],
@@ -827,7 +852,7 @@ module pln_queue
     end else begin
       for (int unsigned q = 0; q < NumQ; q++) begin
         sq_ready_r[q] <= ctrl_if.run && sq_valid[q] && sq_pend[q] && in_range(sq_cqid_r[q]) &&
-            cq_has_credit[row(sq_cqid_r[q])];
+            flag_at(cq_has_credit, sq_cqid_r[q]);
       end
     end
   end

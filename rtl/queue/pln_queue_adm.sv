@@ -29,6 +29,8 @@ module pln_queue_adm
     output qop_req_t req
 );
 
+  localparam int unsigned NumRows = 1 << RowW;
+
   typedef enum logic [2:0] {
     QE_IDLE,
     QE_COPY,
@@ -50,6 +52,16 @@ module pln_queue_adm
 
   assign qid_row  = qid[RowW-1:0];
   assign cqid_row = req.cqid[RowW-1:0];
+
+  // The ids can pass the last queue, so the flags are read through copies
+  // padded with zeros to a power of two.
+  logic [NumRows-1:0] sq_valid_rows;
+  logic [NumRows-1:0] cq_valid_rows;
+  logic [NumRows-1:0] sq_del_done_rows;
+
+  assign sq_valid_rows    = NumRows'(sq_valid);
+  assign cq_valid_rows    = NumRows'(cq_valid);
+  assign sq_del_done_rows = NumRows'(sq_del_done);
 
   // CHECK COPY
   // The checks compare the id with the CQ of every SQ, a load that would
@@ -77,28 +89,28 @@ module pln_queue_adm
     qid_bad = (qid == '0) || (qid > 16'(NumIoq));
     size_bad = (req.qsize == '0) || (req.qsize > 16'(Mqes));
     base_bad = !req.pc || (req.base[11:0] != '0);
-    cqid_bad = (req.cqid == '0) || (req.cqid > 16'(NumIoq)) || !cq_valid[cqid_row];
+    cqid_bad = (req.cqid == '0) || (req.cqid > 16'(NumIoq)) || !cq_valid_rows[cqid_row];
     check_status = ST_SUCCESS;
 
     case (req.op)
       QOP_CREATE_CQ: begin
-        if (qid_bad || cq_valid[qid_row]) check_status = ST_INVALID_QID;
+        if (qid_bad || cq_valid_rows[qid_row]) check_status = ST_INVALID_QID;
         else if (size_bad) check_status = ST_INVALID_QSIZE;
         else if (base_bad) check_status = ST_INVALID_FIELD;
         else if (req.iv >= 16'(NumVec)) check_status = ST_INVALID_VECTOR;
       end
       QOP_CREATE_SQ: begin
-        if (qid_bad || sq_valid[qid_row]) check_status = ST_INVALID_QID;
+        if (qid_bad || sq_valid_rows[qid_row]) check_status = ST_INVALID_QID;
         else if (size_bad) check_status = ST_INVALID_QSIZE;
         else if (base_bad) check_status = ST_INVALID_FIELD;
         else if (cqid_bad) check_status = ST_CQ_INVALID;
       end
       QOP_DELETE_CQ: begin
-        if (qid_bad || !cq_valid[qid_row]) check_status = ST_INVALID_QID;
+        if (qid_bad || !cq_valid_rows[qid_row]) check_status = ST_INVALID_QID;
         else if (attached) check_status = ST_INVALID_QDELETE;
       end
       QOP_DELETE_SQ: begin
-        if (qid_bad || !sq_valid[qid_row]) check_status = ST_INVALID_QID;
+        if (qid_bad || !sq_valid_rows[qid_row]) check_status = ST_INVALID_QID;
       end
       default: ;
     endcase
@@ -110,7 +122,7 @@ module pln_queue_adm
   // fetch that the drain needs, so a Delete still waiting then takes its
   // second pass to unmark the SQ and completes with Command Sequence Error.
   assign qop_ready = (state == QE_IDLE) && !init_req;
-  assign keep_go   = (state == QE_DRAIN) && !sq_del_done[qid_row] && shutdown;
+  assign keep_go   = (state == QE_DRAIN) && !sq_del_done_rows[qid_row] && shutdown;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init_req) begin
@@ -137,7 +149,7 @@ module pln_queue_adm
           end
         end
         QE_DRAIN: begin
-          if (sq_del_done[qid_row]) begin
+          if (sq_del_done_rows[qid_row]) begin
             issue_free <= 1'b1;
             state      <= QE_ISSUE;
           end else if (keep_go) begin
