@@ -127,6 +127,7 @@ module pln_stage
   // Every channel owns a list of reserved pages from head (next to read) to
   // tail (last reserved); next_page links them.
   logic [  PageW-1:0] next_page   [DataPages];
+  logic [  PageW-1:0] next_row    [ NumPages];
   logic [  PageW-1:0] chain_head  [  NumChan];
   logic [  PageW-1:0] chain_tail  [  NumChan];
   logic [NumChan-1:0] chained;
@@ -146,12 +147,23 @@ module pln_stage
   logic [  PageW-1:0] dw_next;
   logic [  PageW-1:0] bw_next;
 
+  // Only data pages are linked, so next_page has no rows for the mailbox
+  // pages. It is read through a copy with a row for every page. A mailbox row
+  // copies the row whose index keeps only the bits set in DataPages - 1, so
+  // the mux levels it adds choose between equal rows and drop out.
+  always_comb begin
+    for (int unsigned i = 0; i < NumPages; i++) begin
+      if (i < DataPages) next_row[i] = next_page[i];
+      else next_row[i] = next_page[i&(DataPages-1)];
+    end
+  end
+
   assign dw_page = cur_page[stage_if.dw_chan];
   assign dw_beat = cur_beat[stage_if.dw_chan];
   assign bw_page = cur_page[stage_if.bw_chan];
   assign bw_beat = cur_beat[stage_if.bw_chan];
-  assign dw_next = next_page[dw_page];
-  assign bw_next = next_page[bw_page];
+  assign dw_next = next_row[dw_page];
+  assign bw_next = next_row[bw_page];
 
   assign stage_if.dw_ready = init_done && dw_in_ready && cur_ok[stage_if.dw_chan];
   assign stage_if.bw_ready = init_done && bw_in_ready && cur_ok[stage_if.bw_chan];
@@ -164,7 +176,7 @@ module pln_stage
   logic [ChanW-1:0] rd_free_chan;
   logic [PageW-1:0] rd_free_next;
 
-  assign rd_free_next = next_page[rd_free_page];
+  assign rd_free_next = next_row[rd_free_page];
 
   always_ff @(posedge clk) begin
     if (link_fire && chained[link_chan]) next_page[chain_tail[link_chan]] <= link_page;
@@ -384,7 +396,7 @@ module pln_stage
   assign act_last = (act_left == LeftW'(1));
   assign rd_issue_ok = act && ((out_count + OutCntW'(rd_q)) < OutCntW'(OutDepth));
   assign rd_start = rq_valid && (!act || (rd_issue && act_last));
-  assign rd_start_page = (act && (rq_chan == act_chan)) ? next_page[act_page] : chain_head[rq_chan];
+  assign rd_start_page = (act && (rq_chan == act_chan)) ? next_row[act_page] : chain_head[rq_chan];
 
   assign rd_free = rd_issue && (act_last || (act_beat == BeatW'(PageBeats - 1)));
   assign rd_free_page = act_page;
@@ -422,7 +434,7 @@ module pln_stage
       if (act_last) begin
         act <= 1'b0;
       end else if (act_beat == BeatW'(PageBeats - 1)) begin
-        act_page <= next_page[act_page];
+        act_page <= next_row[act_page];
         act_beat <= '0;
       end else begin
         act_beat <= act_beat + 1'b1;
