@@ -370,7 +370,9 @@ module pln_top
   assign cpl_if.err_req   = '0;
 
   pln_cpl #(
-      .NumIoq(NumIoq)
+      .NumIoq   (NumIoq),
+      .NumIoCtx (NumIoCtx),
+      .NumAdmCtx(NumAdmCtx)
   ) u_cpl (
       .clk     (clk),
       .rst_n   (rst_n),

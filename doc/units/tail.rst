@@ -19,8 +19,13 @@ and no source waits for a CQ. The request then passes two stages:
 - append: the context joins the tail of its CQ's pending list.
 
 Each CQ has a head, a tail and a non-empty bit in flops, and the lists are
-linked through a next-context RAM indexed by context. Both RAMs have 2^CtxW
-entries, because the unit has no context count parameter.
+linked through a next-context RAM indexed by context. Both RAMs have one row
+for every context of the build (NumIoCtx + NumAdmCtx), rounded up to a power
+of two. That is 512 rows in the large build and 64 in the small one. The
+next-context RAM is only as wide as a context index (9 and 6 bits). We round
+up because 40 record rows would fall under the flop limit of
+``pln_ram_1r1w`` and take about three times the area of the four register
+file macros that 64 rows use.
 
 A CQ is ready when its list is not empty and ``queue_if.cq_room`` is set. The
 ready vector is picked by ``pln_group_pick`` (``rtl/common``): a snapshot, then a round-robin
@@ -84,7 +89,11 @@ Special cases:
 
 The bound checker (``pln_cpl_chk``) covers the handshakes of post, CQE write,
 release and event, the reserved FIFO room, the in-order ``cdone`` and the pop
-of a non-empty list.
+of a non-empty list. It also checks that every request carries a context
+below NumIoCtx + NumAdmCtx and every offer a CQ below NumIoq + 1. The RAMs
+hold no other contexts, and the list flops are read through copies padded
+with zeros to a power of two, so a CQ index past the last CQ would read an
+empty list.
 
 pln_intr
 --------

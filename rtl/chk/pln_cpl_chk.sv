@@ -2,13 +2,16 @@
 module pln_cpl_chk
   import pln_pkg::*;
 #(
-    parameter int unsigned NumQ = 65
+    parameter int unsigned NumQ   = 65,
+    parameter int unsigned NumCtx = 264
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    clear,
     input logic                    run,
     input logic                    halt,
+    input logic                    acc_valid,
+    input logic [        CtxW-1:0] acc_ctx,
     input logic                    post_valid,
     input logic                    post_ready,
     input logic [        QidW-1:0] post_cqid,
@@ -76,6 +79,12 @@ module pln_cpl_chk
   assert property (retire |-> write_valid);
 
   // LISTS
+  // The list RAMs hold only the contexts of the build, and the lists are read
+  // through copies padded past the last CQ.
+  a_ctx_bound :
+  assert property (acc_valid |-> 32'(acc_ctx) < NumCtx);
+  a_offer_bound :
+  assert property (offer_valid |-> 32'(offer_cq) < NumQ);
   a_pop_nonempty :
   assert property (pop_go |-> nonempty[offer_cq] && offer_valid && run);
   a_ready_nonempty :
@@ -84,13 +93,16 @@ module pln_cpl_chk
 endmodule
 
 bind pln_cpl pln_cpl_chk #(
-    .NumQ(NumQ)
+    .NumQ  (NumQ),
+    .NumCtx(NumCtx)
 ) u_pln_cpl_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear         (clear),
     .run           (ctrl_if.run),
     .halt          (ctrl_if.halt),
+    .acc_valid     (acc_valid),
+    .acc_ctx       (acc_req.ctx),
     .post_valid    (post_valid),
     .post_ready    (queue_if.post_ready),
     .post_cqid     (queue_if.post_cqid),

@@ -2,7 +2,9 @@
 module pln_cpl
   import pln_pkg::*;
 #(
-    parameter int unsigned NumIoq = 64
+    parameter int unsigned NumIoq = 64,
+    parameter int unsigned NumIoCtx = 256,
+    parameter int unsigned NumAdmCtx = 8
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -16,7 +18,10 @@ module pln_cpl
 
   localparam int unsigned NumQ = NumIoq + 1;
   localparam int unsigned QW = (NumQ > 1) ? $clog2(NumQ) : 1;
-  localparam int unsigned NumCtx = 1 << CtxW;
+  localparam int unsigned NumRows = 1 << QW;
+  localparam int unsigned NumCtx = NumIoCtx + NumAdmCtx;
+  localparam int unsigned CtxAddrW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned CtxRows = 1 << CtxAddrW;  // list RAM depth
   localparam int unsigned NumSrc = 4;
   localparam int unsigned SrcW = 2;
   localparam int unsigned PostDepth = 4;  // posts waiting for post_rsp plus CQEs waiting for the DMA
@@ -174,13 +179,31 @@ module pln_cpl
   logic [  QW-1:0]           popped_cq;
   logic [CtxW-1:0]           popped_ctx;
   logic                      popped_more;
-  logic [CtxW-1:0]           next_rd_data;
+
+  // The pick and the CQ lookup give only existing CQs, but a CQ index has
+  // spare codes, so the lists are read through copies padded with zeros to a
+  // power of two.
+  function automatic logic flag_at(input logic [NumQ-1:0] flags, input logic [QW-1:0] cq);
+    logic [NumRows-1:0] rows;
+    rows = NumRows'(flags);
+    return rows[cq];
+  endfunction
+
+  function automatic logic [CtxW-1:0] ctx_at(input logic [NumQ-1:0][CtxW-1:0] ctxs,
+                                             input logic [QW-1:0] cq);
+    logic [NumRows-1:0][CtxW-1:0] rows;
+    rows = (NumRows * CtxW)'(ctxs);
+    return rows[cq];
+  endfunction
+
+  // The next-context RAM is only as wide as a context index of the build.
+  logic [CtxAddrW-1:0] next_rd_data;
 
   assign app_same      = app_valid && (app_cq == pop_cq);
-  assign pop_last      = head[pop_cq] == tail[pop_cq];
-  assign app_last      = head[app_cq] == tail[app_cq];
+  assign pop_last      = ctx_at(head, pop_cq) == ctx_at(tail, pop_cq);
+  assign app_last      = ctx_at(head, app_cq) == ctx_at(tail, app_cq);
   assign pop_empty_app = pop_go && app_same && app_last;
-  assign link_en       = app_valid && nonempty[app_cq] && !pop_empty_app;
+  assign link_en       = app_valid && flag_at(nonempty, app_cq) && !pop_empty_app;
 
   // A pop that empties a list while a context is appended to it leaves just
   // the new context, so the link write is skipped and no next pointer is read.
@@ -199,41 +222,42 @@ module pln_cpl
   always_ff @(posedge clk) begin
     if (app_valid) begin
       tail[app_cq] <= app_ctx;
-      if (!nonempty[app_cq] || pop_empty_app) head[app_cq] <= app_ctx;
+      if (!flag_at(nonempty, app_cq) || pop_empty_app) head[app_cq] <= app_ctx;
     end
-    if (pop_valid && popped_more) head[popped_cq] <= next_rd_data;
+    if (pop_valid && popped_more) head[popped_cq] <= CtxW'(next_rd_data);
   end
 
   pln_ram_1r1w #(
-      .Depth(NumCtx),
-      .Width(CtxW)
+      .Depth(CtxRows),
+      .Width(CtxAddrW)
   ) u_next_ram (
       .clk    (clk),
       .rd_en  (pop_go),
-      .rd_addr(head[pop_cq]),
+      .rd_addr(CtxAddrW'(ctx_at(head, pop_cq))),
       .rd_data(next_rd_data),
       .wr_en  (link_en),
-      .wr_addr(tail[app_cq]),
+      .wr_addr(CtxAddrW'(ctx_at(tail, app_cq))),
       .wr_mask('1),
-      .wr_data(app_ctx)
+      .wr_data(CtxAddrW'(app_ctx))
   );
 
   pln_ram_1r1w #(
-      .Depth(NumCtx),
+      .Depth(CtxRows),
       .Width(RecW)
   ) u_rec_ram (
       .clk    (clk),
       .rd_en  (pop_go),
-      .rd_addr(head[pop_cq]),
+      .rd_addr(CtxAddrW'(ctx_at(head, pop_cq))),
       .rd_data(rec_rd_data),
       .wr_en  (acc_valid),
-      .wr_addr(acc_req.ctx),
+      .wr_addr(CtxAddrW'(acc_req.ctx)),
       .wr_mask('1),
       .wr_data(rec_wr_data)
   );
 
   // CQ PICK
   logic                offer_valid;
+  logic                offer_ready;
   logic [      QW-1:0] offer_cq;
   logic                post_valid;
   logic [PostCntW-1:0] wait_count;
@@ -245,7 +269,8 @@ module pln_cpl
   assign pop_cq = offer_cq;
 
   // The offer is a few cycles old, so the CQ is checked again before the pop.
-  assign pop_go = offer_valid && cq_ready[offer_cq] && ctrl_if.run && !pop_valid && !post_valid
+  assign offer_ready = flag_at(cq_ready, offer_cq);
+  assign pop_go = offer_valid && offer_ready && ctrl_if.run && !pop_valid && !post_valid
                 && post_room;
 
   pln_group_pick #(
@@ -271,7 +296,7 @@ module pln_cpl
   always_ff @(posedge clk) begin
     if (pop_go) begin
       popped_cq   <= pop_cq;
-      popped_ctx  <= head[pop_cq];
+      popped_ctx  <= ctx_at(head, pop_cq);
       popped_more <= !pop_last;
     end
   end
