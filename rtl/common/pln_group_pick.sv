@@ -17,6 +17,7 @@ module pln_group_pick #(
   localparam int unsigned NumGroups = (Num + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupIdxW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned PadNum = NumGroups * GroupSize;
+  localparam int unsigned GroupRows = 1 << GroupIdxW;
 
   typedef enum logic [1:0] {
     PHASE_LOAD,
@@ -107,7 +108,10 @@ module pln_group_pick #(
   );
 
   if (NumGroups > 1) begin : g_wide
-    assign top_pick = {top_idx, held_idx[top_idx]};
+    logic [GroupRows-1:0][GroupW-1:0] held_rows;  // held_idx padded to a power of two
+
+    assign held_rows = (GroupRows * GroupW)'(held_idx);
+    assign top_pick  = {top_idx, held_rows[top_idx]};
   end else begin : g_narrow
     assign top_pick = IdxW'(held_idx[0]);
   end

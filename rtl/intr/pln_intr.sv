@@ -26,6 +26,7 @@ module pln_intr
 
   localparam int unsigned VW = (NumVec > 1) ? $clog2(NumVec) : 1;
   localparam int unsigned EntryW = 96;  // address low, address high, data
+  localparam int unsigned VecRows = 1 << VW;
   localparam int unsigned PbaWords = (NumVec + 31) / 32;
   localparam int unsigned PadVec = PbaWords * 32;
   localparam logic [12:0] TableBytes = 13'(16 * NumVec);
@@ -110,6 +111,14 @@ module pln_intr
   logic [NumVec-1:0] pend_clr;
   logic [NumVec-1:0] coal_dis;
   logic              fn_open;
+
+  // A vector index has spare codes, so per-vector bits are read through a
+  // copy padded with zeros to a power of two.
+  function automatic logic vec_bit(input logic [NumVec-1:0] bits, input logic [VW-1:0] vec);
+    logic [VecRows-1:0] rows;
+    rows = VecRows'(bits);
+    return rows[vec];
+  endfunction
 
   // The function mask and enable come from configuration space and are
   // registered before the pick. A message armed in the cycle they change still
@@ -229,7 +238,7 @@ module pln_intr
   assign ready_vec = pend & ~vmask & {NumVec{fn_open}};
 
   // The window has the RAM first, so a table write is never read stale.
-  assign take = offer_valid && ready_vec[offer_vec] && (send_state == SEND_IDLE)
+  assign take = offer_valid && vec_bit(ready_vec, offer_vec) && (send_state == SEND_IDLE)
               && !win_fire && !ctrl_if.halt;
 
   pln_group_pick #(
@@ -246,7 +255,7 @@ module pln_intr
 
   // A message is started only when AWVALID rises. A mask written up to that
   // cycle still returns the event to its pending bit.
-  assign send_ok = fn_open && !vmask_next[send_vec];
+  assign send_ok = fn_open && !vec_bit(vmask_next, send_vec);
 
   always_comb begin
     pend_set = '0;
@@ -373,7 +382,7 @@ module pln_intr
   assign tbl_words[0] = tbl_rd_data[31:0];
   assign tbl_words[1] = tbl_rd_data[63:32];
   assign tbl_words[2] = tbl_rd_data[95:64];
-  assign tbl_words[3] = {31'd0, vmask[rd_vec]};
+  assign tbl_words[3] = {31'd0, vec_bit(vmask, rd_vec)};
 
   always_comb begin
     rd_value = '0;
@@ -417,7 +426,7 @@ module pln_intr
   always_ff @(posedge clk) begin
     if (intr_if.ivc_valid) begin
       ivc_ok <= ivc_hit;
-      ivc_cd <= intr_if.ivc_write ? intr_if.ivc_cd : (ivc_hit && coal_dis[VW'(intr_if.ivc_vec)]);
+      ivc_cd <= intr_if.ivc_write ? intr_if.ivc_cd : (ivc_hit && vec_bit(coal_dis, VW'(intr_if.ivc_vec)));
     end
   end
 
