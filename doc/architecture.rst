@@ -178,9 +178,12 @@ RAMs
    * - context entries
      - 264 x 512
      - single port
-   * - context state, pending-list pointers
-     - 264 entries each
-     - single port with read-modify-write
+   * - context state
+     - 264 entries
+     - one read, one write
+   * - pending-list links and completion records
+     - 512 entries each (64 in the small build)
+     - one read, one write
    * - SQ and CQ state
      - 65 entries each
      - single port

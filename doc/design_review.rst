@@ -72,7 +72,7 @@ the plan added the rows marked C.
        large build's cell area to 1.65 to 1.75 times the small build's.
      - high
      - Per-context state in RAM. B-response counts per channel.
-     - ``make synth``: large build 1.12 times the small build
+     - ``make synth``: large build 1.16 times the small build
        (``doc/synthesis.rst``)
    * - R8
      - With 8 of 32 contexts reserved for admin, only 24 I/O commands fit,
