@@ -9,6 +9,7 @@
 `include "test_reset.svh"
 `include "test_arb.svh"
 `include "test_mutant_kills.svh"
+`include "test_format.svh"
 
 // TEST SELECTION
 initial begin
@@ -60,6 +61,7 @@ initial begin
     "queue_16m_cross": test_queue_16m_cross();
     "fetch_rr_group": test_fetch_rr_group();
     "be_flush_fields": test_be_flush_fields();
+    "ns_format_sweep": test_ns_format_sweep();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();

@@ -1,0 +1,247 @@
+// NAMESPACE FORMAT SWEEP
+// Every round gives each namespace in use a new format and runs a random mix
+// of Read, Write, Compare and Write Zeroes on it. Host memory and media are
+// checked at the end of each round, because the final checks only know the
+// last format of a namespace.
+longint unsigned sweep_lba;  // next unused LBA, shared by every namespace
+
+function automatic int unsigned sweep_ms(int unsigned pit);
+  int unsigned ms;
+  if ($value$plusargs("sweep_ms=%d", ms)) return ms;
+  if (pit == 0 && host_rng.chance(30)) return 0;
+  if (host_rng.chance(60)) return 8 << host_rng.range(0, 3);
+  return 4 * host_rng.range(2, 16);
+endfunction
+
+// host metadata bytes of one block, 0 when PRACT inserts or strips the PI
+function automatic int unsigned sweep_host_ms(int unsigned nsid, bit pract);
+  int unsigned n;
+  n = nsid - 1;
+  if (ns_ms[n] == 0 || (pract && ns_pit[n] != 0 && ns_ms[n] == 8)) return 0;
+  return ns_ms[n];
+endfunction
+
+// address of byte index of host block i, data then metadata
+function automatic longint unsigned sweep_host_addr(int unsigned nsid, int unsigned offset,
+                                                    longint unsigned mptr, int unsigned i,
+                                                    int unsigned index, int unsigned host_ms);
+  int unsigned data_bytes;
+  data_bytes = ns_data_bytes(nsid);
+  if (ns_ext[nsid-1] || index < data_bytes)
+    return stream_addr(offset, i * (data_bytes + (ns_ext[nsid-1] ? host_ms : 0)) + index);
+  return mptr + i * ns_ms[nsid-1] + index - data_bytes;
+endfunction
+
+function automatic void sweep_host_write8(longint unsigned addr, bit [7:0] data);
+  u_mem.write8(addr, data);
+  pm_host_write8(addr, data);
+endfunction
+
+function automatic bit [7:0] sweep_media_byte(int unsigned nsid, longint unsigned lba,
+                                              int unsigned index);
+  int unsigned data;
+  data = pm_media_read32(nsid, lba, index & ~3);
+  return data[(index%4)*8+:8];
+endfunction
+
+function automatic void sweep_media_write8(int unsigned nsid, longint unsigned lba,
+                                           int unsigned index, bit [7:0] value);
+  int unsigned data;
+  data = pm_media_read32(nsid, lba, index & ~3);
+  data[(index%4)*8+:8] = value;
+  u_be.media_write32(nsid - 1, lba, index & ~3, data);
+  pm_media_write32(nsid, lba, index & ~3, data);
+endfunction
+
+// Valid PI in every host block (reference tag reftag + i, or reftag for type 3).
+function automatic void sweep_host_pi(int unsigned nsid, int unsigned offset, longint unsigned mptr,
+                                      int unsigned blocks, int unsigned reftag,
+                                      int unsigned apptag);
+  int unsigned n;
+  int unsigned pi_offset;
+  n = nsid - 1;
+  pi_offset = ns_data_bytes(nsid) + (ns_pi_first[n] ? 0 : ns_ms[n] - 8);
+  for (int unsigned i = 0; i < blocks; i++) begin
+    bit [15:0]   guard;
+    bit [7:0]    pi[8];
+    int unsigned tag;
+    guard = 0;
+    for (int unsigned b = 0; b < pi_offset; b++)
+    guard = crc16_byte(guard, u_mem.read8(sweep_host_addr(nsid, offset, mptr, i, b, ns_ms[n])));
+    tag = (ns_pit[n] == 3) ? reftag : reftag + i;
+    pi = '{guard[15:8], guard[7:0], apptag[15:8], apptag[7:0], tag[31:24], tag[23:16], tag[15:8],
+           tag[7:0]};
+    for (int b = 0; b < 8; b++)
+    sweep_host_write8(sweep_host_addr(nsid, offset, mptr, i, pi_offset + b, ns_ms[n]), pi[b]);
+  end
+endfunction
+
+// The host blocks take the media contents, so a Compare matches.
+function automatic void sweep_host_copy(int unsigned nsid, longint unsigned slba,
+                                        int unsigned offset, longint unsigned mptr,
+                                        int unsigned blocks, int unsigned host_ms);
+  for (int unsigned i = 0; i < blocks; i++)
+  for (int unsigned b = 0; b < ns_data_bytes(nsid) + host_ms; b++)
+  sweep_host_write8(sweep_host_addr(nsid, offset, mptr, i, b, host_ms),
+                    sweep_media_byte(nsid, slba + i, b));
+endfunction
+
+// One command with its own buffers. The host and media contents are chosen
+// so that most blocks pass, and a few are spoiled to reach every error.
+task automatic sweep_command(int unsigned sqid, int unsigned nsid, output int unsigned key);
+  sqe_t            sqe;
+  int unsigned     n;
+  int unsigned     opcode;
+  int unsigned     blocks;
+  int unsigned     pick;
+  longint unsigned slba;
+  bit              pract;
+  int unsigned     prchk;
+  int unsigned     reftag;
+  int unsigned     apptag;
+  int unsigned     mask;
+  int unsigned     offset;
+  int unsigned     host_ms;
+  longint unsigned prp1;
+  longint unsigned prp2;
+  longint unsigned mptr;
+  bit              has_pi;
+  n = nsid - 1;
+  has_pi = ns_pit[n] != 0;
+  pick = host_rng.range(0, 99);
+  if (pick < 35) opcode = pln_pkg::OPC_NVM_READ;
+  else if (pick < 70) opcode = pln_pkg::OPC_NVM_WRITE;
+  else if (pick < 85) opcode = pln_pkg::OPC_NVM_COMPARE;
+  else opcode = pln_pkg::OPC_NVM_WRITE_ZEROES;
+  void'($value$plusargs("sweep_opcode=%d", opcode));
+  blocks = ns_lba4k[n] ? host_rng.range(1, 6) : host_rng.range(1, 24);
+  slba = sweep_lba;
+  sweep_lba += blocks + host_rng.range(0, 3);
+
+  // protection fields
+  pract = host_rng.chance(50);
+  prchk = host_rng.chance(60) ? 7 : host_rng.range(0, 7);
+  // +sweep_no_wr_err keeps every write-side block passing its checks
+  if ($test$plusargs("sweep_no_wr_err") && !pract && opcode != pln_pkg::OPC_NVM_READ) prchk = 0;
+  if (ns_pit[n] == 1 && host_rng.chance(90)) reftag = slba[31:0];
+  else reftag = host_rng.next32();
+  apptag = host_rng.range(0, 'hFFFE);
+  case (host_rng.range(0, 3))
+    0: mask = 0;
+    1: mask = host_rng.range(0, 'hFFFF);
+    default: mask = 'hFFFF;
+  endcase
+
+  // media before the command
+  if (opcode == pln_pkg::OPC_NVM_READ || opcode == pln_pkg::OPC_NVM_COMPARE) begin
+    if (has_pi && host_rng.chance(85))
+      media_fill_pi(nsid, slba, blocks, reftag, host_rng.chance(10) ? 'hFFFF : apptag);
+    else media_fill(nsid, slba, blocks);
+    if (host_rng.chance(10))
+      sweep_media_write8(nsid, slba + host_rng.range(0, blocks - 1),
+                         host_rng.range(0, ns_data_bytes(nsid) + ns_ms[n] - 1), host_rng.next32());
+  end
+  if (host_rng.chance(5))
+    media_error(nsid, slba + host_rng.range(0, blocks - 1),
+                (opcode == pln_pkg::OPC_NVM_READ || opcode == pln_pkg::OPC_NVM_COMPARE) ? 1 : 2);
+
+  sqe_init(sqe, opcode, nsid);
+  sqe_lba(sqe, slba, blocks);
+  sqe[12] |= (pract << 29) | (prchk << 26);
+  sqe[14] = reftag;
+  sqe[15] = (mask << 16) | apptag;
+  media_check_ns.push_back(nsid);
+  media_check_lba.push_back(slba);
+  media_check_count.push_back(blocks);
+
+  // host buffers
+  if (opcode != pln_pkg::OPC_NVM_WRITE_ZEROES) begin
+    offset = host_rng.chance(25) ? 0 : host_rng.range(0, 1023) * 4;
+    build_prp(blocks * host_block_bytes(nsid, pract), offset, host_rng.chance(30), prp1, prp2);
+    sqe_prp(sqe, prp1, prp2);
+    cover_layout(opcode, prp1);
+    mptr = 0;
+    if (needs_mptr(nsid, pract)) begin
+      longint unsigned meta;
+      meta = alloc_pages(2);
+      fill_random(meta, 8192);
+      check_pages.push_back(meta);
+      check_pages.push_back(meta + 4096);
+      mptr = meta + host_rng.range(0, 1023) * 4;
+      sqe_mptr(sqe, mptr);
+    end
+    host_ms = sweep_host_ms(nsid, pract);
+    if (opcode == pln_pkg::OPC_NVM_COMPARE && host_rng.chance(85)) begin
+      sweep_host_copy(nsid, slba, offset, mptr, blocks, host_ms);
+      if (host_rng.chance(10))
+        sweep_host_write8(sweep_host_addr(nsid, offset, mptr, host_rng.range(0, blocks - 1),
+                                          host_rng.range(0, ns_data_bytes(nsid) + host_ms - 1),
+                                          host_ms), host_rng.next32());
+    end else if (opcode == pln_pkg::OPC_NVM_WRITE && has_pi && host_ms != 0 &&
+                 host_rng.chance(85)) begin
+      sweep_host_pi(nsid, offset, mptr, blocks, reftag, apptag);
+      if (host_rng.chance(15))
+        sweep_host_write8(sweep_host_addr(nsid, offset, mptr, host_rng.range(0, blocks - 1),
+                                          host_rng.range(0, ns_data_bytes(nsid) + host_ms - 1),
+                                          host_ms), host_rng.next32());
+    end
+  end
+  if (verbose)
+    $display("%0d sweep: opcode %02h ns %0d slba %0d blocks %0d pract %0d prchk %0d tags %h %h/%h",
+             cycle, opcode, nsid, slba, blocks, pract, prchk, reftag, apptag, mask);
+  submit(sqid, sqe, key);
+endtask
+
+task automatic sweep_check_round();
+  check_host_memory();
+  check_media();
+  check_pages.delete();
+  media_check_ns.delete();
+  media_check_lba.delete();
+  media_check_count.delete();
+endtask
+
+task automatic test_ns_format_sweep();
+  int unsigned spaces;
+  int unsigned queues;
+  int unsigned rounds;
+  int unsigned combo;
+  int unsigned commands;
+  bring_up();
+  spaces = (NumNs < 4) ? NumNs : 4;
+  queues = (NumIoq < 2) ? NumIoq : 2;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 16, q % 2);
+  u_mem.ready_percent = 70;
+  u_be.wr_ready_percent = 70;
+  rounds = plusarg_int("rounds", 8);
+  commands = plusarg_int("commands", 6 * spaces);
+  combo = host_rng.range(0, 31);
+  void'($value$plusargs("sweep_combo=%d", combo));
+  sweep_lba = 0;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    // format walk over data size, PI type, extended LBAs and PI position
+    for (int unsigned nsid = 1; nsid <= spaces; nsid++) begin
+      int unsigned pit;
+      int unsigned ms;
+      bit          lba4k;
+      lba4k = combo[0];
+      pit   = combo[2:1];
+      ms    = sweep_ms(pit);
+      if (ms < 8) pit = 0;
+      set_namespace(nsid, lba4k ? 1 << 18 : 1 << 20, lba4k, ms, combo[3], pit, combo[4]);
+      if (verbose)
+        $display("%0d round %0d ns %0d: %0d+%0d ext %0d pit %0d first %0d", cycle, round, nsid,
+                 ns_data_bytes(nsid), ms, combo[3], pit, combo[4]);
+      // an odd stride visits all 32 combinations and mixes them within a round
+      if (!$test$plusargs("sweep_combo")) combo = (combo + 13) % 32;
+    end
+
+    for (int unsigned i = 0; i < commands; i++) begin
+      int unsigned key;
+      sweep_command(host_rng.range(1, queues), host_rng.range(1, spaces), key);
+      if (host_rng.chance(10)) wait_cycles(host_rng.range(1, 200));
+    end
+    wait_idle();
+    sweep_check_round();
+  end
+endtask
