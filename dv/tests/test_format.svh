@@ -192,6 +192,40 @@ task automatic sweep_command(int unsigned sqid, int unsigned nsid, output int un
   submit(sqid, sqe, key);
 endtask
 
+// A FMT write with a metadata size the table does not allow, or with PI on
+// fewer than 8 bytes, must leave the format as it was.
+task automatic sweep_bad_format(int unsigned nsid);
+  int unsigned n;
+  int unsigned ms;
+  int unsigned pit;
+  int unsigned expected;
+  int unsigned seen;
+  n = nsid - 1;
+  if (host_rng.chance(50)) begin
+    ms  = 4 * host_rng.range(0, 1);
+    pit = host_rng.range(1, 3);
+  end else begin
+    case (host_rng.range(0, 3))
+      0: ms = host_rng.range(1, 63) | 1;
+      1: ms = 4 * host_rng.range(17, 31);
+      2: ms = 2 + 4 * host_rng.range(0, 15);
+      default: ms = 4 * host_rng.range(0, 1);
+    endcase
+    if (ms == 0 || ms == 4) pit = host_rng.range(1, 3);
+    else pit = host_rng.range(0, 3);
+  end
+  expected = (ns_pi_first[n] << 19) | (ns_pit[n] << 17) | (ns_ext[n] << 16) | (ns_ms[n] << 8) |
+      (ns_lba4k[n] << 1) | 1;
+  fw_write('h108 + 16 * n, (host_rng.range(0, 1) << 19) | (pit << 17) |
+           (host_rng.range(0, 1) << 16) | (ms << 8) | (host_rng.range(0, 1) << 1) | 1);
+  fw_read('h108 + 16 * n, seen);
+  if (verbose)
+    $display("%0d ns %0d: bad FMT with MS %0d PIT %0d reads %h", cycle, nsid, ms, pit, seen);
+  if (seen != expected)
+    tb_fail($sformatf("ns %0d: FMT %h after a write of MS %0d PIT %0d, expected %h", nsid, seen,
+                      ms, pit, expected));
+endtask
+
 task automatic sweep_check_round();
   check_host_memory();
   check_media();
@@ -234,6 +268,7 @@ task automatic test_ns_format_sweep();
                  ns_data_bytes(nsid), ms, combo[3], pit, combo[4]);
       // an odd stride visits all 32 combinations and mixes them within a round
       if (!$test$plusargs("sweep_combo")) combo = (combo + 13) % 32;
+      if (host_rng.chance(25)) sweep_bad_format(nsid);
     end
 
     for (int unsigned i = 0; i < commands; i++) begin
