@@ -115,6 +115,8 @@ task automatic sweep_command(int unsigned sqid, int unsigned nsid, output int un
   else opcode = pln_pkg::OPC_NVM_WRITE_ZEROES;
   void'($value$plusargs("sweep_opcode=%d", opcode));
   blocks = ns_lba4k[n] ? host_rng.range(1, 6) : host_rng.range(1, 24);
+  // the transfer limit counts data bytes only, so the largest command carries more
+  if (host_rng.chance(4)) blocks = (ns_lba4k[n] ? 32 : 256) + host_rng.chance(25);
   slba = sweep_lba;
   sweep_lba += blocks + host_rng.range(0, 3);
 
@@ -163,10 +165,11 @@ task automatic sweep_command(int unsigned sqid, int unsigned nsid, output int un
     mptr = 0;
     if (needs_mptr(nsid, pract)) begin
       longint unsigned meta;
-      meta = alloc_pages(2);
-      fill_random(meta, 8192);
-      check_pages.push_back(meta);
-      check_pages.push_back(meta + 4096);
+      int unsigned     pages;
+      pages = (blocks * ns_ms[n] + 4095) / 4096 + 1;
+      meta  = alloc_pages(pages);
+      fill_random(meta, pages * 4096);
+      for (int unsigned p = 0; p < pages; p++) check_pages.push_back(meta + p * 4096);
       mptr = meta + host_rng.range(0, 1023) * 4;
       sqe_mptr(sqe, mptr);
     end
