@@ -342,6 +342,14 @@ Tests
        command, one command at a time. Each such write must complete within
        36,784 cycles of its submission (see below), and every command must
        complete
+   * - ``ns_format_sweep``
+     - 8 rounds, each giving four namespaces a new format (512 or 4,096 data
+       bytes, metadata 0 or 8 to 64 bytes, extended or separate, PI type 0
+       to 3, first or last), then 24 random Reads, Writes, Compares and
+       Write Zeroes with random PRACT, PRCHK, tags and buffers. Some host
+       blocks and media blocks are spoiled, some commands reach the transfer
+       limit, and FMT writes with a size that is not allowed must be ignored.
+       Host memory and media are checked after every round
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -358,6 +366,13 @@ the order they were requested. A 4,104-byte block then waits at most for the
 the backend takes at 0.25 beats a cycle. We allow twice that for each of the
 two blocks, plus 4,000 cycles for the fetch, the host reads and the status.
 The slowest write took about 21,000 cycles on both builds.
+
+``ns_format_sweep`` takes ``+rounds=N`` and ``+commands=N`` (per round).
+For debugging, ``+sweep_combo=N`` fixes the format (bit 0 for 4,096-byte
+data, bits 2:1 for the PI type, bit 3 for extended LBAs, bit 4 for PI first),
+``+sweep_ms=N`` the metadata size and ``+sweep_opcode=N`` the opcode, and
+``+sweep_no_wr_err`` clears PRCHK on Writes and Compares without PRACT, so
+that no block fails its check on the way to the media.
 
 The performance tests print a line starting with ``measure:`` and fail when
 the target is missed (40 cycles beyond the host latency, and 85% of 16 bytes
