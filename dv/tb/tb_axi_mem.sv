@@ -442,13 +442,15 @@ module tb_axi_mem #(
   // FLUSH AFTER A BLOCK RESET
   // Everything still open is dropped, as the bridge does for a master that was reset.
   int unsigned flush_delay;
+  bit flush_hold;  // a test keeps flush_ack low while set
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_ack <= 1'b0;
       flush_delay = 0;
     end else if (flush_req) begin
-      if (flush_delay == 0) flush_ack <= 1'b1;
+      if (flush_hold) flush_ack <= 1'b0;
+      else if (flush_delay == 0) flush_ack <= 1'b1;
       else flush_delay--;
       if ((arvalid || awvalid) && !flush_ack) fail("AR or AW issued during the flush");
     end else begin

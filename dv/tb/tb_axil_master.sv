@@ -27,6 +27,7 @@ module tb_axil_master #(
   int unsigned delay_percent = 30;  // chance of an idle cycle before each channel
   longint unsigned cycle;
   longint unsigned w_accept_cycle;  // when both halves of the last write were taken
+  longint unsigned b_cycle;  // when the response of the last write_now was taken
 
   always @(posedge clk) cycle <= cycle + 1;
   bit    busy;
@@ -166,6 +167,7 @@ module tb_axil_master #(
       end
     end
     do @(posedge clk); while (!bvalid);
+    b_cycle = cycle;
     if (bresp != 0) $error("axil: write %h = %h got response %0d", addr, data, bresp);
     bready <= 1'b0;
   endtask

@@ -130,6 +130,7 @@ module tb_backend #(
   int unsigned write_blocks;
   int unsigned errors;
   bit abort_seen;
+  bit abort_hold;  // a test keeps abort_ack low while set
 
   initial begin
     rng = new(plusarg_int("seed", 1), 41);
@@ -495,7 +496,8 @@ module tb_backend #(
         if (!abort_present) statuses.delete();
         if (!frame_busy && !status_busy && statuses.size() == 0) begin
           drop_all();
-          if (abort_delay == 0) abort_ack <= 1'b1;
+          if (abort_hold) abort_ack <= 1'b0;
+          else if (abort_delay == 0) abort_ack <= 1'b1;
           else abort_delay--;
         end
       end else begin

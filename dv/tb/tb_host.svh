@@ -529,10 +529,7 @@ task automatic reap(int unsigned cqid);
       cover_wrap.sample(1, cqid != 0, cq_size[cqid]);
     end
   end
-  if (count != 0) begin
-    cq_db_head[cqid] = cq_head[cqid];
-    reg_write(RegDoorbell + 8 * cqid + 4, cq_head[cqid]);
-  end
+  if (count != 0) reg_write(RegDoorbell + 8 * cqid + 4, cq_head[cqid]);
 endtask
 
 // One reaper per CQ. With interrupts it waits for its vector's message and
@@ -598,6 +595,41 @@ function automatic void drain_cqe_log();
 endfunction
 
 always @(posedge clk) drain_cqe_log();
+
+// CQ HEAD AS TAKEN
+// A head doorbell counts from the edge at which its address and data have
+// both been taken, because a CQE AW before that edge cannot have seen it.
+bit          head_aw_seen;
+bit          head_w_seen;
+int unsigned head_addr;
+int unsigned head_data;
+bit    [3:0] head_strb;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    head_aw_seen = 0;
+    head_w_seen  = 0;
+  end else begin
+    if (s_bar_awvalid && s_bar_awready) begin
+      head_aw_seen = 1;
+      head_addr = s_bar_awaddr;
+    end
+    if (s_bar_wvalid && s_bar_wready) begin
+      head_w_seen = 1;
+      head_data   = s_bar_wdata;
+      head_strb   = s_bar_wstrb;
+    end
+    if (head_aw_seen && head_w_seen) begin
+      int unsigned cqid;
+      head_aw_seen = 0;
+      head_w_seen  = 0;
+      cqid = (head_addr - RegDoorbell) / 8;
+      if (head_strb == 4'hF && head_addr >= RegDoorbell && head_addr[2] && cqid < NumQ &&
+          cq_live[cqid])
+        cq_db_head[cqid] = head_data;
+    end
+  end
+end
 
 // ADMIN COMMANDS
 task automatic admin(inout sqe_t sqe, output int unsigned status, output int unsigned dw0);

@@ -36,11 +36,16 @@ module tb_msix_sink #(
   int unsigned errors;
   int unsigned ready_percent = 80;
   longint unsigned quiet_cycle = 64'hFFFF_FFFF_FFFF_FFFF;  // set by a test
+  int loose_vector = -1;  // a test that checks this vector's entries itself
+  bit flush_hold;  // a test keeps flush_ack low while set
   bit aw_pending;
 
   longint unsigned addr_queue[$];
   longint unsigned issue_queue[$];
+  longint unsigned rise_queue[$];  // the sink's own cycle at each AW rise
   longint unsigned aw_rise;
+  longint unsigned en_off_cycle;
+  bit en_off_seen;
   int unsigned data_queue[$];
   int unsigned pending_b;
   longint unsigned cycle;
@@ -66,20 +71,21 @@ module tb_msix_sink #(
   endfunction
 
   // A message is matched by its data, which the host makes unique per vector.
-  function automatic void deliver(longint unsigned addr, int unsigned data, longint unsigned issued);
+  function automatic void deliver(longint unsigned addr, int unsigned data, longint unsigned issued,
+                                  longint unsigned rise);
     int vector;
     vector = -1;
     foreach (table_data[v]) if (table_data[v] == data && table_addr[v] == addr) vector = v;
+    if (vector < 0 && loose_vector >= 0 && addr == table_addr[loose_vector]) vector = loose_vector;
     total++;
     if (vector < 0) begin
       fail($sformatf("message address %h data %h matches no vector", addr, data));
       return;
     end
-    // the mask takes effect a few cycles after its BAR write response
-    if (table_mask[vector] && cycle > mask_cycle[vector] + 4)
+    // The mask takes effect a few cycles after its BAR write response, and a
+    // message whose AW rose before that completes however long it waits.
+    if (table_mask[vector] && rise > mask_cycle[vector] + 4 && vector != loose_vector)
       fail($sformatf("message on masked vector %0d", vector));
-    if (fmask_seen && cycle > fmask_cycle + 4)
-      fail($sformatf("message on vector %0d under function mask", vector));
     count[vector]++;
     last_cycle[vector] = cycle;
     last_issue[vector] = issued;
@@ -87,7 +93,7 @@ module tb_msix_sink #(
 
   always @(posedge clk) begin
     if (!rst_n) flush_ack <= 1'b0;
-    else flush_ack <= flush_req;
+    else flush_ack <= flush_req && !flush_hold;
   end
 
   always @(posedge clk) begin
@@ -98,6 +104,7 @@ module tb_msix_sink #(
       bresp   <= 2'b00;
       addr_queue.delete();
       issue_queue.delete();
+      rise_queue.delete();
       data_queue.delete();
       pending_b = 0;
       cycle = 0;
@@ -105,6 +112,7 @@ module tb_msix_sink #(
       cycle++;
       addr_queue.delete();
       issue_queue.delete();
+      rise_queue.delete();
       data_queue.delete();
       pending_b = 0;
       bvalid <= 1'b0;
@@ -116,12 +124,23 @@ module tb_msix_sink #(
         fmask_seen  = 1;
         fmask_cycle = cycle;
       end
+      if (cfg_msix_en) en_off_seen = 0;
+      else if (!en_off_seen) begin
+        en_off_seen  = 1;
+        en_off_cycle = cycle;
+      end
       if (awvalid && !aw_pending && cycle > quiet_cycle)
         fail($sformatf("message to %h started after the controller reset began", awaddr));
-      if (awvalid && !aw_pending) aw_rise = tb.cycle;
+      // Both inputs act one cycle after they change, and an AW already
+      // driven from the old value may rise one cycle later still.
+      if (awvalid && !aw_pending) begin
+        aw_rise = tb.cycle;
+        rise_queue.push_back(cycle);
+        if (en_off_seen && cycle >= en_off_cycle + 2) fail("message with MSI-X disabled");
+        if (fmask_seen && cycle >= fmask_cycle + 2) fail("message under function mask");
+      end
       aw_pending = awvalid && !awready;
       if (awvalid && awready) begin
-        if (!cfg_msix_en) fail("message with MSI-X disabled");
         addr_queue.push_back(awaddr);
         issue_queue.push_back(aw_rise);
       end
@@ -130,7 +149,8 @@ module tb_msix_sink #(
         data_queue.push_back(wdata);
       end
       while (addr_queue.size() != 0 && data_queue.size() != 0) begin
-        deliver(addr_queue.pop_front(), data_queue.pop_front(), issue_queue.pop_front());
+        deliver(addr_queue.pop_front(), data_queue.pop_front(), issue_queue.pop_front(),
+                rise_queue.pop_front());
         pending_b++;
       end
       if (bvalid && bready) pending_b--;

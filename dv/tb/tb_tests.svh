@@ -10,6 +10,8 @@
 `include "test_arb.svh"
 `include "test_mutant_kills.svh"
 `include "test_format.svh"
+`include "test_meet.svh"
+`include "test_reset_meet.svh"
 
 // TEST SELECTION
 initial begin
@@ -62,6 +64,14 @@ initial begin
     "fetch_rr_group": test_fetch_rr_group();
     "be_flush_fields": test_be_flush_fields();
     "ns_format_sweep": test_ns_format_sweep();
+    "meet_sq_doorbell": test_meet_sq_doorbell();
+    "meet_cq_doorbell": test_meet_cq_doorbell();
+    "meet_msix_table": test_meet_msix_table();
+    "meet_msix_function": test_meet_msix_function();
+    "meet_delete_sq": test_meet_delete_sq();
+    "reset_cc_sweep": test_reset_cc_sweep();
+    "reset_rst_hold": test_reset_rst_hold();
+    "reset_shutdown_idle": test_reset_shutdown_idle();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
