@@ -76,7 +76,8 @@ byte that the host driver writes also goes to the reference model through
   ``pm_host_err_window``) answers every burst that touches it with SLVERR. A
   failing write does not change memory.
 - After ``m_axi_flush_req`` every open transaction is dropped and
-  ``m_axi_flush_ack`` is raised after a random delay.
+  ``m_axi_flush_ack`` is raised after a random delay, or held for as long as
+  a test asks.
 
 Protocol checks on every burst: AxSIZE 4, INCR, dword-aligned address, no
 4 KiB crossing, reads of at most min(MRRS, 256) bytes and writes of at most
@@ -104,9 +105,11 @@ MSI-X sink
 The sink takes messages with random ready and checks each against the
 table as the host programmed it (address and data, where the data is unique
 per vector), WSTRB 1111b, no message while MSI-X is disabled, none on a
-masked vector and none under the function mask. A mask counts from a few
-cycles after the response to its BAR write, because a message whose AW was
-already issued may complete. Messages are counted per vector, and the sink
+masked vector and none under the function mask. Each is judged at the edge
+at which the message's AW rose, because a message whose AW was already
+issued may complete. A table mask counts from a few cycles after the
+response to its BAR write, and the function mask and MSI-X Enable from two
+edges after they change. Messages are counted per vector, and the sink
 keeps the testbench cycle at which the AW of the last one rose.
 
 Backend
@@ -139,9 +142,9 @@ descriptors:
   because that field is don't care. A cancel of a command whose status
   was returned is ignored.
 - While ``be_abort_req`` is high every command is dropped, and
-  ``be_abort_ack`` rises once the wire is quiet. In half of the aborts the
-  backend first finishes the block on ``be_rd`` and offers every queued
-  status, which the controller must take and drop.
+  ``be_abort_ack`` rises once the wire is quiet, unless a test holds it. In
+  half of the aborts the backend first finishes the block on ``be_rd`` and
+  offers every queued status, which the controller must take and drop.
 - ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
   write data ready, so a test can slow the write path alone.
 
@@ -200,7 +203,7 @@ Checks
        entries and has passed the command's own entry
      - ``check_cqe``
    * - each CQE lands in the next slot with the current phase and never in a
-       full CQ (as seen by the head doorbell)
+       full CQ (as seen by the last head doorbell the block has taken)
      - ``drain_cqe_log``
    * - host pages and media blocks equal the model, except bytes the model
        marks as don't care
@@ -350,6 +353,11 @@ Tests
        blocks and media blocks are spoiled, some commands reach the transfer
        limit, and FMT writes with a size that is not allowed must be ignored.
        Host memory and media are checked after every round
+   * - ``meet_sq_doorbell``, ``meet_cq_doorbell``, ``meet_msix_table``,
+       ``meet_msix_function``, ``meet_delete_sq``
+     - requests that meet on one queue or vector, see below
+   * - ``reset_cc_sweep``, ``reset_rst_hold``, ``reset_shutdown_idle``
+     - resets that meet traffic or an early access, see below
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -378,6 +386,118 @@ The performance tests print a line starting with ``measure:`` and fail when
 the target is missed (40 cycles beyond the host latency, and 85% of 16 bytes
 a cycle). They run 200 commands in the regression and 2,000 in
 ``dv/tests_long.list`` (``+commands=2000``).
+
+Requests that meet
+------------------
+
+Where two requests reach one queue, vector or the controller state at
+about the same time, the specification either gives the outcome or leaves
+the order free. We test each such rule with a sweep of the relative timing,
+mostly one step a cycle, so that the exact collision cycle is among the
+steps.
+A BAR write counts from the edge at which both its address and its data
+have been taken, and a fetch, CQE write or message from the edge at which
+its valid is first seen. Every sweep also checks its own reach, so a change
+of latency that moves the collision out of the sweep fails the test
+rather than passing it unexercised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Test
+     - What is checked
+   * - SQ tail doorbell and a fetch of that SQ
+     - ``meet_sq_doorbell``
+     - A second doorbell is taken 0 to 47 cycles after a first one, which
+       must reach from at least 4 cycles before the first one's fetch AR to
+       2 cycles after it. No fetch reads past the tail taken before its AR
+       rose or past the end of the queue, every entry is read exactly once
+       and every command completes.
+   * - CQ head doorbell and a post to that CQ
+     - ``meet_cq_doorbell``
+     - A CQ of 3 entries is reaped 0 to 23 cycles after each post. Every
+       CQE AW finds room by the head taken before it, and a post held by a
+       full CQ goes after the doorbell. At least 5 posts must fall within
+       2 cycles of a head doorbell.
+   * - MSI-X table write or unmask and a message for that vector
+     - ``meet_msix_table``
+     - Message data is written and the vector masked 0 to 15 cycles after a
+       CQE's write response, and a masked vector is unmasked 0 to 23 cycles
+       after a CQE's AW. A message whose AW rose at
+       or before the edge the table write was taken carries the old entry,
+       and one whose AW rose after the write response carries the new one.
+       A held event is pending in the PBA and gives exactly one message on
+       unmask. A second event 0 to 31 cycles after the first still gets a
+       message when it comes after the AW of the first one's.
+   * - Function mask or MSI-X disable and a message
+     - ``meet_msix_function``
+     - Either input changes 0 to 15 cycles after a CQE's write response. No
+       message AW rises 3 or more edges after the change, a held event is
+       pending and is sent once the function is deliverable again.
+   * - CC.EN cleared and work in flight
+     - ``cc_reset_traffic``, ``reset_cc_sweep``
+     - The write of CC.EN 0 is taken 0 to 3 cycles after a fetch AR, a host
+       write AW or a message AW. No fetch, host write or message starts
+       more than 8 cycles after it, and no host transaction is open when
+       RDY falls.
+   * - Abort and the completion of its target
+     - none
+     - Abort goes to the firmware path, which completes it at once as an
+       Invalid Command Opcode.
+   * - Delete I/O SQ and that SQ's commands
+     - ``sq_delete_full``, ``shutdown_delete_sq``, ``meet_delete_sq``
+     - The doorbell of three waiting entries is taken 0 to 159 cycles after
+       the admin doorbell of the Delete, in steps of 3 cycles. Either all three complete before
+       the Delete's CQE or none ever does, and both outcomes must occur.
+   * - Two commands on overlapping LBAs or host buffers, a namespace table
+       write and commands to that namespace
+     - none
+     - The order is free. The model executes a command at submission, so
+       the tests keep such requests apart.
+
+For a table write we take the new entry to be in force from some edge
+between the one at which the write was taken and its write response, and a
+message may carry either entry in that window but never a mix of the two.
+The function mask and MSI-X Enable act one cycle after they change, and an
+AW that was already driven from the old value may rise one edge later, so
+the testbench allows two edges. We apply the 8-cycle limit of a controller
+reset to fetches as well as to CQEs, data writes and messages.
+
+Each reset is tested alone, in mid-traffic and with an access right after
+it ends:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Alone
+     - In mid-traffic
+     - Access right after
+   * - ``rst_n``
+     - ``reset_first_access``
+     - ``block_reset``, ``reset_rst_hold``
+     - ``reset_first_access``, ``block_reset``, ``reset_rst_hold``
+   * - CC.EN cleared
+     - ``enable_disable``
+     - ``cc_reset_traffic``, ``reset_cc_sweep``
+     - ``reset_first_access``, ``reset_cc_sweep``
+   * - CC.SHN 01b
+     - ``reset_shutdown_idle``
+     - ``shutdown``, ``shutdown_delete_sq``
+     - ``reset_shutdown_idle``
+
+``reset_rst_hold`` writes the admin queues, CC.EN 1 and two doorbells in
+the first cycles after ``rst_n`` rises, while the bridge, the MSI-X path and
+the backend hold their acknowledgements. RDY must stay 0 and CC must read
+back as written until all three have answered, and RDY must rise within 620
+cycles of the last answer. The new admin entries carry CID FFFFh, so a fetch
+caused by the early doorbells shows. ``reset_cc_sweep`` writes doorbells of
+the old admin and I/O queues back to back until RDY reads 0, then sets
+CC.EN at once. RDY must be 1 twenty cycles later, and a new SQ must not be
+fetched before its first doorbell. ``reset_shutdown_idle`` rings a doorbell
+as soon as SHST reads 10b and again after SHN 00b, and neither may start a
+fetch.
 
 Running
 -------
@@ -467,3 +587,7 @@ Not covered yet
   coverage from the Verilator build.
 - The DNR bit of Command Sequence Error is now specified as set, and the
   test still accepts either value.
+- A write of CC.EN 1 while RDY is still 1 during a controller reset. The
+  specification does not say whether the write acts once the reset ends.
+- Abort against the completion of its target, which waits for the error
+  unit.
