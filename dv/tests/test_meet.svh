@@ -6,16 +6,16 @@ int unsigned     meet_sq = 0;  // SQ whose fetches are checked, 0 for none
 int unsigned     meet_sq_tail;  // tail as last taken on its doorbell
 int unsigned     meet_sq_line;  // 16-byte line of the SQ the next fetch must start at
 int unsigned     meet_sq_lines;  // lines fetched
-longint unsigned meet_fetch_rise;
+longint unsigned meet_fetch_rise = 0;
 longint unsigned meet_fetch_rises[$];
 int unsigned     meet_cq = 0;  // CQ whose posts are checked, 0 for none
 int unsigned     meet_cq_head;  // head as last taken on its doorbell
 int unsigned     meet_cq_slot;  // slot the next post must use
-longint unsigned meet_post_rise;
-int unsigned     meet_posts;
-longint unsigned meet_admin_post_rise;
+longint unsigned meet_post_rise = 0;
+int unsigned     meet_posts = 0;
+longint unsigned meet_admin_post_rise = 0;
 int unsigned     meet_post_near;  // posts within 2 cycles of a head doorbell
-longint unsigned meet_cq_db_taken;
+longint unsigned meet_cq_db_taken = 0;
 longint unsigned meet_events[$];  // write responses of the CQEs of meet_cq
 int              meet_vec = -1;  // vector whose table writes are recorded
 longint unsigned meet_bar_taken;
@@ -33,11 +33,12 @@ typedef struct {
 } meet_msg_t;
 
 meet_msg_t       meet_msgs[$];
+longint unsigned meet_msix_rise_now = 0;
 longint unsigned meet_msix_rise[$];
 longint unsigned meet_msix_addr[$];
 int unsigned     meet_msix_data[$];
 
-bit meet_ar_busy, meet_aw_busy, meet_msix_busy;
+bit meet_ar_busy = 0, meet_aw_busy = 0, meet_msix_busy = 0;
 bit meet_bar_aw_seen, meet_bar_w_seen;
 int unsigned meet_bar_addr, meet_bar_data;
 bit [3:0] meet_bar_strb;
@@ -117,20 +118,30 @@ always @(posedge clk) begin
   if (m_axi_bvalid && m_axi_bready && meet_cq != 0 && m_axi_bid == {2'd3, 9'(meet_cq)})
     meet_events.push_back(cycle);
 
-  if (m_msix_awvalid && !meet_msix_busy) begin
-    meet_msix_rise.push_back(cycle);
-    meet_msix_addr.push_back(m_msix_awaddr);
-  end
-  meet_msix_busy = m_msix_awvalid && !m_msix_awready;
-  if (m_msix_wvalid && m_msix_wready) meet_msix_data.push_back(m_msix_wdata);
-  while (meet_msix_rise.size() != 0 && meet_msix_data.size() != 0)
-    meet_msgs.push_back('{meet_msix_addr.pop_front(), meet_msix_data.pop_front(),
-                          meet_msix_rise.pop_front()});
-
+  // The outputs are undefined before the first reset edge.
   if (!rst_n) begin
+    meet_msix_busy = 0;
+    meet_msix_rise.delete();
+    meet_msix_addr.delete();
+    meet_msix_data.delete();
     meet_bar_aw_seen = 0;
     meet_bar_w_seen  = 0;
   end else begin
+    if (m_msix_awvalid && !meet_msix_busy) meet_msix_rise_now = cycle;
+    meet_msix_busy = m_msix_awvalid && !m_msix_awready;
+    if (m_msix_awvalid && m_msix_awready) begin
+      meet_msix_rise.push_back(meet_msix_rise_now);
+      meet_msix_addr.push_back(m_msix_awaddr);
+    end
+    if (m_msix_wvalid && m_msix_wready) meet_msix_data.push_back(m_msix_wdata);
+    while (meet_msix_rise.size() != 0 && meet_msix_data.size() != 0) begin
+      meet_msg_t message;
+      message.addr = meet_msix_addr.pop_front();
+      message.data = meet_msix_data.pop_front();
+      message.rise = meet_msix_rise.pop_front();
+      meet_msgs.push_back(message);
+    end
+
     if (s_bar_awvalid && s_bar_awready) begin
       meet_bar_aw_seen = 1;
       meet_bar_addr = s_bar_awaddr;

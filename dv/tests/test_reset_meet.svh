@@ -3,12 +3,12 @@ localparam int unsigned MeetResetStop = 8;
 // RESET MONITOR
 // After reset_quiet_from, no fetch AR, host write AW or message AW may rise.
 longint unsigned reset_quiet_from = '1;
-int unsigned     reset_window;  // starts within the 8 cycles after the write
-longint unsigned reset_last_rise;  // last start of any of the three
-int unsigned     reset_fetches;  // fetch ARs of any SQ
-int unsigned     reset_writes;  // host write AWs
-int unsigned     reset_msgs;  // message AWs
-bit reset_ar_busy, reset_aw_busy, reset_msix_busy;
+int unsigned     reset_window = 0;  // starts within the 8 cycles after the write
+longint unsigned reset_last_rise = 0;  // last start of any of the three
+int unsigned     reset_fetches = 0;  // fetch ARs of any SQ
+int unsigned     reset_writes = 0;  // host write AWs
+int unsigned     reset_msgs = 0;  // message AWs
+bit reset_ar_busy = 0, reset_aw_busy = 0, reset_msix_busy = 0;
 
 function automatic void reset_start(string what);
   reset_last_rise = cycle;
