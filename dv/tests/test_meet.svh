@@ -14,7 +14,7 @@ int unsigned     meet_cq_slot;  // slot the next post must use
 longint unsigned meet_post_rise = 0;
 int unsigned     meet_posts = 0;
 longint unsigned meet_admin_post_rise = 0;
-int unsigned     meet_post_near;  // posts within 2 cycles of a head doorbell
+int unsigned     meet_post_near;  // posts within 3 cycles of a head doorbell
 longint unsigned meet_cq_db_taken = 0;
 longint unsigned meet_events[$];  // write responses of the CQEs of meet_cq
 int              meet_vec = -1;  // vector whose table writes are recorded
@@ -84,7 +84,7 @@ function automatic void meet_post(longint unsigned addr);
   meet_cq_slot = (slot + 1) % cq_size[meet_cq];
   meet_post_rise = cycle;
   meet_posts++;
-  if (cycle <= meet_cq_db_taken + 2 && meet_cq_db_taken <= cycle + 2) meet_post_near++;
+  if (cycle <= meet_cq_db_taken + 3 && meet_cq_db_taken <= cycle + 3) meet_post_near++;
 endfunction
 
 function automatic void meet_bar_write(int unsigned addr, int unsigned data, bit [3:0] strb);
@@ -95,7 +95,7 @@ function automatic void meet_bar_write(int unsigned addr, int unsigned data, bit
   if (meet_cq != 0 && addr == RegDoorbell + 8 * meet_cq + 4) begin
     meet_cq_head = data;
     meet_cq_db_taken = cycle;
-    if (cycle <= meet_post_rise + 2) meet_post_near++;
+    if (cycle <= meet_post_rise + 3) meet_post_near++;
   end
   entry = RegMsixTable + 16 * meet_vec;
   if (meet_vec >= 0 && (addr == entry + 8 || addr == entry + 12)) begin
@@ -285,10 +285,10 @@ task automatic test_meet_cq_doorbell();
   meet_cq = 1;
 
   submitted = 0;
-  for (int unsigned round = 0; round < 200; round++) begin
+  for (int unsigned round = 0; round < 300; round++) begin
     int unsigned gap;
     gap = round % 24;
-    while (outstanding < 6 && submitted < 400) begin
+    while (outstanding < 6 && submitted < 600) begin
       io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
       submitted++;
     end
@@ -310,9 +310,9 @@ task automatic test_meet_cq_doorbell();
     if (count != 0) meet_write(RegDoorbell + 12, cq_head[1]);
   end
   wait_idle();
-  $display("tb: %0d posts within 2 cycles of a head doorbell", meet_post_near);
-  if (meet_post_near < 5)
-    tb_fail($sformatf("only %0d posts met a head doorbell within 2 cycles", meet_post_near));
+  $display("tb: %0d posts within 3 cycles of a head doorbell", meet_post_near);
+  if (meet_post_near < 10)
+    tb_fail($sformatf("only %0d posts met a head doorbell within 3 cycles", meet_post_near));
   meet_cq = 0;
   cq_hold[1] = 0;
 endtask

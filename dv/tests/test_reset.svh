@@ -93,10 +93,6 @@ task automatic test_block_reset();
   wait_cycles(host_rng.range(100, 600));
 
   // no BAR or firmware access may be in flight across the reset
-  foreach (cq_live[q]) begin
-    cq_live[q] = 0;
-    sq_live[q] = 0;
-  end
   u_bar.lock();
   u_fw.lock();
   u_be.abort_seen = 0;
@@ -105,6 +101,13 @@ task automatic test_block_reset();
   rst_n <= 1'b0;
   wait_cycles(host_rng.range(2, 20));
   rst_n <= 1'b1;
+
+  // A CQE taken before rst_n fell may still land in the cycle after, so the
+  // queues are forgotten only now.
+  foreach (cq_live[q]) begin
+    cq_live[q] = 0;
+    sq_live[q] = 0;
+  end
   u_bar.busy = 0;
   u_fw.busy  = 0;
   reg_read(RegCsts, value);

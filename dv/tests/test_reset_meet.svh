@@ -172,10 +172,6 @@ task automatic test_reset_rst_hold();
   start_traffic(2, 40, 0);
   wait_cycles(host_rng.range(100, 400));
 
-  foreach (cq_live[q]) begin
-    cq_live[q] = 0;
-    sq_live[q] = 0;
-  end
   u_bar.lock();
   u_fw.lock();
   u_mem.flush_hold = 1;
@@ -186,6 +182,13 @@ task automatic test_reset_rst_hold();
   rst_n <= 1'b0;
   wait_cycles(host_rng.range(2, 10));
   rst_n <= 1'b1;
+
+  // A CQE taken before rst_n fell may still land in the cycle after, so the
+  // queues are forgotten only now.
+  foreach (cq_live[q]) begin
+    cq_live[q] = 0;
+    sq_live[q] = 0;
+  end
 
   // admin queues and the enable, starting in the first cycle after the reset
   sq_base[0] = alloc_pages(1);
