@@ -418,8 +418,8 @@ rather than passing it unexercised.
      - ``meet_cq_doorbell``
      - A CQ of 3 entries is reaped 0 to 23 cycles after each post. Every
        CQE AW finds room by the head taken before it, and a post held by a
-       full CQ goes after the doorbell. At least 5 posts must fall within
-       2 cycles of a head doorbell.
+       full CQ goes after the doorbell. At least 10 posts must fall within
+       3 cycles of a head doorbell.
    * - MSI-X table write or unmask and a message for that vector
      - ``meet_msix_table``
      - Message data is written and the vector masked 0 to 15 cycles after a
