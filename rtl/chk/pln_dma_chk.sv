@@ -67,8 +67,16 @@ module pln_dma_chk
     input logic              wr_need_next,
     input logic              wr_desc_valid,
     input logic              wr_desc_pop,
-    input logic [DataW+17:0] wr_desc,  // the head descriptor
-    input logic [       2:0] wr_aw_credit
+    input logic [DataW+17:0] wr_desc,        // the head descriptor
+    input logic [       2:0] wr_aw_credit,
+    input logic [       7:0] wr_beat,
+    input logic              wr_first,
+    input logic              wr_last,
+    input logic [       3:0] wr_lane_lo,
+    input logic [       4:0] wr_lane_hi,
+    input logic [       3:0] wr_sp,
+    input logic [       3:0] wr_shift,
+    input logic [ StrbW-1:0] wr_next_lanes
 );
 
   default clocking cb @(posedge clk);
@@ -220,6 +228,25 @@ module pln_dma_chk
   a_wr_aw_credit :
   assert property (wr_aw_credit <= 3'd5);
 
+  // W BEAT FLAGS
+  // The registered flags, lanes and rotation must match the head and beat.
+  logic [3:0] d_lo;
+  logic [3:0] d_hend;
+  logic [7:0] d_len;
+
+  assign {d_lo, d_hend, d_len} = wr_desc[16:1];
+
+  a_wr_first :
+  assert property (wr_desc_valid |-> wr_first == (wr_beat == 8'd0));
+  a_wr_last :
+  assert property (wr_desc_valid |-> wr_last == (wr_beat == d_len));
+  a_wr_lanes :
+  assert property (wr_desc_valid |-> wr_lane_lo == (wr_first ? d_lo : 4'd0) &&
+                   wr_lane_hi == ((wr_last && d_hend != 4'd0) ? {1'b0, d_hend} : 5'd16));
+  a_wr_shift :
+  assert property (wr_desc_valid |-> wr_shift == 4'(wr_sp - wr_lane_lo) &&
+                   wr_next_lanes == ((wr_sp >= wr_lane_lo) ? ~(StrbW'('1) >> wr_shift) : '0));
+
 endmodule
 
 bind pln_dma pln_dma_chk u_pln_dma_chk (
@@ -287,5 +314,13 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .wr_desc_valid(u_wr.desc_valid),
     .wr_desc_pop  (u_wr.desc_pop),
     .wr_desc      (u_wr.desc_out),
-    .wr_aw_credit (u_wr.aw_credit)
+    .wr_aw_credit (u_wr.aw_credit),
+    .wr_beat      (u_wr.beat),
+    .wr_first     (u_wr.first),
+    .wr_last      (u_wr.last),
+    .wr_lane_lo   (u_wr.lane_lo),
+    .wr_lane_hi   (u_wr.lane_hi),
+    .wr_sp        (u_wr.sp),
+    .wr_shift     (u_wr.shift),
+    .wr_next_lanes(u_wr.next_lanes)
 );

@@ -203,7 +203,10 @@ module pln_dma_wr
   logic [DescW-1:0] desc_out;
   logic             d_cqe;
   logic [DataW-1:0] d_data;
+  // The first lane is taken from the FIFO as the head loads.
+  // verilator lint_off UNUSEDSIGNAL
   logic [      3:0] d_lo;
+  // verilator lint_on UNUSEDSIGNAL
   logic [      3:0] d_hend;
   logic [      7:0] d_len;
   logic             d_blk_end;
@@ -266,6 +269,14 @@ module pln_dma_wr
   logic             last;
   logic [      3:0] lane_lo;
   logic [      4:0] lane_hi;
+  logic             head_load;
+  logic             next_last;
+  logic [      3:0] next_lo;
+  logic [      4:0] next_hi;
+  logic [      3:0] q_lo;
+  logic [      3:0] q_hend;
+  logic [      7:0] q_len;
+  logic [      3:0] sp_next;
   logic [      4:0] nbytes;
   logic [      3:0] sp;  // stream lane of the next unused byte in cur
   logic             cur_valid;
@@ -284,10 +295,6 @@ module pln_dma_wr
   logic             refill;
   logic             broken;
 
-  assign first = (beat == 8'd0);
-  assign last = (beat == d_len);
-  assign lane_lo = first ? d_lo : 4'd0;
-  assign lane_hi = (last && (d_hend != 4'd0)) ? {1'b0, d_hend} : 5'd16;
   assign nbytes = lane_hi - {1'b0, lane_lo};
   assign sum = {1'b0, sp} + nbytes;
   assign need_next = (sum > 5'd16);
@@ -322,29 +329,63 @@ module pln_dma_wr
     end
   end
 
+  // NEXT BEAT FLAGS
+  // The flags and lanes of the coming beat are registered beside beat, so the
+  // realignment below starts from flops. A new head always starts at beat 0.
+  assign head_load = !desc_valid || desc_pop;
+  assign {q_lo, q_hend, q_len} = queue_out[16:1];
+
+  always_comb begin
+    next_last = last;
+    next_lo   = lane_lo;
+    next_hi   = lane_hi;
+    if (head_load) begin
+      next_last = (q_len == 8'd0);
+      next_lo   = q_lo;
+      next_hi   = (next_last && (q_hend != 4'd0)) ? {1'b0, q_hend} : 5'd16;
+    end else if (fire) begin
+      next_last = (beat + 1'b1 == d_len);
+      next_lo   = 4'd0;
+      next_hi   = (next_last && (d_hend != 4'd0)) ? {1'b0, d_hend} : 5'd16;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) first <= 1'b1;
+    else if (fire) first <= 1'b0;
+    last    <= next_last;
+    lane_lo <= next_lo;
+    lane_hi <= next_hi;
+  end
+
   // STREAM REALIGNMENT
   // The output lane h takes stream byte h + sp - lane_lo of the window
-  // {next, cur}; when sp < lane_lo every byte comes from cur.
+  // {next, cur}; when sp < lane_lo every byte comes from cur. The rotation
+  // and the lanes taken from next are registered from the next sp and lane_lo.
   logic [      3:0] shift;
-  logic             from_next;
+  logic [      3:0] shift_next;
+  logic [StrbW-1:0] next_lanes;  // lanes taken from hw_data
   logic [DataW-1:0] rot_cur;
   logic [DataW-1:0] rot_next;
-  logic [StrbW-1:0] low_lanes;
   logic [StrbW-1:0] strb;
   logic [DataW-1:0] aligned;
   logic [   WW-1:0] w_in;
   logic [   WW-1:0] w_out;
 
-  assign shift = sp - lane_lo;
-  assign from_next = (sp >= lane_lo);
+  assign shift_next = sp_next - next_lo;
+
+  always_ff @(posedge clk) begin
+    shift      <= shift_next;
+    next_lanes <= (sp_next >= next_lo) ? ~(StrbW'('1) >> shift_next) : '0;
+  end
+
   assign rot_cur = (cur >> {shift, 3'd0}) | (cur << {~shift + 4'd1, 3'd0});
   assign rot_next = (hw_data >> {shift, 3'd0}) | (hw_data << {~shift + 4'd1, 3'd0});
-  assign low_lanes = StrbW'('1) >> shift;
   assign strb = (StrbW'('1) << lane_lo) & ~(StrbW'('1) << lane_hi);
 
   always_comb begin
     for (int b = 0; b < StrbW; b++) begin
-      aligned[b*8+:8] = (from_next && !low_lanes[b]) ? rot_next[b*8+:8] : rot_cur[b*8+:8];
+      aligned[b*8+:8] = next_lanes[b] ? rot_next[b*8+:8] : rot_cur[b*8+:8];
     end
   end
 
@@ -373,17 +414,21 @@ module pln_dma_wr
   assign refill = hw_valid && !init && !pop_next && (!cur_valid || cur_done);
   assign hw_ready = pop_next || refill;
 
+  always_comb begin
+    sp_next = sp;
+    if (pop_next) sp_next = blk_end ? 4'd0 : sum[3:0];
+    else if (cur_done) sp_next = '0;
+    else if (fire_data && !d_cqe) sp_next = sum[3:0];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
       cur_valid <= 1'b0;
       sp        <= '0;
-    end else if (pop_next) begin
-      cur_valid <= !blk_end;
-      sp        <= blk_end ? 4'd0 : sum[3:0];
     end else begin
-      if (cur_done) sp <= '0;
-      else if (fire_data && !d_cqe) sp <= sum[3:0];
-      if (refill) cur_valid <= 1'b1;
+      sp <= sp_next;
+      if (pop_next) cur_valid <= !blk_end;
+      else if (refill) cur_valid <= 1'b1;
       else if (cur_done) cur_valid <= 1'b0;
     end
   end
