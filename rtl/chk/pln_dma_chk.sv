@@ -324,3 +324,63 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .wr_shift     (u_wr.shift),
     .wr_next_lanes(u_wr.next_lanes)
 );
+
+// Return slice of the read realigner.
+module pln_dma_rd_align_chk
+  import pln_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             init,
+    input logic             ret_valid,
+    input logic             ret_ready,
+    input logic [ChanW-1:0] ret_chan,
+    input logic [DataW-1:0] ret_data,
+    input logic [      3:0] ret_lo,
+    input logic [      4:0] ret_bytes,
+    input logic             ret_blk_end,
+    input logic             ret_err,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [ChanW-1:0] in_chan,
+    input logic [DataW-1:0] in_data,
+    input logic [      4:0] in_bytes,
+    input logic             in_blk_end,
+    input logic             in_err,
+    input logic             head_load,
+    input logic [      3:0] next_lo,
+    input logic [      3:0] cur_cnt,
+    input logic [      3:0] rot,
+    input logic [      3:0] carry_cnt  [NumChan]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || init);
+
+  // HANDSHAKE
+  a_ret_known :
+  assert property (ret_valid && ret_ready |-> !$isunknown(
+      {ret_chan, ret_data, ret_lo, ret_bytes, ret_blk_end, ret_err}
+  ));
+  a_head_stable :
+  assert property (in_valid && !in_ready |=> in_valid && $stable(
+      {in_chan, in_data, in_bytes, in_blk_end, in_err}
+  ));
+
+  // REGISTERED ROTATION
+  // The head keeps no first lane, so a copy is kept here.
+  logic [3:0] head_lo;
+
+  always_ff @(posedge clk) begin
+    if (head_load) head_lo <= next_lo;
+  end
+
+  a_head_cnt :
+  assert property (in_valid |-> cur_cnt == carry_cnt[in_chan]);
+  a_head_rot :
+  assert property (in_valid |-> rot == 4'(head_lo - cur_cnt));
+
+endmodule
+
+bind pln_dma_rd_align pln_dma_rd_align_chk u_pln_dma_rd_align_chk (.*);

@@ -171,62 +171,29 @@ module pln_dma
       .idle          (rd_track_idle)
   );
 
-  // RETURN SLICE
-  // Data returns pass a register slice, so the return FIFO read and the
-  // realigner's shift are in different cycles.
-  localparam int unsigned SliceW = ChanW + DataW + 4 + 5 + 3;
-
-  logic              slice_valid;
-  logic              slice_ready;
-  logic [SliceW-1:0] slice_data;
-  logic [ ChanW-1:0] slice_chan;
-  logic [ DataW-1:0] slice_beat;
-  logic [       3:0] slice_lo;
-  logic [       4:0] slice_bytes;
-  logic              slice_req_end;
-  logic              slice_blk_end;
-  logic              slice_err;
-
-  pln_skid #(
-      .Width(SliceW)
-  ) u_dv_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (init),
-      .in_valid (dv_valid),
-      .in_ready (dv_ready),
-      .in_data  ({dv_chan, dv_data, dv_lo, dv_bytes, dv_req_end, dv_blk_end, dv_err}),
-      .out_valid(slice_valid),
-      .out_ready(slice_ready),
-      .out_data (slice_data)
-  );
-
-  assign {slice_chan, slice_beat, slice_lo, slice_bytes, slice_req_end, slice_blk_end, slice_err} =
-      slice_data;
-
   // READ REALIGNMENT
   logic rd_align_idle;
 
   pln_dma_rd_align u_rd_align (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init      (init),
-      .in_valid  (slice_valid),
-      .in_ready  (slice_ready),
-      .in_chan   (slice_chan),
-      .in_data   (slice_beat),
-      .in_lo     (slice_lo),
-      .in_bytes  (slice_bytes),
-      .in_req_end(slice_req_end),
-      .in_blk_end(slice_blk_end),
-      .in_err    (slice_err),
-      .dw_valid  (stage_if.dw_valid),
-      .dw_ready  (stage_if.dw_ready),
-      .dw_chan   (stage_if.dw_chan),
-      .dw_data   (stage_if.dw_data),
-      .dw_last   (stage_if.dw_last),
-      .dw_err    (stage_if.dw_err),
-      .idle      (rd_align_idle)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init       (init),
+      .ret_valid  (dv_valid),
+      .ret_ready  (dv_ready),
+      .ret_chan   (dv_chan),
+      .ret_data   (dv_data),
+      .ret_lo     (dv_lo),
+      .ret_bytes  (dv_bytes),
+      .ret_req_end(dv_req_end),
+      .ret_blk_end(dv_blk_end),
+      .ret_err    (dv_err),
+      .dw_valid   (stage_if.dw_valid),
+      .dw_ready   (stage_if.dw_ready),
+      .dw_chan    (stage_if.dw_chan),
+      .dw_data    (stage_if.dw_data),
+      .dw_last    (stage_if.dw_last),
+      .dw_err     (stage_if.dw_err),
+      .idle       (rd_align_idle)
   );
 
   // WRITES
@@ -330,8 +297,7 @@ module pln_dma
     if (!rst_n) begin
       ctrl_if.dma_idle <= 1'b1;
     end else begin
-      ctrl_if.dma_idle <= rd_issue_idle && rd_track_idle && !slice_valid && rd_align_idle && wr_idle &&
-          b_idle;
+      ctrl_if.dma_idle <= rd_issue_idle && rd_track_idle && rd_align_idle && wr_idle && b_idle;
     end
   end
 
