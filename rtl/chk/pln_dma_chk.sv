@@ -384,3 +384,28 @@ module pln_dma_rd_align_chk
 endmodule
 
 bind pln_dma_rd_align pln_dma_rd_align_chk u_pln_dma_rd_align_chk (.*);
+
+// Registered last-chunk flags of the read split engine.
+module pln_dma_rd_issue_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init,
+    input logic        busy,
+    input logic [12:0] pos,
+    input logic [12:0] end_pos,
+    input logic        last_small,
+    input logic        last_large
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || init);
+
+  a_last_small :
+  assert property (busy |-> last_small == ({1'b0, end_pos} <= {({1'b0, pos[12:7]} + 7'd1), 7'd0}));
+  a_last_large :
+  assert property (busy |-> last_large == ({1'b0, end_pos} <= {({1'b0, pos[12:8]} + 6'd1), 8'd0}));
+
+endmodule
+
+bind pln_dma_rd_issue pln_dma_rd_issue_chk u_pln_dma_rd_issue_chk (.*);

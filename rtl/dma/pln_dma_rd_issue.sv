@@ -76,6 +76,14 @@ module pln_dma_rd_issue
   logic [    PosW-1:0] chunk_end;
   logic [         3:0] len_beats;
   logic                chunk_last;
+  logic                last_small;  // the next chunk ends the request at a 128-byte limit
+  logic                last_large;  // the same at a 256-byte limit
+  logic                frd_last_small;
+  logic                frd_last_large;
+  logic                xrd_last_small;
+  logic                xrd_last_large;
+  logic                next_last_small;
+  logic                next_last_large;
   logic                issue;
 
   // AR SLICE
@@ -141,9 +149,31 @@ module pln_dma_rd_issue
     else boundary = {({1'b0, pos[PosW-1:8]} + 6'd1), 8'd0};
   end
 
-  assign chunk_last = ({1'b0, end_pos} <= boundary);
-  assign chunk_end  = chunk_last ? end_pos : boundary[PosW-1:0];
-  assign len_beats  = 4'((chunk_end[7:0] - 8'd1) >> 4) - pos[7:4];
+  assign chunk_last = mrrs_small ? last_small : last_large;
+  assign chunk_end = chunk_last ? end_pos : boundary[PosW-1:0];
+  assign len_beats = 4'((chunk_end[7:0] - 8'd1) >> 4) - pos[7:4];
+
+  // LAST CHUNK
+  // Whether the next chunk ends the request is registered for both limits,
+  // so frd_ready and xrd_ready do not wait for the position compare. At the
+  // load it comes from each client ahead of the arbitration, and at an issue
+  // from the boundary that becomes the new position.
+  assign frd_last_small = (PosW'(frd_addr[6:0]) + frd_bytes) <= 13'd128;
+  assign frd_last_large = (PosW'(frd_addr[7:0]) + frd_bytes) <= 13'd256;
+  assign xrd_last_small = (PosW'(xrd_addr[6:0]) + xrd_bytes) <= 13'd128;
+  assign xrd_last_large = (PosW'(xrd_addr[7:0]) + xrd_bytes) <= 13'd256;
+  assign next_last_small = ({2'b0, end_pos} <= {({1'b0, boundary[PosW:7]} + 8'd1), 7'd0});
+  assign next_last_large = ({2'b0, end_pos} <= {({1'b0, boundary[PosW:8]} + 7'd1), 8'd0});
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      last_small <= arb_idx ? xrd_last_small : frd_last_small;
+      last_large <= arb_idx ? xrd_last_large : frd_last_large;
+    end else if (issue) begin
+      last_small <= next_last_small;
+      last_large <= next_last_large;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
