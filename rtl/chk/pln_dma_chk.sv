@@ -75,7 +75,8 @@ module pln_dma_chk
     input logic [       3:0] wr_lane_lo,
     input logic [       4:0] wr_lane_hi,
     input logic [       3:0] wr_sp,
-    input logic [       3:0] wr_shift,
+    input logic [      15:0] wr_hi_sel,
+    input logic [      15:0] wr_lo_sel,
     input logic [ StrbW-1:0] wr_next_lanes
 );
 
@@ -243,8 +244,13 @@ module pln_dma_chk
   a_wr_lanes :
   assert property (wr_desc_valid |-> wr_lane_lo == (wr_first ? d_lo : 4'd0) &&
                    wr_lane_hi == ((wr_last && d_hend != 4'd0) ? {1'b0, d_hend} : 5'd16));
+  logic [3:0] wr_shift;
+
+  assign wr_shift = wr_sp - wr_lane_lo;
+
   a_wr_shift :
-  assert property (wr_desc_valid |-> wr_shift == 4'(wr_sp - wr_lane_lo) &&
+  assert property (wr_desc_valid |-> wr_hi_sel == {4{4'b1 << wr_shift[3:2]}} &&
+                   wr_lo_sel == {4{4'b1 << wr_shift[1:0]}} &&
                    wr_next_lanes == ((wr_sp >= wr_lane_lo) ? ~(StrbW'('1) >> wr_shift) : '0));
 
 endmodule
@@ -321,7 +327,8 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .wr_lane_lo   (u_wr.lane_lo),
     .wr_lane_hi   (u_wr.lane_hi),
     .wr_sp        (u_wr.sp),
-    .wr_shift     (u_wr.shift),
+    .wr_hi_sel    (u_wr.hi_sel),
+    .wr_lo_sel    (u_wr.lo_sel),
     .wr_next_lanes(u_wr.next_lanes)
 );
 

@@ -56,6 +56,7 @@ module pln_dma_wr
   localparam int unsigned DescW = 1 + DataW + 4 + 4 + 8 + 1;
   localparam int unsigned DescDepth = 4;
   localparam int unsigned WW = DataW + StrbW + 1;
+  localparam int unsigned Groups = StrbW / 4;
 
   // SPLIT ENGINE STATE
   logic                busy;
@@ -362,25 +363,57 @@ module pln_dma_wr
   // The output lane h takes stream byte h + sp - lane_lo of the window
   // {next, cur}; when sp < lane_lo every byte comes from cur. The rotation
   // and the lanes taken from next are registered from the next sp and lane_lo.
-  logic [      3:0] shift;
-  logic [      3:0] shift_next;
-  logic [StrbW-1:0] next_lanes;  // lanes taken from hw_data
-  logic [DataW-1:0] rot_cur;
-  logic [DataW-1:0] rot_next;
-  logic [StrbW-1:0] strb;
-  logic [DataW-1:0] aligned;
-  logic [   WW-1:0] w_in;
-  logic [   WW-1:0] w_out;
+  logic [       3:0]      shift_next;
+  logic [       3:0]      hi_next;
+  logic [       3:0]      lo_next;
+  logic [Groups-1:0][3:0] hi_sel;  // one-hot, rotation by 4 lanes
+  logic [Groups-1:0][3:0] lo_sel;  // one-hot, rotation by 1 lane
+  logic [ StrbW-1:0]      next_lanes;  // lanes taken from hw_data
+  logic [ DataW-1:0]      mid_cur;
+  logic [ DataW-1:0]      mid_next;
+  logic [ DataW-1:0]      rot_cur;
+  logic [ DataW-1:0]      rot_next;
+  logic [ StrbW-1:0]      strb;
+  logic [ DataW-1:0]      aligned;
+  logic [    WW-1:0]      w_in;
+  logic [    WW-1:0]      w_out;
 
   assign shift_next = sp_next - next_lo;
+  assign hi_next = 4'b1 << shift_next[3:2];
+  assign lo_next = 4'b1 << shift_next[1:0];
 
+  // The rotation is kept as one-hot selects of two rotators in a row, with
+  // a copy for every four output lanes. A single 4-bit register drove over
+  // 250 select pins and the buffer tree and decode behind it missed the clock.
   always_ff @(posedge clk) begin
-    shift      <= shift_next;
+    hi_sel     <= {Groups{hi_next}};
+    lo_sel     <= {Groups{lo_next}};
     next_lanes <= (sp_next >= next_lo) ? ~(StrbW'('1) >> shift_next) : '0;
   end
 
-  assign rot_cur = (cur >> {shift, 3'd0}) | (cur << {~shift + 4'd1, 3'd0});
-  assign rot_next = (hw_data >> {shift, 3'd0}) | (hw_data << {~shift + 4'd1, 3'd0});
+  // ROTATORS
+  always_comb begin
+    mid_cur  = '0;
+    mid_next = '0;
+    for (int b = 0; b < StrbW; b++) begin
+      for (int i = 0; i < 4; i++) begin
+        mid_cur[b*8+:8] |= {8{hi_sel[b/4][i]}} & cur[((b+4*i)%StrbW)*8+:8];
+        mid_next[b*8+:8] |= {8{hi_sel[b/4][i]}} & hw_data[((b+4*i)%StrbW)*8+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    rot_cur  = '0;
+    rot_next = '0;
+    for (int b = 0; b < StrbW; b++) begin
+      for (int i = 0; i < 4; i++) begin
+        rot_cur[b*8+:8] |= {8{lo_sel[b/4][i]}} & mid_cur[((b+i)%StrbW)*8+:8];
+        rot_next[b*8+:8] |= {8{lo_sel[b/4][i]}} & mid_next[((b+i)%StrbW)*8+:8];
+      end
+    end
+  end
+
   assign strb = (StrbW'('1) << lane_lo) & ~(StrbW'('1) << lane_hi);
 
   always_comb begin
