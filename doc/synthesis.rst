@@ -8,12 +8,13 @@ one of the platform's SRAM or register file macros. ``make synth`` runs both
 builds and leaves the netlists and reports in ``build/syn/large`` and
 ``build/syn/small``. The commands and settings live in ``tools/``.
 
-Every figure below was measured by ``make synth`` on commit ``3828a85``.
+Every figure below was measured by ``make synth`` on commit ``da3e7af``.
 Synthesis gives the same netlist for the same sources, but an edit in one
-unit moves the slack of paths in units that did not change. Across the edits
-listed under "Timing changes" the write realignment of ``pln_dma`` moved
-between 82 ps and -43 ps in the large build with its RTL untouched, so the
-worst paths of two runs of nearly the same RTL are often different paths.
+unit moves the slack of paths in units that did not change. While the
+``pln_dma`` changes listed under "Timing changes" were made, the worst path
+of ``pln_queue`` measured 39 ps, 40 ps and -55 ps in the large build with
+its RTL untouched, so the worst paths of two runs of nearly the same RTL are
+often different paths.
 
 Setup
 -----
@@ -71,61 +72,61 @@ Area
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 7,592
-     - 34.5%
+     - 7,565
+     - 34.3%
      - 788
-     - 8,684
+     - 8,681
      - 788
    * - ``pln_dma``
-     - 3,483
-     - 15.8%
+     - 3,518
+     - 16.0%
      - 0
-     - 3,535
+     - 3,550
      - 0
    * - ``pln_queue``
-     - 2,108
-     - 9.6%
+     - 2,099
+     - 9.5%
      - 0
-     - 2,291
+     - 2,287
      - 1,483
    * - ``pln_stage``
-     - 2,010
+     - 2,012
      - 9.1%
      - 11,008
-     - 2,004
+     - 2,016
      - 11,008
    * - ``pln_ctx``
-     - 1,732
+     - 1,735
      - 7.9%
      - 3,035
-     - 1,693
+     - 1,690
      - 16,321
    * - ``pln_decode``
-     - 1,144
+     - 1,148
      - 5.2%
      - 0
-     - 1,196
+     - 1,203
      - 0
    * - ``pln_cpl``
-     - 950
+     - 948
      - 4.3%
      - 3,956
-     - 1,809
+     - 1,806
      - 3,956
    * - ``pln_intr``
-     - 801
+     - 800
      - 3.6%
      - 0
-     - 1,251
+     - 1,253
      - 742
    * - ``pln_pi`` without the engine
-     - 522
+     - 520
      - 2.4%
      - 0
-     - 523
+     - 520
      - 0
    * - ``pln_pi_engine``
-     - 422
+     - 426
      - 1.9%
      - 0
      - 426
@@ -137,22 +138,22 @@ Area
      - 382
      - 0
    * - ``pln_fetch``
-     - 342
+     - 341
      - 1.5%
      - 989
      - 508
      - 989
    * - ``pln_mbox``
-     - 301
+     - 308
      - 1.4%
      - 0
-     - 969
+     - 973
      - 0
    * - ``pln_bar``
-     - 174
+     - 170
      - 0.8%
      - 0
-     - 175
+     - 174
      - 0
    * - ``pln_ctrl``
      - 73
@@ -164,13 +165,13 @@ Area
      - 3
      - 0.0%
      - 0
-     - 5
+     - 6
      - 0
    * - Total
-     - 22,038
+     - 22,046
      - 100%
      - 19,775
-     - 25,524
+     - 25,549
      - 35,286
 
 .. list-table:: Area budgets, measured by ``make synth``
@@ -203,7 +204,7 @@ Timing
 ------
 
 Both builds meet 533 MHz by the layout estimate. At an ideal clock the small
-build meets it and the large build misses it by 43 ps.
+build meets it and the large build misses it by 55 ps, in ``pln_queue``.
 
 .. list-table:: Worst setup slack at 1,876 ps, measured by ``make synth``
    :header-rows: 1
@@ -212,30 +213,24 @@ build meets it and the large build misses it by 43 ps.
      - Layout estimate
      - Ideal clock
    * - Large
-     - 24.1 ps
-     - -43.1 ps
+     - 19.5 ps
+     - -54.7 ps
    * - Small
-     - 16.5 ps
-     - 49.2 ps
+     - 2.3 ps
+     - 57.9 ps
 
-The worst path of the layout estimate runs in ``pln_dma`` from the data
-return slice (``u_dv_skid``) through the read realignment to its output slice
-(``u_rd_align.u_out_skid``) in the large build. In the small build it runs
-from the controller state in ``pln_ctrl`` to the issue counter of one
-``pln_xfer`` channel.
+In both builds the worst path of the layout estimate runs from the
+controller state in ``pln_ctrl`` to the page increment of the read split
+engine in ``pln_dma`` (``u_rd_issue.page_low_inc``). The path passes the
+arbitration, which ``halt`` and ``init_req`` reach, and then the carry chain
+of a single increment, so synthesis has moved the increments of the two
+clients behind their multiplexer.
 
-At an ideal clock the ten worst endpoints of both builds are in ``pln_dma``,
-behind its two realignments. Each computes a byte rotation in the cycle that
-uses it and drives it onto the select lines of 128-bit rotators, whose nets
-fan out to more than 120 pins.
-
-- In the large build they are bits of the W slice (``u_wr.u_w_skid``). The
-  beat counter gives the first and last beat, these set the first lane, and
-  the stream position less the first lane is the rotation.
-- In the small build eight are bits of the read realignment's output slice.
-  The rotation is the first lane of the returned beat in ``u_dv_skid`` less
-  the carry count of its channel. The other two are bits of the write
-  realignment's stream register (``u_wr.cur``).
+At an ideal clock the ten worst endpoints of the large build are all flags
+of ``sq_pend`` in ``pln_queue``, reached from the CQ credit of the P3 claim.
+In the small build six are bits of the write queue data and the metadata
+size in ``pln_xfer``, and four are the registered lanes that the W stage of
+``pln_dma`` takes from the host stream (``u_wr.next_lanes``).
 
 .. list-table:: Ten worst paths at an ideal clock, measured by ``make synth``
    :header-rows: 1
@@ -246,79 +241,80 @@ fan out to more than 120 pins.
      - Large endpoint
      - Depth
      - Slack
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[3]``
-     - 21
-     - 49 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[104]``
-     - 18
-     - -43 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[4]``
-     - 21
-     - 60 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[90]``
-     - 18
-     - -37 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[7]``
-     - 21
-     - 60 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[94]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[8]``
-     - 21
-     - 60 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[89]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[2]``
-     - 21
-     - 63 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[97]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[5]``
-     - 21
-     - 63 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[99]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[6]``
-     - 21
-     - 63 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[100]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_rd_align.u_out_skid.main_data[9]``
-     - 21
-     - 63 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[101]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_wr.cur[0]``
-     - 21
-     - 84 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[103]``
-     - 18
-     - -31 ps
-   * - ``u_dma/u_wr.cur[1]``
-     - 21
-     - 84 ps
-     - ``u_dma/u_wr.u_w_skid.main_data[98]``
-     - 18
-     - -31 ps
+   * - ``u_xfer/wq_data[3]``
+     - 25
+     - 58 ps
+     - ``u_queue/sq_pend[0]``
+     - 33
+     - -55 ps
+   * - ``u_xfer/u_bind.meta_high[19]``
+     - 25
+     - 70 ps
+     - ``u_queue/sq_pend[2]``
+     - 33
+     - -55 ps
+   * - ``u_xfer/u_bind.meta_high[18]``
+     - 25
+     - 76 ps
+     - ``u_queue/sq_pend[6]``
+     - 33
+     - -55 ps
+   * - ``u_xfer/wq_data[10]``
+     - 23
+     - 95 ps
+     - ``u_queue/sq_pend[9]``
+     - 33
+     - -55 ps
+   * - ``u_xfer/wq_data[11]``
+     - 23
+     - 96 ps
+     - ``u_queue/sq_pend[12]``
+     - 33
+     - -55 ps
+   * - ``u_xfer/wq_data[12]``
+     - 23
+     - 98 ps
+     - ``u_queue/sq_pend[15]``
+     - 33
+     - -55 ps
+   * - ``u_dma/u_wr.next_lanes[1]``
+     - 24
+     - 104 ps
+     - ``u_queue/sq_pend[16]``
+     - 33
+     - -55 ps
+   * - ``u_dma/u_wr.next_lanes[2]``
+     - 24
+     - 104 ps
+     - ``u_queue/sq_pend[21]``
+     - 33
+     - -55 ps
+   * - ``u_dma/u_wr.next_lanes[3]``
+     - 24
+     - 104 ps
+     - ``u_queue/sq_pend[22]``
+     - 33
+     - -55 ps
+   * - ``u_dma/u_wr.next_lanes[5]``
+     - 24
+     - 106 ps
+     - ``u_queue/sq_pend[24]``
+     - 33
+     - -55 ps
 
 Depth counts the cells after the launching register or port.
 
-The protection engine meets the clock with 518 ps (small) and 326 ps (large)
+The protection engine meets the clock with 507 ps (small) and 424 ps (large)
 to spare.
 
 Paths near the clock
 --------------------
 
 The table lists every unit whose worst path at an ideal clock has less than
-100 ps to spare in either build. Only the large build's ``pln_dma`` misses,
+100 ps to spare in either build. Only the large build's ``pln_queue`` misses,
 and the layout estimate meets all of them, so they are paths to watch after
-layout rather than firm failures.
+layout rather than firm failures. ``pln_dma`` has 131 ps (large) and 104 ps
+(small) to spare and has left the table.
 
 .. list-table:: Worst path into each unit at an ideal clock
    :header-rows: 1
@@ -328,45 +324,26 @@ layout rather than firm failures.
      - Small
      - Path in the large build (start to end, cells)
      - Construct
-   * - ``pln_dma``
-     - -43 ps
-     - 49 ps
-     - ``u_wr.beat`` to ``u_wr.u_w_skid.main_data``, 18
-     - The write realignment described above. Registering the first and
-       last flags and the first lane of the next beat beside the counter
-       would take the rotation off the counter.
    * - ``pln_queue``
-     - 28 ps
-     - 102 ps
-     - ``c_credit`` to ``credit``, 30
+     - -55 ps
+     - 116 ps
+     - ``c_credit`` to ``sq_pend``, 33
      - In P3 a claim takes the least of its request, the entries available,
-       the entries to the ring's end and the CQ credit, and the credit less
-       that size is written back to the CQ's credit flops in the same cycle.
+       the entries to the ring's end and the CQ credit, and whether the SQ
+       is still behind its tail after that claim is written to its
+       ``sq_pend`` flag in the same cycle.
    * - ``pln_xfer``
-     - 65 ps
-     - 123 ps
-     - ``g_chan[1].u_chan.rsv_cnt`` to ``g_chan[5].u_chan.iss_cnt``, 32
-     - The scheduler's pick works on registered requests, but the take still
-       checks each channel's live request, built from its counters, and
-       feeds the counters of the taken channel.
-   * - ``pln_pi``
-     - 73 ps
-     - 151 ps
-     - ``u_dma/u_wr.beat`` to ``u_out.main_data``, 23
-     - The W beat logic of ``pln_dma`` decides the take of the protection
-       pipe's output slice.
-   * - ``pln_fetch``
-     - 77 ps
-     - 353 ps
-     - ``u_dma/u_rd_issue.pos`` to ``u_grant_fifo.count``, 24
-     - ``frd_ready`` comes from the split engine of ``pln_dma``, which frees
-       itself in the cycle its last chunk issues, and pops the grant FIFO.
-   * - ``pln_cpl``
-     - 81 ps
-     - 459 ps
-     - ``app_cq`` to ``head``, 20
-     - The list ends of the append's CQ are compared, and with the pop
-       decision the result enables that CQ's head flops.
+     - 53 ps
+     - 58 ps
+     - ``u_bind.ext_meta`` to ``u_bind.meta_high``, 25
+     - The metadata size of a command is the block count times the
+       metadata bytes per block, multiplied in one cycle.
+   * - ``pln_stage``
+     - 54 ps
+     - 124 ps
+     - ``u_be/u_rd_skid.main_data`` to ``cur_page``, 24
+     - The channel in the output slice of ``pln_be`` selects the staging
+       cursor that is advanced in the same cycle.
 
 Timing changes
 --------------
@@ -399,3 +376,24 @@ the behaviour at the ports.
 - ``pln_stage`` advances a write cursor from the channel's own page and beat
   rather than from the page the writer port selected. Its worst path in the
   small build went from 78 ps to 206 ps.
+
+Before the last three items the figures were -43.1 ps (large) and 49.2 ps
+(small) at an ideal clock, and 24.1 ps and 16.5 ps by the layout estimate.
+The ten worst endpoints of both builds were then in the two realignments of
+``pln_dma``, each of which computed its rotation in the cycle that used it.
+These items keep the behaviour and the latency at the ports.
+
+- The W stage of ``pln_dma`` registers the first and last flags and lanes of
+  the coming beat beside the beat counter, together with the rotation and
+  the lanes taken from the host stream. With the rotation in one 4-bit
+  register its fan-out to more than 250 select pins still cost about 900 ps
+  (-44 ps), so it is kept as one-hot selects of two byte rotators in a row,
+  with a copy for every four output lanes. The W slice no longer appears
+  among the worst paths.
+- The read realigner of ``pln_dma`` takes the return slice in front of it
+  into its own module. The slice registers the carry count of the beat's
+  channel and the rotation as the beat enters its head.
+- The read split engine of ``pln_dma`` registers whether the next read ends
+  the request, for both read size limits, so ``frd_ready`` no longer waits
+  for the position compare. The worst path into ``pln_fetch`` went from
+  77 ps to 290 ps in the large build.

@@ -51,6 +51,13 @@ page number. The address
 path is narrow: a 6-bit increment, a 13-bit compare and a 4-bit subtract for
 ARLEN.
 
+Whether the next read ends the request is kept in two flags, one for each
+limit, and the registered limit selects between them. They are set at the
+load from both clients ahead of the arbitration and updated at each issue
+from the boundary that becomes the new position. ``frd_ready`` and
+``xrd_ready`` therefore depend on flops and the tracker's free entries, not
+on the position compare.
+
 Each AXI read takes an entry of the read tracker when it enters the AR slice,
 so at most 32 reads are outstanding. An entry keeps the ID, the client index
 (fetch tag or channel), the first and last byte lanes, and whether the read
@@ -75,9 +82,8 @@ The beats enter a six-entry return FIFO. RREADY is high while the FIFO has a
 slot for every beat in the two stages plus one, so R runs at full rate and
 only drops while a client holds its ready low. The FIFO head is steered by the
 ID class: fetch beats go to ``frsp`` and list beats to ``lrsp`` unchanged,
-data beats pass a register slice (``pln_skid``) on their way to the
-realigner, which keeps the FIFO read and the realigner's rotate in different
-cycles.
+data beats enter the realigner's own two-entry return slice, which keeps the
+FIFO read and the realigner's rotate in different cycles.
 
 Data realignment
 ~~~~~~~~~~~~~~~~
@@ -89,6 +95,13 @@ goes to ``stage_if.dw``. On the last beat of a request with ``blk_last`` the
 remaining bytes are pushed with ``dw_last`` and the carry is emptied, so the
 next block starts at lane 0. When the carry and the last beat together exceed
 16 bytes, two beats leave and the input stalls for one cycle.
+
+The return slice behaves like ``pln_skid``, with the same timing. When a beat
+moves into its head, the slice also registers the carry count of the beat's
+channel and the rotation (first lane less that count), so the rotator's
+select lines come straight from flops. If the beat leaving the head in the
+same cycle belongs to the same channel, the count that beat leaves behind is
+used.
 
 An error response still delivers its beats. The realigner keeps a sticky error
 per channel for the block it is building and clears it at the block end. A
@@ -118,6 +131,15 @@ between the stream position and the host lane. WSTRB marks the request's
 bytes, which may start and end mid-beat. At the end of a request with
 ``blk_last`` the unused lanes of the block's last stream beat are dropped and
 the stream restarts at lane 0.
+
+The first and last flags of the coming beat and its first and last lanes are
+registered beside the beat counter. They are loaded from the FIFO head when
+a burst's descriptor enters the head register and advanced at each beat.
+The rotation is registered too, as one-hot selects of two byte rotators in a
+row (by four lanes, then by one), with a copy for every four output lanes so
+that no select drives more than 64 pins. Together with a registered mask of
+the lanes taken from ``hw``, this lets the rotators and WSTRB start from
+flops.
 
 B tracking
 ~~~~~~~~~~
@@ -202,6 +224,16 @@ open transaction, that the tracker holds at most one tail per ID, that the
 block end of a write sits on ``hw_last``, that the W descriptor head is held
 until its burst ends, and that at most five AW handshakes wait for their
 first W beat.
+
+``pln_dma_chk`` also checks that the registered W beat flags, lanes, rotation
+and ``hw`` lanes match the beat counter and the head descriptor. The same
+file holds two smaller checkers, each bound to its module:
+
+- ``pln_dma_rd_align_chk`` checks that the return slice holds its head until
+  it is taken and that the head's count and rotation match the carry of its
+  channel.
+- ``pln_dma_rd_issue_chk`` checks that both last-read flags match the
+  position and end of a busy split engine.
 
 Unit testbench
 --------------
