@@ -9,7 +9,12 @@ exclusions=dv/coverage_exclusions
 target=90
 
 mkdir -p "$out/regress"
-rm -f "$out"/regress/*.dat "$out"/*.dat
+rm -f "$out"/regress/*.dat "$out"/*.dat "$out"/report.txt "$out"/missed.txt
+
+if [ ! -f "$list" ]; then
+  echo "coverage: no test list $list" >&2
+  exit 2
+fi
 
 # Every exclusion must name a file, a line or range, and a reason.
 if [ -f "$exclusions" ] &&
@@ -24,23 +29,45 @@ REGRESS_OUT=$out/regress VL_BUILD_OPTS="--coverage-line --coverage-user" SIM=ver
 regress_rc=${PIPESTATUS[0]}
 
 # MERGE
-shopt -s nullglob
-runs=("$out"/regress/*.dat)
+# Every run of the list must have written its data, and a failed run writes none.
+runs=()
+large_runs=()
+small_runs=()
+lost=0
+while read -r name build seed _; do
+  dat=$out/regress/${name}_${build}_${seed:-1}.dat
+  if [ ! -f "$dat" ]; then
+    echo "coverage: no data from $name $build ${seed:-1}" >&2
+    lost=$((lost + 1))
+    continue
+  fi
+  runs+=("$dat")
+  case $build in
+    large) large_runs+=("$dat") ;;
+    small) small_runs+=("$dat") ;;
+  esac
+done < <(grep -v '^\s*\(#\|$\)' "$list")
 if [ ${#runs[@]} -eq 0 ]; then
   echo "coverage: no run wrote coverage data" >&2
   exit 2
 fi
+
 verilator_coverage --write "$out/merged.dat" "${runs[@]}" || exit 2
-for build in large small; do
-  build_runs=("$out"/regress/*_"${build}"_*.dat)
-  [ ${#build_runs[@]} -gt 0 ] && verilator_coverage --write "$out/$build.dat" "${build_runs[@]}"
-done
+if [ ${#large_runs[@]} -gt 0 ]; then
+  verilator_coverage --write "$out/large.dat" "${large_runs[@]}" || exit 2
+fi
+if [ ${#small_runs[@]} -gt 0 ]; then
+  verilator_coverage --write "$out/small.dat" "${small_runs[@]}" || exit 2
+fi
 rm -rf "$out/annotate"
-verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" >/dev/null
+verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" >/dev/null || exit 2
 
 # REPORT
-# An RTL point counts once however many instances hold it, and is hit when any
-# instance hit it. Covergroup bins and cover properties are listed after it.
+# A line counts when a point names it in its source lines (S), and is hit when
+# any point or instance holding it was hit. Verilator gives the arms of an if
+# or case with statements on every side as line points (o if, elsif, else,
+# case) and only an if with an empty side as branch points, so both count as
+# branches. Continuous assignments carry no point unless they hold a ?: arm.
 report() {
   awk -v target=$target -v brief="${2:-}" -v exclusions="$exclusions" -v missed="${3:-/dev/null}" '
     BEGIN {
@@ -49,9 +76,10 @@ report() {
         split(line, words, " ")
         split(words[1], where, ":")
         split(where[2], range, "-")
-        excluded_file[++excluded] = where[1]
-        excluded_first[excluded] = range[1]
-        excluded_last[excluded] = range[2] == "" ? range[1] : range[2]
+        excluded_text[++excluded] = words[1]
+        excluded_file[excluded] = where[1]
+        excluded_first[excluded] = range[1] + 0
+        excluded_last[excluded] = range[2] == "" ? range[1] + 0 : range[2] + 0
       }
     }
 
@@ -81,19 +109,34 @@ report() {
       # RTL lines and branches
       if (file !~ /^rtl\// || file ~ /^rtl\/(chk|macros)\//) next
       if (key["t"] != "line" && key["t"] != "branch") next
-      for (i = 1; i <= excluded; i++)
-        if (file == excluded_file[i] && key["l"] + 0 >= excluded_first[i] + 0 && key["l"] + 0 <= excluded_last[i] + 0) next
-      point = file ":" key["l"] " " key["t"] " " key["o"] " " key["n"]
-      hits[point] += count
-      type[point] = key["t"]
       unit = file
       sub(/^rtl\//, "", unit)
       sub(/\/.*$/, "", unit)
       sub(/\.sv$/, "", unit)
-      unit_of[point] = unit
+
+      spans = split(key["S"], span, ",")
+      for (s = 1; s <= spans; s++) {
+        ends = split(span[s], bound, "-")
+        first = bound[1] + 0
+        last = ends > 1 ? bound[2] + 0 : first
+        for (l = first; l <= last; l++) {
+          if (is_excluded(file, l)) continue
+          add(file ":" l " line", unit, "line", count)
+        }
+      }
+
+      if (key["t"] == "branch" || key["o"] != "block") {
+        if (is_excluded(file, key["l"] + 0)) next
+        add(file ":" key["l"] " " key["o"] " column " key["n"] " branch", unit, "branch", count)
+      }
     }
 
     END {
+      for (i = 1; i <= excluded; i++)
+        if (!excluded_used[i]) {
+          print "coverage: exclusion " excluded_text[i] " holds no point" > "/dev/stderr"
+          failed = 1
+        }
       for (point in hits) {
         u = unit_of[point]
         t = type[point]
@@ -105,6 +148,10 @@ report() {
       }
       for (bin in missed_bins) print "bin " bin | "sort -V > " missed
       close("sort -V > " missed)
+      if (!total["all", "line"] || !total["all", "branch"]) {
+        print "coverage: no RTL line or branch point in the data" > "/dev/stderr"
+        exit 2
+      }
       if (brief == "") {
         printf "%-14s %18s %18s\n", "unit", "lines", "branches"
         for (u in units) printf "%s", show(u) | "sort"
@@ -116,14 +163,30 @@ report() {
         for (group in bins) printf "%-22s %4d/%4d\n", group, bins_hit[group], bins[group] | "sort"
         close("sort")
       }
+      if (failed) exit 2
       if (pct("all", "line") < target || pct("all", "branch") < target) exit 1
     }
 
+    function is_excluded(f, l,    i) {
+      for (i = 1; i <= excluded; i++)
+        if (f == excluded_file[i] && l >= excluded_first[i] && l <= excluded_last[i]) {
+          excluded_used[i] = 1
+          return 1
+        }
+      return 0
+    }
+    function add(point, u, t, c) {
+      hits[point] += c
+      type[point] = t
+      unit_of[point] = u
+    }
     function pct(u, t) { return total[u, t] ? 100 * covered[u, t] / total[u, t] : 100 }
+    function cell(u, t) {
+      if (!total[u, t]) return sprintf("%18s", "-")
+      return sprintf("%5d/%5d %5.1f%%", covered[u, t], total[u, t], pct(u, t))
+    }
     function show(u) {
-      return sprintf("%-14s %5d/%5d %5.1f%% %5d/%5d %5.1f%%\n", (brief != "" ? brief : u == "all" ? "total" : u), \
-        covered[u, "line"], total[u, "line"], pct(u, "line"), \
-        covered[u, "branch"], total[u, "branch"], pct(u, "branch"))
+      return sprintf("%-14s %s %s\n", (brief != "" ? brief : u == "all" ? "total" : u), cell(u, "line"), cell(u, "branch"))
     }
   ' "$1"
 }
@@ -134,18 +197,24 @@ report() {
   target_rc=$?
   echo
   for build in large small; do
-    [ -f "$out/$build.dat" ] && report "$out/$build.dat" "$build"
+    if [ -f "$out/$build.dat" ]; then
+      report "$out/$build.dat" "$build" || [ $? -eq 1 ] || target_rc=2
+    fi
   done
   exit $target_rc
 } | tee "$out/report.txt"
 target_rc=${PIPESTATUS[0]}
 
 echo "coverage: report in $out/report.txt, points not hit in $out/missed.txt, annotated sources in $out/annotate"
-if [ "$regress_rc" -ne 0 ]; then
-  echo "coverage: the regression failed" >&2
+if [ "$regress_rc" -ne 0 ] || [ $lost -ne 0 ]; then
+  echo "coverage: the regression failed, so the figures above are incomplete" >&2
+  exit 1
+fi
+if [ "$target_rc" -eq 1 ]; then
+  echo "coverage: below the $target% target" >&2
   exit 1
 fi
 if [ "$target_rc" -ne 0 ]; then
-  echo "coverage: below the $target% target" >&2
-  exit 1
+  echo "coverage: the report is not complete" >&2
+  exit 2
 fi

@@ -56,7 +56,7 @@ build_ok() {
   # compiles in minutes at -O0 and in half an hour at -O1.
   "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${vl_opts[@]}" \
     -f "$lists/pln_$build.f" -f "$tb_list" "$PWD/$out/model/libpln_model.a" --top-module tb \
-    -Mdir "$dir" -CFLAGS -O0 -j "$jobs" >"$out/build_$build.log" 2>&1 || return 1
+    -Mdir "$dir" -CFLAGS -O0 -j "$build_jobs" >"$out/build_$build.log" 2>&1 || return 1
   printf '%s' "${VL_BUILD_OPTS:-}" >"$dir/.stamp"
 }
 
@@ -119,17 +119,35 @@ if [ $verilator = 1 ]; then
     echo "0 passed, ${#runs[@]} failed"
     exit 2
   fi
-  builds=$(printf '%s\n' "${runs[@]}" | awk '{print $2}' | sort -u)
+  builds=$(printf '%s\n' "${runs[@]}" | awk '$2 != "-" {print $2}' | sort -u)
+  units=$(printf '%s\n' "${runs[@]}" | awk '$1 ~ /^unit_/ {sub(/^unit_/, "", $1); print $1}' | sort -u)
+
+  # The builds share JOBS between them, so at most JOBS compilers run at once.
+  build_count=$(printf '%s\n' $builds $units | grep -c .)
+  build_jobs=$((jobs / build_count))
+  [ $build_jobs -lt 1 ] && build_jobs=1
+  building=0
   for build in $builds; do
-    [ -f "$lists/pln_$build.f" ] && { build_ok "$build" || touch "$out/build_$build.failed"; } &
+    [ -f "$lists/pln_$build.f" ] || continue
+    { build_ok "$build" || touch "$out/build_$build.failed"; } &
+    building=$((building + build_jobs))
+    if [ $building -ge "$jobs" ]; then
+      wait -n
+      building=$((building - build_jobs))
+    fi
   done
-  for unit in $(printf '%s\n' "${runs[@]}" | awk '$1 ~ /^unit_/ {sub(/^unit_/, "", $1); print $1}' | sort -u); do
+  for unit in $units; do
     {
       "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${vl_opts[@]}" -f "dv/unit/$unit/files.f" \
-        --top-module "tb_$unit" -Mdir "$out/vl_unit_$unit" -o "Vtb_$unit" -j "$jobs" \
+        --top-module "tb_$unit" -Mdir "$out/vl_unit_$unit" -o "Vtb_$unit" -j "$build_jobs" \
         >"$out/build_unit_$unit.log" 2>&1 || touch "$out/build_unit_$unit.failed"
     } &
     builds="$builds unit_$unit"
+    building=$((building + build_jobs))
+    if [ $building -ge "$jobs" ]; then
+      wait -n
+      building=$((building - build_jobs))
+    fi
   done
   wait
   for build in $builds; do
