@@ -12,6 +12,7 @@
 `include "test_format.svh"
 `include "test_meet.svh"
 `include "test_reset_meet.svh"
+`include "test_config.svh"
 
 // TEST SELECTION
 initial begin
@@ -72,6 +73,8 @@ initial begin
     "reset_cc_sweep": test_reset_cc_sweep();
     "reset_rst_hold": test_reset_rst_hold();
     "reset_shutdown_idle": test_reset_shutdown_idle();
+    "payload_sizes": test_payload_sizes();
+    "ns_table": test_ns_table();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
