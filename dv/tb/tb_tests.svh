@@ -13,6 +13,7 @@
 `include "test_meet.svh"
 `include "test_reset_meet.svh"
 `include "test_config.svh"
+`include "test_doorbell.svh"
 
 // TEST SELECTION
 initial begin
@@ -75,6 +76,7 @@ initial begin
     "reset_shutdown_idle": test_reset_shutdown_idle();
     "payload_sizes": test_payload_sizes();
     "ns_table": test_ns_table();
+    "doorbell_invalid": test_doorbell_invalid();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
