@@ -358,6 +358,19 @@ Tests
      - requests that meet on one queue or vector, see below
    * - ``reset_cc_sweep``, ``reset_rst_hold``, ``reset_shutdown_idle``
      - resets that meet traffic or an early access, see below
+   * - ``payload_sizes``
+     - writes and reads under each ``cfg_mps`` and ``cfg_mrrs`` from 0 to 5,
+       each set while the controller is disabled, over 512-byte blocks and
+       4,096-byte blocks with 8 bytes of extended metadata
+   * - ``ns_table``
+     - NSZE and FMT of every namespace read back through ``s_fw``, FMT writes
+       with MS 4, 13 or 68 or with PIT set and MS 0 are ignored, and commands
+       after an ignored write keep the earlier format
+   * - ``doorbell_invalid``
+     - SQ tail doorbells of the queue size or more leave the entry unfetched
+       until a valid tail, CQ head doorbells of the queue size or more or past
+       the last posted entry and doorbells of queues that do not exist are
+       ignored, then 40 commands wrap the CQ of 8 entries
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -509,7 +522,8 @@ command, as set by the make include in ``tools/``. ``SIM_RANDOM_INIT_FMT``,
 if set, gives the options for a random start state of the block with ``%s``
 for the seed. When ``SIM`` names Verilator, the script builds each build
 once in ``build/tb/regress`` and runs the binary. Logs are kept in
-``build/tb/regress``.
+``build/tb/regress``. ``VL_BUILD_OPTS`` adds options to the Verilator builds,
+and a build is redone when they change.
 
 Each run prints one line, and the last line is ``N passed, N failed``. The
 script exits non-zero when a run that is not listed in
@@ -520,7 +534,8 @@ its entry can be removed.
 ``FILELIST_DIR`` and ``TB_FILELIST`` change where the design and testbench
 file lists are read from, which is useful for a local variant of either.
 ``REGRESS_OUT`` moves the logs, so that two regressions can run in one tree,
-and ``JOBS`` limits the number of runs at a time.
+and ``JOBS`` limits the number of runs at a time. The Verilator builds
+share ``JOBS`` between them.
 
 A single test is run by hand with ``+test=NAME +seed=N``, plus ``+verbose``
 for every submission and completion, ``+axi_trace`` for every burst and
@@ -531,8 +546,8 @@ Cover points
 
 The covergroups in ``dv/tb/tb_cover.svh`` use plain coverpoints and
 crosses, so they compile in both simulators. Each run prints one line per
-group starting with ``cover:`` with its coverage in percent. The runs are
-not merged yet, so the coverage of the regression is read from the logs.
+group starting with ``cover:`` with its coverage in percent. ``make
+coverage`` merges the bins over the regression (see `Coverage`_).
 
 .. list-table::
    :header-rows: 1
@@ -576,6 +591,200 @@ Besides the covergroups, the tests are written to reach these events:
 - SLVERR on data read, data write, list read, SQ fetch and CQE write
 - read beats of two IDs interleaved, write data before its address
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under
+Verilator. It builds both builds and the unit testbenches with
+``--coverage-line --coverage-user``, runs every line of ``dv/tests.list``
+and merges the runs with ``verilator_coverage``. The figures per unit go to
+``build/cov/report.txt``, every line, branch and bin not hit to
+``missed.txt`` and the annotated sources to ``annotate/`` (``COVERAGE_OUT``
+moves the folder). With ``JOBS=3`` the builds and the runs take about ten
+minutes each. The target fails when a run fails or leaves no data, when
+an exclusion holds no point, or when the total of lines or of branches is
+below 90%.
+
+We count the files of ``rtl/`` except the bound checkers (``rtl/chk``) and
+the models of the SRAM macros (``rtl/macros``). A point counts once however
+many instances and runs hold it, and is hit when any of them hit it.
+
+- A line is a source line named by a line or branch point, and it is hit
+  when one of those points was hit.
+- A branch is an arm of an ``if``, a ``case`` or a ``?:``. Verilator 5.052
+  reports the arms of an ``if`` with statements on both sides and the items
+  of a ``case`` as line points (kind ``if``, ``elsif``, ``else`` or
+  ``case``), and only an ``if`` with an empty side and the ``?:`` arms as
+  branch points, so the script counts both. A ``case`` without ``default``
+  has no point for the missing default.
+- Continuous assignments without ``?:`` carry no point, and neither does
+  code in a generate branch that neither build elaborates.
+
+Verilator does not count the taken side of an ``if`` that ends in
+``return`` inside a function, so those lines read as not hit even when the
+tests reach them (``pln_bar.sv`` 120 to 122, ``pln_ctx_state.sv`` 54 to 61).
+We leave them in, so the figures are slightly low.
+
+Results
+~~~~~~~
+
+Measured with ``make coverage`` on ``dv/tests.list``. The total merges both
+builds and the unit testbenches. The build rows leave out the unit
+testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Line coverage
+     - Branches hit
+     - Branch coverage
+   * - ``pln_bar``
+     - 121 of 126
+     - 96.0%
+     - 84 of 91
+     - 92.3%
+   * - ``pln_be``
+     - 65 of 65
+     - 100.0%
+     - 32 of 32
+     - 100.0%
+   * - ``rtl/common``
+     - 75 of 75
+     - 100.0%
+     - 54 of 54
+     - 100.0%
+   * - ``pln_cpl``
+     - 85 of 88
+     - 96.6%
+     - 42 of 47
+     - 89.4%
+   * - ``pln_ctrl``
+     - 101 of 110
+     - 91.8%
+     - 57 of 64
+     - 89.1%
+   * - ``pln_ctx``
+     - 112 of 121
+     - 92.6%
+     - 51 of 59
+     - 86.4%
+   * - ``pln_decode``
+     - 269 of 276
+     - 97.5%
+     - 140 of 145
+     - 96.6%
+   * - ``pln_dma``
+     - 332 of 332
+     - 100.0%
+     - 169 of 169
+     - 100.0%
+   * - ``pln_fetch``
+     - 235 of 240
+     - 97.9%
+     - 116 of 122
+     - 95.1%
+   * - ``pln_intr``
+     - 129 of 130
+     - 99.2%
+     - 82 of 85
+     - 96.5%
+   * - ``pln_mbox``
+     - 68 of 70
+     - 97.1%
+     - 39 of 41
+     - 95.1%
+   * - ``pln_pi``
+     - 153 of 153
+     - 100.0%
+     - 91 of 91
+     - 100.0%
+   * - ``pln_queue``
+     - 483 of 489
+     - 98.8%
+     - 180 of 187
+     - 96.3%
+   * - ``pln_stage``
+     - 174 of 194
+     - 89.7%
+     - 77 of 89
+     - 86.5%
+   * - ``pln_xfer``
+     - 496 of 497
+     - 99.8%
+     - 234 of 238
+     - 98.3%
+   * - total
+     - 2,898 of 2,966
+     - 97.7%
+     - 1,448 of 1,514
+     - 95.6%
+   * - large build
+     - 2,886 of 2,962
+     - 97.4%
+     - 1,440 of 1,510
+     - 95.4%
+   * - small build
+     - 2,890 of 2,966
+     - 97.4%
+     - 1,444 of 1,514
+     - 95.4%
+
+Both totals meet the 90% target of the requirements. On their own,
+``pln_stage`` is below 90% in lines and branches, and ``pln_cpl``,
+``pln_ctrl`` and ``pln_ctx`` in branches.
+
+The points not hit are of these kinds, largest first:
+
+- The mailbox port of the staging buffer (``pln_stage.sv`` 494 to 518).
+  ``pln_mbox`` holds ``mb_valid`` low until the mailbox data transfers are
+  built, so no test can reach it yet.
+- Shutdown corners of ``pln_ctrl`` (lines 170 to 195): CC.SHN cleared while a
+  shutdown waits for idle or for the backend flush, and CC.EN cleared during
+  the flush. These are reachable through BAR0 and have no test yet.
+- Handshakes whose peer answers later than the tests make it: the entry
+  write and the interrupt vector check of ``pln_decode`` (lines 102, 436 to
+  453), the claim and halt
+  waits of ``pln_fetch`` (159 to 162, 267 to 269), the release and event
+  handshakes of ``pln_cpl`` (457 to 459), and BREADY or RREADY low after a
+  response is offered in ``pln_bar`` (188, 306).
+- The default items of state machines and decoders, which no legal state
+  reaches (``pln_bar``, ``pln_ctrl``, ``pln_queue``, ``pln_queue_adm``,
+  ``pln_stage``, ``pln_xfer_bind``, ``pln_decode`` 212), and the fourth word
+  of a namespace table entry in ``pln_mbox``, which the interface leaves
+  undefined.
+- Single arms: reads of the MSI-X window outside the table and PBA
+  (``pln_intr.sv`` 359), the coalescing age tick (207), Delete I/O SQ
+  finishing at a claim (``pln_queue.sv`` 765), metadata pointer steps of
+  ``pln_xfer_prp`` (236, 238), and the chain head link of ``pln_stage`` (204).
+- The functions in ``pln_bar`` and ``pln_ctx_state`` named above, which do
+  run.
+
+The cover property ``c_grant_zero`` of ``pln_fetch_chk`` (a grant of no
+entries) is never hit. The covergroups hit 163 of 216 bins. Most of the rest
+are crosses that cannot occur, such as I/O statuses on the admin queue, so the
+bins are read per group and are not held to the target.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions`` holds one range a line with its reason. Only code
+that never runs in simulation is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - ``rtl/common/pln_ram_1rw_tiles.sv`` 22 to 40
+     - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
+   * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
+     - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
+   * - ``rtl/pi/pln_pi_engine.sv`` 68 to 97
+     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
+       parameters
+
 Not covered yet
 ---------------
 
@@ -583,8 +792,6 @@ Not covered yet
   commands, which the block does not build yet.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
-- Merged functional coverage over the regression, and line and branch
-  coverage from the Verilator build.
 - The DNR bit of Command Sequence Error is now specified as set, and the
   test still accepts either value.
 - A write of CC.EN 1 while RDY is still 1 during a controller reset. The
