@@ -14,6 +14,7 @@
 `include "test_reset_meet.svh"
 `include "test_config.svh"
 `include "test_doorbell.svh"
+`include "test_shutdown_cancel.svh"
 
 // TEST SELECTION
 initial begin
@@ -77,6 +78,7 @@ initial begin
     "payload_sizes": test_payload_sizes();
     "ns_table": test_ns_table();
     "doorbell_invalid": test_doorbell_invalid();
+    "shutdown_cancel": test_shutdown_cancel();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
