@@ -371,6 +371,11 @@ Tests
        until a valid tail, CQ head doorbells of the queue size or more or past
        the last posted entry and doorbells of queues that do not exist are
        ignored, then 40 commands wrap the CQ of 8 entries
+   * - ``shutdown_cancel``
+     - CC.SHN 01b then 00b while fetched commands run: SHST reads 00b at
+       once, the fetched commands complete and no other entry is fetched.
+       Then the same while the backend holds the flush-all, and traffic after
+       a new enable
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -661,10 +666,10 @@ testbenches.
      - 42 of 47
      - 89.4%
    * - ``pln_ctrl``
-     - 101 of 110
-     - 91.8%
-     - 57 of 64
-     - 89.1%
+     - 106 of 110
+     - 96.4%
+     - 61 of 64
+     - 95.3%
    * - ``pln_ctx``
      - 112 of 121
      - 92.6%
@@ -716,48 +721,46 @@ testbenches.
      - 234 of 238
      - 98.3%
    * - total
-     - 2,898 of 2,966
-     - 97.7%
+     - 2,903 of 2,966
+     - 97.9%
+     - 1,452 of 1,514
+     - 95.9%
+   * - large build
+     - 2,891 of 2,962
+     - 97.6%
+     - 1,444 of 1,510
+     - 95.6%
+   * - small build
+     - 2,895 of 2,966
+     - 97.6%
      - 1,448 of 1,514
      - 95.6%
-   * - large build
-     - 2,886 of 2,962
-     - 97.4%
-     - 1,440 of 1,510
-     - 95.4%
-   * - small build
-     - 2,890 of 2,966
-     - 97.4%
-     - 1,444 of 1,514
-     - 95.4%
 
 Both totals meet the 90% target of the requirements. On their own,
-``pln_stage`` is below 90% in lines and branches, and ``pln_cpl``,
-``pln_ctrl`` and ``pln_ctx`` in branches.
+``pln_stage`` is below 90% in lines and branches, and ``pln_cpl`` and
+``pln_ctx`` in branches.
 
 The points not hit are of these kinds, largest first:
 
 - The mailbox port of the staging buffer (``pln_stage.sv`` 494 to 518).
   ``pln_mbox`` holds ``mb_valid`` low until the mailbox data transfers are
   built, so no test can reach it yet.
-- Shutdown corners of ``pln_ctrl`` (lines 170 to 195): CC.SHN cleared while a
-  shutdown waits for idle or for the backend flush, and CC.EN cleared during
-  the flush. These are reachable through BAR0 and have no test yet.
 - Handshakes whose peer answers later than the tests make it: the entry
   write and the interrupt vector check of ``pln_decode`` (lines 102, 436 to
-  453), the claim and halt
-  waits of ``pln_fetch`` (159 to 162, 267 to 269), the release and event
-  handshakes of ``pln_cpl`` (457 to 459), and BREADY or RREADY low after a
-  response is offered in ``pln_bar`` (188, 306).
+  453), the claim and halt waits of ``pln_fetch`` (159 to 162, 267 to 269),
+  the release and event handshakes of ``pln_cpl`` (457 to 459), and BREADY
+  or RREADY low after a response is offered in ``pln_bar`` (188, 306).
 - The default items of state machines and decoders, which no legal state
   reaches (``pln_bar``, ``pln_ctrl``, ``pln_queue``, ``pln_queue_adm``,
   ``pln_stage``, ``pln_xfer_bind``, ``pln_decode`` 212), and the fourth word
   of a namespace table entry in ``pln_mbox``, which the interface leaves
   undefined.
-- Single arms: reads of the MSI-X window outside the table and PBA
-  (``pln_intr.sv`` 359), the coalescing age tick (207), Delete I/O SQ
-  finishing at a claim (``pln_queue.sv`` 765), metadata pointer steps of
-  ``pln_xfer_prp`` (236, 238), and the chain head link of ``pln_stage`` (204).
+- Single arms: CC.EN cleared while the flush-all of a shutdown waits for the
+  backend (``pln_ctrl.sv`` 170), reads of the MSI-X window outside the table
+  and PBA (``pln_intr.sv`` 359), the coalescing age tick (207), Delete I/O
+  SQ finishing at a claim (``pln_queue.sv`` 765), metadata pointer steps of
+  ``pln_xfer_prp`` (236, 238), and the chain head link of ``pln_stage``
+  (204).
 - The functions in ``pln_bar`` and ``pln_ctx_state`` named above, which do
   run.
 
