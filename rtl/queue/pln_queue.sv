@@ -176,7 +176,7 @@ module pln_queue
   logic                            c_drained;
   idx_t                            c_head;
   idx_t                            c_cq_head;
-  idx_t                            c_tail;
+  logic     [       7:0]           c_tail_low;  // CQ tail bits of the CQE address
   idx_t                            c_fetch;
   logic     [ InflW-1:0]           c_infl;
   logic     [BaseW-1:12]           c_base;
@@ -194,6 +194,7 @@ module pln_queue
   logic     [       2:0]           claim_n;
   logic                            claim_wrap;
   idx_t                            claim_fetch;
+  logic                            claim_all;  // the claim reaches the tail
   logic     [ InflW-1:0]           claim_infl;
   logic                            cqdb_ok;
   logic                            db_value_bad;
@@ -521,7 +522,6 @@ module pln_queue
     c_bad_value  <= 1'b0;
     c_size       <= sq_row.size;
     c_head       <= sq_row.head;
-    c_tail       <= sq_row.tail;
     c_fetch      <= sq_row.fetch;
     c_infl       <= sq_row.inflight;
     c_base       <= sq_row.base[BaseW-1:12];
@@ -569,7 +569,7 @@ module pln_queue
         c_addr_low   <= {1'b0, cq_row.base[11:0]} + (QIdxW + 1)'(cq_row.tail[QIdxW-1:8]);
         c_infl_dec   <= sq_row.inflight - 1'b1;
         c_drained    <= (sq_row.fetch == sq_row.tail) && (sq_row.inflight == InflW'(1'b1));
-        c_tail       <= cq_row.tail;
+        c_tail_low   <= cq_row.tail[7:0];
         c_base       <= cq_row.base[BaseW-1:12];
         c_size       <= cq_row.size;
         c_cq_head    <= cq_row.head;
@@ -611,6 +611,9 @@ module pln_queue
   );
   assign claim_wrap = (c_to_end == (QIdxW + 1)'(claim_n));
   assign claim_fetch = claim_wrap ? '0 : c_fetch + idx_t'(claim_n);
+  // The claim reaches the tail exactly when it takes every available entry,
+  // so the pending and drained bits do not wait for the pointer adder.
+  assign claim_all = claim_n == sat3({1'b0, c_avail});
   assign claim_infl = c_infl + InflW'(claim_n);
   assign cqdb_ok = !c_bad_value && (c_rel <= c_out);
   assign db_value_bad = (p3_op.kind == OP_SQ_DB) ? c_bad_value : !cqdb_ok;
@@ -786,8 +789,8 @@ module pln_queue
         end
         OP_CLAIM: begin
           credit[row(p3_op.cq)]  <= credit_new;
-          sq_pend[row(p3_op.sq)] <= claim_fetch != c_tail;
-          if (flag_at(sq_del, p3_op.sq) && claim_fetch == c_tail && claim_infl == '0) begin
+          sq_pend[row(p3_op.sq)] <= !claim_all;
+          if (flag_at(sq_del, p3_op.sq) && claim_all && c_infl == '0 && claim_n == 3'd0) begin
             sq_del_done[row(p3_op.sq)] <= 1'b1;
           end
         end
@@ -828,7 +831,7 @@ module pln_queue
     queue_if.post_rsp_addr <= {
       c_base[BaseW-1:12] + (BaseW - 12)'(c_addr_low[QIdxW]),
       c_addr_low[QIdxW-1:0],
-      c_tail[7:0],
+      c_tail_low,
       4'd0
     };
     queue_if.post_rsp_phase <= c_phase;
