@@ -79,6 +79,15 @@ last beat (or of the block's last beat) is issued to the bank. ``rd_last``
 marks beat ``rd_req_beats`` - 1. The first data beat appears four cycles
 after the request at the earliest.
 
+A request with ``rd_req_discard`` set is for a block that was reserved but
+never written, because its command failed before the block's host reads
+started. The reader frees its pages one a cycle without a bank read and
+returns no beat. It pauses while pages are still being linked to the same
+channel. The channel's write cursor stands on the first of these pages, so it
+moves along with each freed page and is cleared when the chain runs empty.
+Without this the cursor would be left on a free page, and the next command of
+the channel would write into pages that another channel may own.
+
 Mailbox window
 ~~~~~~~~~~~~~~
 
@@ -97,7 +106,10 @@ Jobs are taken in order into a two-entry queue. The head job issues its
 staging request at once, so the next block is requested while the current one
 streams. The feeder then sends the block's beats into the engine: the staged
 beats first, then for an insert one zero beat that receives the PI, and for a
-``nodata`` job a single zero beat instead of any staged data.
+``nodata`` job a single zero beat instead of any staged data. A ``discard``
+job sends its staging request with ``rd_req_discard`` set, so its pages are
+freed unread, and feeds one zero beat that leaves nothing at the output. It
+still gives a result.
 
 .. list-table::
    :header-rows: 1
@@ -254,8 +266,10 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
 
 - staging: no write to a page that is not reserved, no link of a reserved
   page, no free of a page that is not reserved, no free-list or output queue
-  overflow, no read request for a block that is not yet written, and a
-  ``blk_err`` on exactly the ``dw`` blocks that had a beat with ``dw_err``;
+  overflow, no read request for a block that is not yet written, no discard
+  while a written block of the channel is still unread, a free of the page
+  under a write cursor only by a discard, and a ``blk_err`` on exactly the
+  ``dw`` blocks that had a beat with ``dw_err``;
 - block pipe: the staged block ends exactly on the requested beat count, every
   result has a job, and statuses are known;
 - backend port: quiet during and after reset and while ``be_abort_req`` is

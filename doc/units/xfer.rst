@@ -223,8 +223,8 @@ its event.
      - the block counted by the same ``stage_if.blk`` pulse
      - no new reservations, no new block's reads, the block in progress finishes
        its reads; the failing block's job has ``flag`` = 1; later reserved blocks
-       are sent as jobs too (unstarted ones without waiting for staging) and the
-       pipe drops them
+       are sent as jobs too and the pipe drops them (unstarted ones as
+       ``discard`` jobs without waiting for staging)
    * - list read error (write)
      - the first block whose page is lost
      - earlier blocks complete; that block is sent as a job with ``nodata`` = 1
@@ -285,8 +285,10 @@ Rules for verification
   so does every ``nodata`` job. No other job of a write is flagged.
 - A list beat with ``lrsp_err`` loses both its qwords. Entries in later beats
   are not used, because the walker stops at the first missing page.
-- Blocks reserved after a write failure and never read are read out of staging
-  by the pipe without having been written; the pipe drops them.
+- Blocks reserved after a write failure whose host reads never started are
+  sent as ``discard`` jobs once every earlier block has its job. Staging frees
+  their pages without reading them and moves the channel's write cursor past
+  them, and the pipe sends nothing for them.
 - A channel allows 16 host writes without ``wdone``; the write issue stage
   waits beyond that.
 - Under ``halt`` no request toward ``pln_dma``, staging, the pipe or the

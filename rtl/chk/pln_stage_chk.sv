@@ -11,6 +11,8 @@ module pln_stage_chk
     input logic [PageW-1:0] link_page,
     input logic             rd_free,
     input logic [PageW-1:0] rd_free_page,
+    input logic             free_at_cursor,  // the freed page is under its channel's write cursor
+    input logic             act_discard,
     input logic             dw_fire,
     input logic [ChanW-1:0] dw_chan,
     input logic             dw_last,
@@ -28,7 +30,8 @@ module pln_stage_chk
     input logic             blk_valid,
     input logic             blk_err,
     input logic             rq_fire,
-    input logic [ChanW-1:0] rq_fire_chan
+    input logic [ChanW-1:0] rq_fire_chan,
+    input logic             rq_fire_discard
 );
 
   localparam int unsigned DataPages = NumPages - MboxPages;
@@ -65,7 +68,7 @@ module pln_stage_chk
       if (link_fire) reserved[link_page] <= 1'b1;
       if (dw_blk_take) written[dw_blk_chan] <= written[dw_blk_chan] + 1;
       else if (bw_blk_take) written[bw_blk_chan] <= written[bw_blk_chan] + 1;
-      if (rq_fire) requested[rq_fire_chan] <= requested[rq_fire_chan] + 1;
+      if (rq_fire && !rq_fire_discard) requested[rq_fire_chan] <= requested[rq_fire_chan] + 1;
       if (dw_fire) err_open[dw_chan] <= dw_err_model && !dw_last;
       if (dw_fire && dw_last) begin
         err_hist[dw_chan][dw_in_blocks[dw_chan]] <= dw_err_model;
@@ -90,7 +93,16 @@ module pln_stage_chk
   a_bw_reserved :
   assert property (bw_fire |-> reserved[bw_page]);
   a_read_written :
-  assert property (rq_fire |-> written[rq_fire_chan] > requested[rq_fire_chan]);
+  assert property (rq_fire && !rq_fire_discard |-> written[rq_fire_chan] > requested[rq_fire_chan]);
+
+  // DISCARDED BLOCKS
+  // A discard comes only after every written block of the channel was read,
+  // and the reader frees the page under a write cursor only while it discards.
+  a_discard_unwritten :
+  assert property (rq_fire && rq_fire_discard |->
+                   written[rq_fire_chan] == requested[rq_fire_chan]);
+  a_free_cursor :
+  assert property (rd_free |-> free_at_cursor == act_discard);
 
   // HOST READ ERRORS
   // Every block reports exactly the error of its own beats, in block order.
@@ -112,5 +124,7 @@ bind pln_stage pln_stage_chk u_pln_stage_chk (
     .dw_last  (stage_if.dw_last),
     .dw_err   (stage_if.dw_err),
     .blk_valid(stage_if.blk_valid),
-    .blk_err  (stage_if.blk_err)
+    .blk_err  (stage_if.blk_err),
+    .free_at_cursor(cur_ok[rd_free_chan] && (cur_page[rd_free_chan] == rd_free_page)),
+    .rq_fire_discard(stage_if.rd_req_discard)
 );

@@ -37,6 +37,7 @@ interface pln_stage_if;
   logic                 rd_req_ready;
   logic [    ChanW-1:0] rd_req_chan;
   logic [          8:0] rd_req_beats;  // up to 17 x 16 beats
+  logic                 rd_req_discard;  // free the block's pages without reading them
   logic                 rd_valid;
   logic                 rd_ready;
   logic [    DataW-1:0] rd_data;
@@ -74,6 +75,7 @@ interface pln_stage_if;
       output rd_req_ready,
       input rd_req_chan,
       input rd_req_beats,
+      input rd_req_discard,
       output rd_valid,
       input rd_ready,
       output rd_data,
@@ -113,6 +115,7 @@ interface pln_stage_if;
       input rd_req_ready,
       output rd_req_chan,
       output rd_req_beats,
+      output rd_req_discard,
       input rd_valid,
       output rd_ready,
       input rd_data,

@@ -88,6 +88,7 @@ module pln_pi
   logic  [       2:0] meta_beats;
   logic  [       6:0] pi_off;
   logic  [BeatsW-1:0] pi_beat;
+  logic  [BeatsW-1:0] staged_beats;
 
   assign data_beats = job.lba4k ? BeatsW'(256) : BeatsW'(32);
   assign meta_beats = 3'((job.ms + 7'd15) >> 4);
@@ -98,7 +99,7 @@ module pln_pi
     geo.job = job;
     geo.gen = (job.op == PI_OP_INSERT) || (job.op == PI_OP_OVWR);
     geo.check = (job.op == PI_OP_CHECK) || (job.op == PI_OP_STRIP);
-    geo.prot = (job.op != PI_OP_NONE) && !job.nodata;
+    geo.prot = (job.op != PI_OP_NONE) && !job.nodata && !job.discard;
     geo.lo_beat = pi_beat;
     geo.lo_dw = pi_off[3:2];
     geo.hi_beat = pi_beat + BeatsW'(pi_off[3:2] == 2'd3);
@@ -107,6 +108,10 @@ module pln_pi
       geo.in_beats  = '0;
       geo.all_beats = BeatsW'(1);
       geo.out_beats = BeatsW'(1);
+    end else if (job.discard) begin
+      geo.in_beats  = '0;
+      geo.all_beats = BeatsW'(1);
+      geo.out_beats = '0;
     end else if (job.op == PI_OP_INSERT) begin
       geo.in_beats  = data_beats;
       geo.all_beats = data_beats + 1'b1;
@@ -122,8 +127,12 @@ module pln_pi
     end
   end
 
+  assign staged_beats = (job.op == PI_OP_INSERT) ? data_beats : data_beats + BeatsW'(meta_beats);
+
   // STAGING REQUESTS
   // A block is requested as soon as its job is taken, ahead of the stream.
+  // A discard job still asks for its block, so staging frees the pages, but
+  // it feeds a single zero beat that leaves nothing at the output.
   logic  feed_in_ready;
   logic  feed_valid;
   logic  feed_take;
@@ -131,7 +140,8 @@ module pln_pi
 
   assign stage_if.rd_req_valid = job_valid && !job.nodata && feed_in_ready;
   assign stage_if.rd_req_chan = job.chan;
-  assign stage_if.rd_req_beats = geo.in_beats;
+  assign stage_if.rd_req_beats = staged_beats;
+  assign stage_if.rd_req_discard = job.discard;
   assign job_take = job_valid && feed_in_ready && (job.nodata || stage_if.rd_req_ready);
 
   pln_fifo #(

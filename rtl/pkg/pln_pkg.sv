@@ -416,6 +416,7 @@ package pln_pkg;
     logic             last;      // last block of the command
     logic             nodata;    // flagged one-beat frame, nothing read from staging
     logic             flag;      // send the block to the backend with its error flag
+    logic             discard;   // never written: free its staging pages unread
     logic [BlkW-1:0]  blk;       // block index within the command
     logic             lba4k;
     logic [6:0]       ms;

@@ -171,6 +171,7 @@ module pln_stage
   assign bw_fire = stage_if.bw_valid && stage_if.bw_ready;
 
   // reader side
+  logic             act_discard;  // freeing a block that was never written
   logic             rd_free;
   logic [PageW-1:0] rd_free_page;
   logic [ChanW-1:0] rd_free_chan;
@@ -185,6 +186,7 @@ module pln_stage
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
     logic             link_here;
     logic             free_here;
+    logic             skip_here;
     logic             adv;
     logic             adv_end;
     logic             at_tail;
@@ -192,6 +194,7 @@ module pln_stage
 
     assign link_here = link_fire && (link_chan == ChanW'(c));
     assign free_here = rd_free && (rd_free_chan == ChanW'(c));
+    assign skip_here = free_here && act_discard;
     assign adv = (dw_fire && (stage_if.dw_chan == ChanW'(c))) ||
         (bw_fire && (stage_if.bw_chan == ChanW'(c)));
 
@@ -238,6 +241,14 @@ module pln_stage
         end else if (link_here) begin
           cur_page[c] <= link_page;
           cur_beat[c] <= '0;
+        end else begin
+          cur_ok[c] <= 1'b0;
+        end
+      end else if (skip_here) begin
+        if (!at_tail) begin
+          cur_page[c] <= rd_free_next;
+        end else if (link_here) begin
+          cur_page[c] <= link_page;
         end else begin
           cur_ok[c] <= 1'b0;
         end
@@ -372,6 +383,7 @@ module pln_stage
   logic               rq_valid;
   logic [  ChanW-1:0] rq_chan;
   logic [  LeftW-1:0] rq_beats;
+  logic               rq_discard;
   logic               act;
   logic [  ChanW-1:0] act_chan;
   logic [  PageW-1:0] act_page;
@@ -380,6 +392,7 @@ module pln_stage
   logic               act_last;
   logic               rd_issue;
   logic               rd_issue_ok;
+  logic               rd_step;
   logic               rd_start;
   logic [  PageW-1:0] rd_start_page;
   logic               rd_q;
@@ -393,24 +406,33 @@ module pln_stage
   logic [  DataW-1:0] bank_rdata    [StageBanks];
 
   assign stage_if.rd_req_ready = init_done && !rq_valid;
+  // A discarded block was never written. Its pages are freed one a cycle
+  // without a bank read, and the channel's write cursor follows them. The
+  // walk waits while the channel links pages, because it could otherwise
+  // pass the chain's tail and follow a stale link.
   assign act_last = (act_left == LeftW'(1));
-  assign rd_issue_ok = act && ((out_count + OutCntW'(rd_q)) < OutCntW'(OutDepth));
-  assign rd_start = rq_valid && (!act || (rd_issue && act_last));
+  assign rd_issue_ok = act && !act_discard &&
+      ((out_count + OutCntW'(rd_q)) < OutCntW'(OutDepth));
+  assign rd_step = rd_issue ||
+      (act && act_discard && !((link_left != '0) && (link_chan == act_chan)));
+  assign rd_start = rq_valid && (!act || (rd_step && act_last));
   assign rd_start_page = (act && (rq_chan == act_chan)) ? next_row[act_page] : chain_head[rq_chan];
 
-  assign rd_free = rd_issue && (act_last || (act_beat == BeatW'(PageBeats - 1)));
+  assign rd_free = rd_step && (act_last || act_discard || (act_beat == BeatW'(PageBeats - 1)));
   assign rd_free_page = act_page;
   assign rd_free_chan = act_chan;
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl_if.init_req) begin
-      rq_valid <= 1'b0;
-      rq_chan  <= '0;
-      rq_beats <= '0;
+      rq_valid   <= 1'b0;
+      rq_chan    <= '0;
+      rq_beats   <= '0;
+      rq_discard <= 1'b0;
     end else if (rq_fire) begin
-      rq_valid <= 1'b1;
-      rq_chan  <= stage_if.rd_req_chan;
-      rq_beats <= stage_if.rd_req_beats;
+      rq_valid   <= 1'b1;
+      rq_chan    <= stage_if.rd_req_chan;
+      rq_beats   <= stage_if.rd_req_beats;
+      rq_discard <= stage_if.rd_req_discard;
     end else if (rd_start) begin
       rq_valid <= 1'b0;
     end
@@ -418,22 +440,27 @@ module pln_stage
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl_if.init_req) begin
-      act      <= 1'b0;
-      act_chan <= '0;
-      act_page <= '0;
-      act_beat <= '0;
-      act_left <= '0;
+      act         <= 1'b0;
+      act_discard <= 1'b0;
     end else if (rd_start) begin
-      act      <= 1'b1;
+      act         <= 1'b1;
+      act_discard <= rq_discard;
+    end else if (rd_step && act_last) begin
+      act <= 1'b0;
+    end
+  end
+
+  // The stream position has no reset, which keeps rst_n off the page walk.
+  // It is used only while act is high.
+  always_ff @(posedge clk) begin
+    if (rd_start) begin
       act_chan <= rq_chan;
       act_page <= rd_start_page;
       act_beat <= '0;
-      act_left <= rq_beats;
-    end else if (rd_issue) begin
+      act_left <= rq_discard ? (rq_beats + LeftW'(PageBeats - 1)) >> BeatW : rq_beats;
+    end else if (rd_step) begin
       act_left <= act_left - 1'b1;
-      if (act_last) begin
-        act <= 1'b0;
-      end else if (act_beat == BeatW'(PageBeats - 1)) begin
+      if (act_discard || (act_beat == BeatW'(PageBeats - 1))) begin
         act_page <= next_row[act_page];
         act_beat <= '0;
       end else begin

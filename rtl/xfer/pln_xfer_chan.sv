@@ -138,8 +138,8 @@ module pln_xfer_chan
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
   assign credit_req = busy && !halt && !write && (cred_cnt != rsv_cnt);
 
-  // Blocks reserved after a write failure whose reads never started are
-  // sent to the pipe without waiting for staging, which only frees their pages.
+  // Blocks reserved after a write failure whose reads never started are sent
+  // to the pipe as discard jobs, so staging frees their pages unread.
   assign in_stage = (stg_cnt > job_cnt);
   assign drain = write && data_stop && !partial && (job_cnt >= iss_cnt) && (job_cnt < rsv_cnt);
   assign nodata_now = write && list_failed && !data_stop && !nodata_sent &&
@@ -155,6 +155,7 @@ module pln_xfer_chan
     job.last     = (job_cnt == CntW'(nblk)) || nodata_now;
     job.nodata   = nodata_now && !in_stage;
     job.flag     = (nodata_now && !in_stage) || (write && flag_valid && (flag_blk == job_cnt));
+    job.discard  = drain;
     job.blk      = job_cnt[BlkW-1:0];
     job.lba4k    = lba4k;
     job.ms       = ms;
