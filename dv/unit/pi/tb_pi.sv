@@ -69,6 +69,7 @@ module tb_pi;
   int unsigned               seen_ref;
   int unsigned               seen_drop;
   int unsigned               seen_err;
+  int unsigned               seen_discard;
   int unsigned               out_beats_total;
 
   task automatic check(input logic ok, input string what);
@@ -223,6 +224,11 @@ module tb_pi;
 
     // write drop
     dropped = blk.job.to_media && drop_model[blk.job.chan] && !blk.job.first;
+    // Only a block behind a dropped one can be discarded, as in pln_xfer.
+    if (dropped && !blk.job.nodata && $urandom_range(0, 3) == 0) begin
+      blk.job.discard = 1'b1;
+      blk.out_bytes   = {};
+    end
     if (blk.job.to_media)
       drop_model[blk.job.chan] = dropped || fail || blk.job.flag || blk.job.nodata;
     blk.sent = !dropped;
@@ -283,9 +289,13 @@ module tb_pi;
         end
         check(
             want != null && stage_if.rd_req_chan == want.job.chan &&
-              int'(stage_if.rd_req_beats) == (want.staged_len + 15) / 16,
+              int'(stage_if.rd_req_beats) == (want.staged_len + 15) / 16 &&
+              stage_if.rd_req_discard == want.job.discard,
             "staging request");
-        if (want != null) stage_reads.push_back(want);
+        if (want != null) begin
+          stage_reads.push_back(want);
+          if (want.job.discard) want.staged_len = 0;
+        end
       end
       stage_if.rd_req_ready <= full_speed || ($urandom_range(0, 3) != 0);
 
@@ -376,6 +386,7 @@ module tb_pi;
           if (blk.res.status == ST_APPTAG_CHECK) seen_app++;
           if (blk.res.status == ST_REFTAG_CHECK) seen_ref++;
           if (blk.res.dropped) seen_drop++;
+          if (blk.job.discard) seen_discard++;
           if (blk.out_err && blk.sent) seen_err++;
         end
       end
@@ -402,6 +413,7 @@ module tb_pi;
     seen_ref = 0;
     seen_drop = 0;
     seen_err = 0;
+    seen_discard = 0;
     out_beats_total = 0;
     job_go = 1'b0;
     full_speed = 1'b0;
@@ -438,14 +450,16 @@ module tb_pi;
       cycles++;
     end
     check(cycles < Timeout, "random traffic finished");
-    check(seen_guard != 0 && seen_app != 0 && seen_ref != 0 && seen_drop != 0 && seen_err != 0,
+    check(seen_guard != 0 && seen_app != 0 && seen_ref != 0 && seen_drop != 0 && seen_err != 0 &&
+            seen_discard != 0,
           $sformatf(
-          "every outcome seen: guard %0d app %0d ref %0d drop %0d err %0d",
+          "every outcome seen: guard %0d app %0d ref %0d drop %0d err %0d discard %0d",
           seen_guard,
           seen_app,
           seen_ref,
           seen_drop,
-          seen_err
+          seen_err,
+          seen_discard
           ));
 
     // throughput: 512-byte pass-through blocks back to back
@@ -457,6 +471,7 @@ module tb_pi;
       blk.job.to_media = n[0];
       blk.job.flag = 1'b0;
       blk.job.nodata = 1'b0;
+      blk.job.discard = 1'b0;
       blk.job.first = 1'b1;
       blk.job.lba4k = 1'b0;
       blk.job.ms = 7'd0;
