@@ -8,13 +8,13 @@ one of the platform's SRAM or register file macros. ``make synth`` runs both
 builds and leaves the netlists and reports in ``build/syn/large`` and
 ``build/syn/small``. The commands and settings live in ``tools/``.
 
-Every figure below was measured by ``make synth`` on commit ``da3e7af``.
+Every figure below was measured by ``make synth`` on commit ``1f16d17``.
 Synthesis gives the same netlist for the same sources, but an edit in one
 unit moves the slack of paths in units that did not change. While the
 ``pln_dma`` changes listed under "Timing changes" were made, the worst path
 of ``pln_queue`` measured 39 ps, 40 ps and -55 ps in the large build with
 its RTL untouched, so the worst paths of two runs of nearly the same RTL are
-often different paths.
+often different paths, and their slack moves by tens of ps.
 
 Setup
 -----
@@ -72,64 +72,64 @@ Area
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 7,565
-     - 34.3%
+     - 7,589
+     - 34.2%
      - 788
-     - 8,681
+     - 8,693
      - 788
    * - ``pln_dma``
-     - 3,518
-     - 16.0%
+     - 3,533
+     - 15.9%
      - 0
-     - 3,550
+     - 3,545
      - 0
    * - ``pln_queue``
-     - 2,099
-     - 9.5%
+     - 2,094
+     - 9.4%
      - 0
-     - 2,287
+     - 2,260
      - 1,483
    * - ``pln_stage``
-     - 2,012
-     - 9.1%
+     - 2,034
+     - 9.2%
      - 11,008
-     - 2,016
+     - 2,027
      - 11,008
    * - ``pln_ctx``
-     - 1,735
-     - 7.9%
+     - 1,715
+     - 7.7%
      - 3,035
-     - 1,690
+     - 1,689
      - 16,321
    * - ``pln_decode``
-     - 1,148
+     - 1,144
      - 5.2%
      - 0
-     - 1,203
+     - 1,204
      - 0
    * - ``pln_cpl``
-     - 948
-     - 4.3%
-     - 3,956
-     - 1,806
+     - 1,086
+     - 4.9%
+     - 330
+     - 1,821
      - 3,956
    * - ``pln_intr``
      - 800
      - 3.6%
      - 0
-     - 1,253
+     - 1,254
      - 742
    * - ``pln_pi`` without the engine
-     - 520
-     - 2.4%
+     - 521
+     - 2.3%
      - 0
-     - 520
+     - 522
      - 0
    * - ``pln_pi_engine``
      - 426
      - 1.9%
      - 0
-     - 426
+     - 424
      - 0
    * - ``pln_be``
      - 382
@@ -138,19 +138,19 @@ Area
      - 382
      - 0
    * - ``pln_fetch``
-     - 341
+     - 340
      - 1.5%
      - 989
-     - 508
+     - 510
      - 989
    * - ``pln_mbox``
-     - 308
-     - 1.4%
+     - 296
+     - 1.3%
      - 0
-     - 973
+     - 1,006
      - 0
    * - ``pln_bar``
-     - 170
+     - 171
      - 0.8%
      - 0
      - 174
@@ -168,11 +168,11 @@ Area
      - 6
      - 0
    * - Total
-     - 22,046
+     - 22,205
      - 100%
-     - 19,775
-     - 25,549
-     - 35,286
+     - 16,149
+     - 25,590
+     - 35,287
 
 .. list-table:: Area budgets, measured by ``make synth``
    :header-rows: 1
@@ -183,7 +183,7 @@ Area
      - Result
    * - Standard-cell area, large over small
      - at most 1.6
-     - 1.16
+     - 1.15
      - met
    * - ``pln_pi_engine`` share of the small build's standard-cell area
      - at most 10%
@@ -200,11 +200,14 @@ protection pipe and the DMA engine are the same in both builds.
 segment FIFOs of its eight channels are each one RAM shared by the channels,
 and both map onto register file macros (788 um2 in all).
 
+The completion list RAMs of ``pln_cpl`` have one row for every context of the
+build, rounded up to a power of two. The small build needs 64 rows, which fit
+in 330 um2 of macros.
+
 Timing
 ------
 
-Both builds meet 533 MHz by the layout estimate. At an ideal clock the small
-build meets it and the large build misses it by 55 ps, in ``pln_queue``.
+Both builds meet 533 MHz by the layout estimate and at an ideal clock.
 
 .. list-table:: Worst setup slack at 1,876 ps, measured by ``make synth``
    :header-rows: 1
@@ -213,24 +216,27 @@ build meets it and the large build misses it by 55 ps, in ``pln_queue``.
      - Layout estimate
      - Ideal clock
    * - Large
-     - 19.5 ps
-     - -54.7 ps
+     - 28.3 ps
+     - 50.1 ps
    * - Small
-     - 2.3 ps
-     - 57.9 ps
+     - 21.1 ps
+     - 42.7 ps
 
-In both builds the worst path of the layout estimate runs from the
-controller state in ``pln_ctrl`` to the page increment of the read split
-engine in ``pln_dma`` (``u_rd_issue.page_low_inc``). The path passes the
-arbitration, which ``halt`` and ``init_req`` reach, and then the carry chain
-of a single increment, so synthesis has moved the increments of the two
-clients behind their multiplexer.
+By the layout estimate the worst path of the large build runs in the W stage
+of ``pln_dma``, from the registered first lane of the beat
+(``u_wr.lane_lo``) to the registered lanes taken from the host stream
+(``u_wr.next_lanes``). The path works out the beat's byte count and whether
+the beat needs the next stream word, passes a net of 87 pins, and then
+subtracts and compares the next stream position to give the lanes. The same
+path is second in the small build (21.3 ps), behind a path from ``rst_n`` to
+the metadata page of a PRP walker in ``pln_xfer`` (``u_prp.m_page``).
 
-At an ideal clock the ten worst endpoints of the large build are all flags
-of ``sq_pend`` in ``pln_queue``, reached from the CQ credit of the P3 claim.
-In the small build six are bits of the write queue data and the metadata
-size in ``pln_xfer``, and four are the registered lanes that the W stage of
-``pln_dma`` takes from the host stream (``u_wr.next_lanes``).
+At an ideal clock the ten worst endpoints of the large build are all bits of
+``pend`` in ``pln_intr``, reached from the window request of ``pln_bar``
+(``win_is_write``). In the small build four are bits of the metadata page of
+channel 6 in ``pln_xfer``, reached from ``rst_n``. The other six are the
+issue counts of channels 0, 1 and 3, which are reached from the reserved
+count of channel 1 through the data pick of the scheduler.
 
 .. list-table:: Ten worst paths at an ideal clock, measured by ``make synth``
    :header-rows: 1
@@ -241,80 +247,80 @@ size in ``pln_xfer``, and four are the registered lanes that the W stage of
      - Large endpoint
      - Depth
      - Slack
-   * - ``u_xfer/wq_data[3]``
+   * - ``u_xfer/g_chan[6].u_prp.m_page[10]``
+     - 10
+     - 43 ps
+     - ``u_intr/pend[19]``
      - 25
-     - 58 ps
-     - ``u_queue/sq_pend[0]``
-     - 33
-     - -55 ps
-   * - ``u_xfer/u_bind.meta_high[19]``
+     - 50 ps
+   * - ``u_xfer/g_chan[6].u_prp.m_page[1]``
+     - 8
+     - 77 ps
+     - ``u_intr/pend[24]``
      - 25
-     - 70 ps
-     - ``u_queue/sq_pend[2]``
-     - 33
-     - -55 ps
-   * - ``u_xfer/u_bind.meta_high[18]``
+     - 50 ps
+   * - ``u_xfer/g_chan[0].u_chan.iss_cnt[16]``
+     - 32
+     - 77 ps
+     - ``u_intr/pend[25]``
      - 25
-     - 76 ps
-     - ``u_queue/sq_pend[6]``
-     - 33
-     - -55 ps
-   * - ``u_xfer/wq_data[10]``
-     - 23
-     - 95 ps
-     - ``u_queue/sq_pend[9]``
-     - 33
-     - -55 ps
-   * - ``u_xfer/wq_data[11]``
-     - 23
-     - 96 ps
-     - ``u_queue/sq_pend[12]``
-     - 33
-     - -55 ps
-   * - ``u_xfer/wq_data[12]``
-     - 23
-     - 98 ps
-     - ``u_queue/sq_pend[15]``
-     - 33
-     - -55 ps
-   * - ``u_dma/u_wr.next_lanes[1]``
-     - 24
+     - 50 ps
+   * - ``u_xfer/g_chan[6].u_prp.m_page[9]``
+     - 9
+     - 80 ps
+     - ``u_intr/pend[26]``
+     - 25
+     - 50 ps
+   * - ``u_xfer/g_chan[0].u_chan.iss_cnt[15]``
+     - 32
+     - 84 ps
+     - ``u_intr/pend[27]``
+     - 25
+     - 50 ps
+   * - ``u_xfer/g_chan[6].u_prp.m_page[12]``
+     - 9
+     - 90 ps
+     - ``u_intr/pend[28]``
+     - 25
+     - 50 ps
+   * - ``u_xfer/g_chan[3].u_chan.iss_cnt[16]``
+     - 30
+     - 97 ps
+     - ``u_intr/pend[29]``
+     - 25
+     - 50 ps
+   * - ``u_xfer/g_chan[1].u_chan.iss_cnt[16]``
+     - 31
+     - 97 ps
+     - ``u_intr/pend[30]``
+     - 25
+     - 50 ps
+   * - ``u_xfer/g_chan[3].u_chan.iss_cnt[15]``
+     - 30
      - 104 ps
-     - ``u_queue/sq_pend[16]``
-     - 33
-     - -55 ps
-   * - ``u_dma/u_wr.next_lanes[2]``
-     - 24
+     - ``u_intr/pend[51]``
+     - 25
+     - 50 ps
+   * - ``u_xfer/g_chan[1].u_chan.iss_cnt[15]``
+     - 31
      - 104 ps
-     - ``u_queue/sq_pend[21]``
-     - 33
-     - -55 ps
-   * - ``u_dma/u_wr.next_lanes[3]``
-     - 24
-     - 104 ps
-     - ``u_queue/sq_pend[22]``
-     - 33
-     - -55 ps
-   * - ``u_dma/u_wr.next_lanes[5]``
-     - 24
-     - 106 ps
-     - ``u_queue/sq_pend[24]``
-     - 33
-     - -55 ps
+     - ``u_intr/pend[56]``
+     - 25
+     - 50 ps
 
 Depth counts the cells after the launching register or port.
 
-The protection engine meets the clock with 507 ps (small) and 424 ps (large)
+The protection engine meets the clock with 547 ps (small) and 465 ps (large)
 to spare.
 
 Paths near the clock
 --------------------
 
 The table lists every unit whose worst path at an ideal clock has less than
-100 ps to spare in either build. Only the large build's ``pln_queue`` misses,
-and the layout estimate meets all of them, so they are paths to watch after
-layout rather than firm failures. ``pln_dma`` has 131 ps (large) and 104 ps
-(small) to spare and has left the table.
+100 ps to spare in either build. Both meet the clock in both views, so they
+are paths to watch after layout. ``pln_queue`` has 140 ps (large) and 152 ps
+(small) to spare, and ``pln_stage`` has 191 ps and 184 ps, so both have left
+the table.
 
 .. list-table:: Worst path into each unit at an ideal clock
    :header-rows: 1
@@ -322,28 +328,23 @@ layout rather than firm failures. ``pln_dma`` has 131 ps (large) and 104 ps
    * - Unit
      - Large
      - Small
-     - Path in the large build (start to end, cells)
+     - Worst path (start to end, cells)
      - Construct
-   * - ``pln_queue``
-     - -55 ps
-     - 116 ps
-     - ``c_credit`` to ``sq_pend``, 33
-     - In P3 a claim takes the least of its request, the entries available,
-       the entries to the ring's end and the CQ credit, and whether the SQ
-       is still behind its tail after that claim is written to its
-       ``sq_pend`` flag in the same cycle.
+   * - ``pln_intr``
+     - 50 ps
+     - 297 ps
+     - ``u_bar/win_is_write`` to ``pend`` in the large build, 25
+     - A mask written through the MSI-X window in the cycle a message is
+       armed still returns the event to its pending bit. The address select
+       of the window in ``pln_bar``, the vector decode, the written mask and
+       its read at the armed vector all fall in that cycle.
    * - ``pln_xfer``
-     - 53 ps
-     - 58 ps
-     - ``u_bind.ext_meta`` to ``u_bind.meta_high``, 25
-     - The metadata size of a command is the block count times the
-       metadata bytes per block, multiplied in one cycle.
-   * - ``pln_stage``
-     - 54 ps
-     - 124 ps
-     - ``u_be/u_rd_skid.main_data`` to ``cur_page``, 24
-     - The channel in the output slice of ``pln_be`` selects the staging
-       cursor that is advanced in the same cycle.
+     - 118 ps
+     - 43 ps
+     - ``rst_n`` to ``u_prp.m_page`` in the small build, 10
+     - ``rst_n`` is timed as a data input with 375 ps of input delay. Its
+       buffer tree to the registers of the eight channels takes about 600 ps
+       more before the load and step select of the metadata page.
 
 Timing changes
 --------------
@@ -377,10 +378,11 @@ the behaviour at the ports.
   rather than from the page the writer port selected. Its worst path in the
   small build went from 78 ps to 206 ps.
 
-Before the last three items the figures were -43.1 ps (large) and 49.2 ps
-(small) at an ideal clock, and 24.1 ps and 16.5 ps by the layout estimate.
-The ten worst endpoints of both builds were then in the two realignments of
-``pln_dma``, each of which computed its rotation in the cycle that used it.
+Before the three ``pln_dma`` items below the figures were -43.1 ps (large)
+and 49.2 ps (small) at an ideal clock, and 24.1 ps and 16.5 ps by the
+layout estimate. The ten worst endpoints of both builds were then in the
+two realignments of ``pln_dma``, each of which computed its rotation in the
+cycle that used it.
 These items keep the behaviour and the latency at the ports.
 
 - The W stage of ``pln_dma`` registers the first and last flags and lanes of
@@ -388,8 +390,8 @@ These items keep the behaviour and the latency at the ports.
   the lanes taken from the host stream. With the rotation in one 4-bit
   register its fan-out to more than 250 select pins still cost about 900 ps
   (-44 ps), so it is kept as one-hot selects of two byte rotators in a row,
-  with a copy for every four output lanes. The W slice no longer appears
-  among the worst paths.
+  with a copy for every four output lanes. The W slice then left the worst
+  paths.
 - The read realigner of ``pln_dma`` takes the return slice in front of it
   into its own module. The slice registers the carry count of the beat's
   channel and the rotation as the beat enters its head.
@@ -397,3 +399,38 @@ These items keep the behaviour and the latency at the ports.
   the request, for both read size limits, so ``frd_ready`` no longer waits
   for the position compare. The worst path into ``pln_fetch`` went from
   77 ps to 290 ps in the large build.
+
+On commit ``da3e7af``, after the items above, the figures were -54.7 ps
+(large) and 57.9 ps (small) at an ideal clock, and 19.5 ps and 2.3 ps by the
+layout estimate. The large build missed the clock in the P3 claim of
+``pln_queue``. The items below followed.
+
+- Arrays whose depth is not a power of two are read through copies padded to
+  a power of two. This covers the RAMs and FIFOs built from flops, the
+  per-queue flags of ``pln_queue``, the staging page links, the completion
+  lists and the per-vector bits of ``pln_intr`` with the held group indexes
+  of ``pln_group_pick``. A padded row copies a real row, so the mux levels it
+  adds choose between equal words and drop out. Flags read by a queue, CQ or
+  vector index are padded with zeros instead, and an id past the last queue
+  reads as a queue that does not exist.
+- ``pln_queue`` selects the operation of its pipeline by an AND-OR over the
+  one-hot grant, which keeps the grant encoder off the P0 path.
+- The completion list RAMs of ``pln_cpl`` are sized from the build's context
+  counts (512 rows large, 64 small) rather than from the context index
+  width. The small build's ``pln_cpl`` macros went from 3,956 um2 to 330 um2.
+- In P3 the pending and drained bits of a claim come from the claim size
+  against the entries available. A claim reaches the tail exactly when it
+  takes every available entry, so ``sq_pend`` no longer waits for the fetch
+  pointer adder and its compare with the tail. The worst path into
+  ``pln_queue`` in the large build went from -55 ps to 140 ps.
+- The staging reader walks the pages of a write block that was never
+  started and frees them without a bank read, and the channel's write
+  cursor follows them. Its stream position registers (``act_chan``,
+  ``act_page``, ``act_beat``, ``act_left``) have no reset, which keeps
+  ``rst_n`` off the page walk. They are used only while ``act``
+  is set. The worst path into ``pln_stage`` in the large build went from
+  54 ps to 191 ps.
+
+Together these took the large build from -54.7 ps to 50.1 ps at an ideal
+clock. The small build went from 57.9 ps to 42.7 ps, on a reset path into the
+PRP walker (``pln_xfer_prp``), whose RTL did not change.
