@@ -44,6 +44,24 @@ include tools/synth.mk
 .PHONY: synth
 synth: $(BUILDS:%=synth-%)
 
+# LAYOUT
+# The OpenROAD flow scripts place and route the netlist of synthesis into
+# build/pnr/<build>, then the figures of the routed design are printed.
+include tools/pnr.mk
+
+PNR_CORES ?= 3
+
+.PHONY: pnr $(BUILDS:%=pnr-%)
+pnr: pnr-small
+
+$(BUILDS:%=pnr-%): pnr-%: synth-%
+	mkdir -p $(BUILD_DIR)/pnr/$*
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr/$* PNR_BUILD=$* NUM_CORES=$(PNR_CORES) \
+	  $(call pnr_tool_vars,$*) finish > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; exit 1; }
+	python3 syn/pnr/summary.py $(BUILD_DIR)/pnr/$* pln_$* > $(BUILD_DIR)/pnr/$*/summary.txt; \
+	  status=$$?; cat $(BUILD_DIR)/pnr/$*/summary.txt; exit $$status
+
 # MUTATION CHECK
 # CI runs the rows of the units whose rows are all killed or proved equivalent.
 MUTANT_UNITS_CI := ctrl queue fetch decode xfer dma stage pi cpl intr mbox
