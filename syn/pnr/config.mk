@@ -15,7 +15,7 @@ export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(nam
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 
 # The macros have no layout of their own in the platform.
-export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
+export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
 # Setup is signed off at the slow corner and hold at the fast one.

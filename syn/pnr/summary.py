@@ -21,12 +21,15 @@ def main():
         ("utilization", 100.0 * finish["finish__design__instance__utilization"], "%"),
         ("standard-cell area", finish["finish__design__instance__area__stdcell"], "um2"),
         ("macro area", finish["finish__design__instance__area__macros"], "um2"),
-        ("DRC violations after detailed route", drc, ""),
+        ("DRC violations after detailed route", drc, None),
     ]
 
     print(f"{nickname} after routing, worst of the slow (WC) and fast (BC) corners")
     for label, value, unit in rows:
-        print(f"  {label:38s} {value:12.1f} {unit}".rstrip())
+        if unit is None:
+            print(f"  {label:38s} {value:10d}")
+        else:
+            print(f"  {label:38s} {value:12.1f} {unit}")
 
     # Violations left by the router fail the run.
     sys.exit(1 if drc else 0)
