@@ -1,10 +1,9 @@
-# Read by the OpenROAD flow scripts as DESIGN_CONFIG, with PNR_BUILD set to
-# small or large and SYNTH_NETLIST_FILES naming the netlist of that build.
-
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM = asap7
 export DESIGN_NAME = pln_top
+
+# PNR_BUILD is small or large, from the command line.
 export DESIGN_NICKNAME = pln_$(PNR_BUILD)
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 
@@ -29,9 +28,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
-# The platform's 10 um macro halo would triple the area taken by the 64
-# register files of the small build. The power grid keeps 2 um around each
-# macro, so the placement halo matches it.
+# The platform's 10 um halo would take far more area than the 64 small
+# register files themselves. The power grid keeps 2 um around each macro, and
+# the placement halo matches it.
 export MACRO_PLACE_HALO = 2 2
 
 # PLACEMENT
