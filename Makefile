@@ -52,7 +52,7 @@ include tools/pnr.mk
 PNR_CORES ?= 3
 
 .PHONY: pnr $(BUILDS:%=pnr-%)
-pnr: pnr-small
+pnr: $(BUILDS:%=pnr-%)
 
 $(BUILDS:%=pnr-%): pnr-%: synth-%
 	mkdir -p $(BUILD_DIR)/pnr/$*
