@@ -47,6 +47,11 @@ The macro Liberty files of the platform hold one typical corner, so the RAMs
 time the same at WC and BC. The platform has no layout for them either, and
 the GDS carries them as empty cells.
 
+The platform's FF library gives the XOR2 and XNOR2 cells one A-to-Y arc more
+(a non-unate one) than its SS library. Static timing matches the arcs of the
+two corners and leaves that extra arc out at BC, where the two unate arcs of
+each cell are still timed.
+
 Floorplan
 ---------
 
