@@ -182,7 +182,10 @@ they are.
 Not covered
 -----------
 
-- DRC beyond the router's own checks and LVS were not run, neither the
-  flow's KLayout deck nor any other. The RAMs have no layout to check.
+- DRC beyond the router's own checks has not been run to the end. The
+  flow's KLayout deck was started by hand on the small build's GDS and was
+  stopped after 25 minutes, still in its first rules. The RAMs have no
+  layout to check in any case.
+- LVS was not run.
 - The routed netlist has not been proved equivalent to the RTL or simulated.
 - IR drop and power were not analysed beyond the flow's own report.
