@@ -633,7 +633,8 @@ We leave them in, so the figures are slightly low.
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` on ``dv/tests.list``. The total merges both
+Measured with ``make coverage`` on ``dv/tests.list`` at commit
+``1f16d17``. The line numbers below are those of that commit. The total merges both
 builds and the unit testbenches. The build rows leave out the unit
 testbenches.
 
@@ -646,23 +647,23 @@ testbenches.
      - Branches hit
      - Branch coverage
    * - ``pln_bar``
-     - 121 of 126
-     - 96.0%
-     - 84 of 91
-     - 92.3%
+     - 85 of 89
+     - 95.5%
+     - 61 of 65
+     - 93.8%
    * - ``pln_be``
      - 65 of 65
      - 100.0%
      - 32 of 32
      - 100.0%
    * - ``rtl/common``
-     - 75 of 75
+     - 118 of 118
      - 100.0%
-     - 54 of 54
+     - 81 of 81
      - 100.0%
    * - ``pln_cpl``
-     - 85 of 88
-     - 96.6%
+     - 93 of 96
+     - 96.9%
      - 42 of 47
      - 89.4%
    * - ``pln_ctrl``
@@ -681,91 +682,91 @@ testbenches.
      - 140 of 145
      - 96.6%
    * - ``pln_dma``
-     - 332 of 332
+     - 398 of 398
      - 100.0%
-     - 169 of 169
+     - 201 of 201
      - 100.0%
    * - ``pln_fetch``
-     - 235 of 240
-     - 97.9%
-     - 116 of 122
-     - 95.1%
+     - 238 of 241
+     - 98.8%
+     - 119 of 124
+     - 96.0%
    * - ``pln_intr``
-     - 129 of 130
-     - 99.2%
-     - 82 of 85
-     - 96.5%
+     - 133 of 134
+     - 99.3%
+     - 83 of 85
+     - 97.6%
    * - ``pln_mbox``
-     - 68 of 70
-     - 97.1%
-     - 39 of 41
-     - 95.1%
+     - 34 of 36
+     - 94.4%
+     - 15 of 17
+     - 88.2%
    * - ``pln_pi``
-     - 153 of 153
+     - 158 of 158
      - 100.0%
-     - 91 of 91
+     - 94 of 94
      - 100.0%
    * - ``pln_queue``
-     - 483 of 489
+     - 495 of 501
      - 98.8%
-     - 180 of 187
-     - 96.3%
+     - 181 of 187
+     - 96.8%
    * - ``pln_stage``
-     - 174 of 194
+     - 183 of 204
      - 89.7%
-     - 77 of 89
-     - 86.5%
+     - 81 of 93
+     - 87.1%
    * - ``pln_xfer``
-     - 496 of 497
+     - 497 of 498
      - 99.8%
-     - 234 of 238
-     - 98.3%
+     - 236 of 238
+     - 99.2%
    * - total
-     - 2,903 of 2,966
-     - 97.9%
-     - 1,452 of 1,514
-     - 95.9%
+     - 2,984 of 3,045
+     - 98.0%
+     - 1,478 of 1,532
+     - 96.5%
    * - large build
-     - 2,891 of 2,962
-     - 97.6%
-     - 1,444 of 1,510
-     - 95.6%
+     - 2,969 of 3,036
+     - 97.8%
+     - 1,469 of 1,526
+     - 96.3%
    * - small build
-     - 2,895 of 2,966
-     - 97.6%
-     - 1,448 of 1,514
-     - 95.6%
+     - 2,981 of 3,045
+     - 97.9%
+     - 1,477 of 1,532
+     - 96.4%
 
 Both totals meet the 90% target of the requirements. On their own,
-``pln_stage`` is below 90% in lines and branches, and ``pln_cpl`` and
-``pln_ctx`` in branches.
+``pln_stage`` is below 90% in lines and branches, and ``pln_cpl``,
+``pln_ctx`` and ``pln_mbox`` in branches.
 
 The points not hit are of these kinds, largest first:
 
-- The mailbox port of the staging buffer (``pln_stage.sv`` 494 to 518).
+- The mailbox port of the staging buffer (``pln_stage.sv`` 532 to 556).
   ``pln_mbox`` holds ``mb_valid`` low until the mailbox data transfers are
   built, so no test can reach it yet.
 - Handshakes whose peer answers later than the tests make it: the entry
-  write and the interrupt vector check of ``pln_decode`` (lines 102, 436 to
-  453), the claim and halt waits of ``pln_fetch`` (159 to 162, 267 to 269),
-  the release and event handshakes of ``pln_cpl`` (457 to 459), and BREADY
-  or RREADY low after a response is offered in ``pln_bar`` (188, 306).
+  write and the interrupt vector check of ``pln_decode`` (102, 436 to 453),
+  the claim and context waits of ``pln_fetch`` (159 to 162, 269), and the
+  release and event handshakes of ``pln_cpl`` (489 to 491).
 - The default items of state machines and decoders, which no legal state
-  reaches (``pln_bar``, ``pln_ctrl``, ``pln_queue``, ``pln_queue_adm``,
-  ``pln_stage``, ``pln_xfer_bind``, ``pln_decode`` 212), and the fourth word
-  of a namespace table entry in ``pln_mbox``, which the interface leaves
-  undefined.
+  reaches (``pln_bar`` 184, ``pln_ctrl`` 135 and 204, ``pln_queue`` 802 and
+  932, ``pln_queue_adm`` 115 and 161, ``pln_xfer_bind`` 138, ``pln_decode``
+  212, ``pln_mbox`` 159 and 197), and the arbiter inputs of ``pln_fetch_arb``
+  past the last I/O SQ (67, 68).
 - Single arms: CC.EN cleared while the flush-all of a shutdown waits for the
   backend (``pln_ctrl.sv`` 170), reads of the MSI-X window outside the table
-  and PBA (``pln_intr.sv`` 359), the coalescing age tick (207), Delete I/O
-  SQ finishing at a claim (``pln_queue.sv`` 765), metadata pointer steps of
-  ``pln_xfer_prp`` (236, 238), and the chain head link of ``pln_stage``
-  (204).
-- The functions in ``pln_bar`` and ``pln_ctx_state`` named above, which do
-  run.
+  and PBA (``pln_intr.sv`` 368), the coalescing age tick (216), Delete I/O
+  SQ finishing at a claim (``pln_queue.sv`` 793), the admin queue load with
+  an admin CQ size of 0 (600), the metadata entry read of ``pln_ctx`` (157),
+  a write cursor that moves to a newly linked page of ``pln_stage`` (250),
+  and the wait of ``pln_xfer_bind`` for its list read (131).
+- The functions in ``pln_bar`` (104 to 106) and ``pln_ctx_state`` (54 to
+  61) named above, which do run.
 
 The cover property ``c_grant_zero`` of ``pln_fetch_chk`` (a grant of no
-entries) is never hit. The covergroups hit 163 of 216 bins. Most of the rest
+entries) is never hit. The covergroups hit 174 of 216 bins. Most of the rest
 are crosses that cannot occur, such as I/O statuses on the admin queue, so the
 bins are read per group and are not held to the target.
 
