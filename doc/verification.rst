@@ -627,7 +627,7 @@ many instances and runs hold it, and is hit when any of them hit it.
 
 Verilator does not count the taken side of an ``if`` that ends in
 ``return`` inside a function, so those lines read as not hit even when the
-tests reach them (``pln_bar.sv`` 120 to 122, ``pln_ctx_state.sv`` 54 to 61).
+tests reach them (``pln_bar.sv`` 104 to 106, ``pln_ctx_state.sv`` 54 to 61).
 We leave them in, so the figures are slightly low.
 
 Results
