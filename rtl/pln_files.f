@@ -19,6 +19,7 @@ rtl/common/pln_skid.sv
 rtl/common/pln_axil_slave.sv
 rtl/common/pln_rr_arb.sv
 rtl/common/pln_group_pick.sv
+rtl/common/pln_ram_flop.sv
 rtl/common/pln_ram_1rw.sv
 rtl/common/pln_ram_1rw_tiles.sv
 rtl/common/pln_ram_1r1w.sv

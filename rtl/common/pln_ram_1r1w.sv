@@ -32,40 +32,19 @@ module pln_ram_1r1w #(
         .wr_data(wr_data)
     );
   end else begin : g_flop
-    localparam int unsigned Rows = 1 << AddrW;
-
-    logic [Width-1:0] mem     [Depth];
-    logic [Width-1:0] rd_word;
-
-    // A depth that is not a power of two is read through a copy padded to a
-    // power of two. A padded word copies the word whose index keeps only the
-    // bits set in Depth - 1, so the mux levels it adds choose between equal
-    // words and drop out.
-    if (Rows == Depth) begin : g_read
-      assign rd_word = mem[rd_addr];
-    end else begin : g_read_padded
-      logic [Width-1:0] row[Rows];
-
-      always_comb begin
-        for (int unsigned i = 0; i < Rows; i++) begin
-          if (i < Depth) row[i] = mem[i];
-          else row[i] = mem[i&(Depth-1)];
-        end
-      end
-
-      assign rd_word = row[rd_addr];
-    end
-
-    always_ff @(posedge clk) begin
-      if (rd_en) rd_data <= rd_word;
-    end
-
-    // Each row has its own write enable, so the masked write reads no row past the end.
-    always_ff @(posedge clk) begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (wr_en && wr_addr == AddrW'(i)) mem[i] <= (mem[i] & ~wr_mask) | (wr_data & wr_mask);
-      end
-    end
+    pln_ram_flop #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_flop (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_mask(wr_mask),
+        .wr_data(wr_data)
+    );
   end
 
 endmodule

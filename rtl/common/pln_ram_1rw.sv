@@ -27,36 +27,20 @@ module pln_ram_1rw #(
         .rdata(rdata)
     );
   end else begin : g_flop
-    localparam int unsigned Rows = 1 << AddrW;
-
-    logic [Width-1:0] mem     [Depth];
-    logic [Width-1:0] rd_word;
-
-    // A depth that is not a power of two is read through a copy padded to a
-    // power of two. A padded word copies the word whose index keeps only the
-    // bits set in Depth - 1, so the mux levels it adds choose between equal
-    // words and drop out.
-    if (Rows == Depth) begin : g_read
-      assign rd_word = mem[addr];
-    end else begin : g_read_padded
-      logic [Width-1:0] row[Rows];
-
-      always_comb begin
-        for (int unsigned i = 0; i < Rows; i++) begin
-          if (i < Depth) row[i] = mem[i];
-          else row[i] = mem[i&(Depth-1)];
-        end
-      end
-
-      assign rd_word = row[addr];
-    end
-
-    always_ff @(posedge clk) begin
-      if (ce) begin
-        if (we) mem[addr] <= wdata;
-        else rdata <= rd_word;
-      end
-    end
+    // A write cycle reads nothing, so rdata holds the last word read.
+    pln_ram_flop #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_flop (
+        .clk    (clk),
+        .rd_en  (ce && !we),
+        .rd_addr(addr),
+        .rd_data(rdata),
+        .wr_en  (ce && we),
+        .wr_addr(addr),
+        .wr_mask('1),
+        .wr_data(wdata)
+    );
   end
 
 endmodule

@@ -3,6 +3,7 @@ rtl/common/pln_fifo.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
+rtl/common/pln_ram_flop.sv
 rtl/common/pln_ram_1r1w.sv
 rtl/common/pln_ram_1r1w_tiles.sv
 rtl/common/pln_ram_1rw.sv
