@@ -56,7 +56,9 @@ pnr: $(BUILDS:%=pnr-%)
 
 $(BUILDS:%=pnr-%): pnr-%: synth-%
 	mkdir -p $(BUILD_DIR)/pnr/$*
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	# The flow's stages run one after another, and under make -j its floorplan
+	# step can start before the netlist step has written its files.
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr/$* PNR_BUILD=$* NUM_CORES=$(PNR_CORES) \
 	  $(call pnr_tool_vars,$*) finish > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; exit 1; }
 	python3 syn/pnr/summary.py $(BUILD_DIR)/pnr/$* pln_$* > $(BUILD_DIR)/pnr/$*/summary.txt; \
