@@ -1,0 +1,552 @@
+// CLOCK AND DUT
+logic clk = 1'b0;
+logic rst_n = 1'b0;
+int unsigned now = 0;
+
+always #1 clk = ~clk;
+always @(posedge clk) now <= now + 1;
+
+pln_ctrl_if ctrl_if ();
+pln_xfer_if xfer_if ();
+pln_ctx_if ctx_if ();
+pln_mbox_if mbox_if ();
+pln_dma_if dma_if ();
+pln_stage_if stage_if ();
+pln_pi_if pi_if ();
+pln_be_if be_if ();
+
+pln_xfer #(
+    .NumIoCtx(NumIoCtx)
+) u_dut (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .ctrl_if (ctrl_if),
+    .xfer_if (xfer_if),
+    .ctx_if  (ctx_if),
+    .mbox_if (mbox_if),
+    .dma_if  (dma_if),
+    .stage_if(stage_if),
+    .pi_if   (pi_if),
+    .be_if   (be_if)
+);
+
+// MODEL STATE
+typedef struct {
+  longint unsigned addr;
+  int unsigned     bytes;
+  bit              last;
+} seg_t;
+
+typedef struct {
+  int unsigned  due;
+  int unsigned  chan;
+  logic [127:0] data;
+  bit           last;
+  bit           err;
+} beat_t;
+
+typedef struct {
+  int unsigned due;
+  int unsigned chan;
+  bit          err;
+} event_t;
+
+typedef struct {
+  int unsigned due;
+  pi_res_t     res;
+} res_t;
+
+sqe_t            sqes                                [NumIoCtx];
+seg_t            expect_seg                          [NumIoCtx]         [$];
+seg_t            got_seg                             [NumIoCtx]         [$];
+int unsigned     job_blk                             [NumIoCtx];
+bit              ev_seen                             [NumIoCtx];
+status_t         ev_status                           [NumIoCtx];
+int unsigned     ev_blk                              [NumIoCtx];
+bit              cancel_seen                         [NumIoCtx];
+longint unsigned hmem                                [longint unsigned];
+longint unsigned bad_list                            [       $];
+longint unsigned bad_data                            [       $];
+longint unsigned bad_wdone                           [       $];
+int              pi_fail_blk                         [NumIoCtx];
+status_t         pi_fail_st                          [NumIoCtx];
+bit              pipe_failed                         [NumIoCtx];
+int              flag_blk                            [NumIoCtx];
+bit              blk_bad                             [ NumChan];
+longint unsigned next_page = PageBase;
+int unsigned     dispatch_q                          [       $];
+beat_t           list_q                              [       $];
+event_t          stage_q                             [       $];
+event_t          be_q                                [       $];
+event_t          wdone_q                             [       $];
+res_t            res_q                               [       $];
+int unsigned     free_pages = StagePages;
+int unsigned     errors = 0;
+int unsigned     seed_val;
+
+// Pacing. With eager set every request is taken in the cycle it is raised,
+// and with perf each data path moves 16 bytes a cycle.
+bit              eager = 1'b0;
+bit              perf = 1'b0;
+int unsigned     host_free_at = 0;
+int unsigned     be_free_at = 0;
+int unsigned     pipe_free_at = 0;
+
+// An active namespace of 2^20 blocks.
+function automatic ns_fmt_t ns_format(input logic lba4k, input logic [6:0] ms, input logic ext,
+                                      input logic [1:0] pit);
+  return '{
+      active: 1'b1,
+      nsze: 64'd1 << 20,
+      lba4k: lba4k,
+      ms: ms,
+      ext: ext,
+      pit: pit,
+      pi_first: 1'b0
+  };
+endfunction
+
+function automatic longint unsigned alloc_page();
+  automatic longint unsigned page = next_page;
+  next_page += 64'h3000;
+  return page;
+endfunction
+
+function automatic int unsigned stage_pages_of(input bit to_media, input logic lba4k,
+                                               input logic [6:0] ms, input pi_op_e op);
+  automatic int unsigned bytes = lba4k ? 4096 : 512;
+  if (!to_media) bytes += ms;
+  else if (op != PI_OP_INSERT) bytes += ms;
+  return (bytes + 255) / 256;
+endfunction
+
+// Model state of a new command. The caller sets sqes and expect_seg.
+function automatic void clear_cmd(input int unsigned ctx);
+  job_blk[ctx]     = 0;
+  ev_seen[ctx]     = 1'b0;
+  pi_fail_blk[ctx] = -1;
+  flag_blk[ctx]    = -1;
+endfunction
+
+task automatic go(input int unsigned ctx);
+  dispatch_q.push_back(ctx);
+endtask
+
+// ENTRY READS AND EVENTS
+always @(posedge clk) begin
+  ctx_if.xrd_rvalid <= ctx_if.xrd_valid && ctx_if.xrd_ready;
+  if (ctx_if.xrd_valid && ctx_if.xrd_ready) ctx_if.xrd_sqe <= sqes[ctx_if.xrd_ctx];
+end
+assign ctx_if.xrd_ready = 1'b1;
+bit xev_ready_rnd;
+always @(posedge clk) xev_ready_rnd <= perf || (($urandom % 4) != 0);
+assign ctx_if.xev_ready = eager || xev_ready_rnd;
+
+always @(posedge clk) begin
+  if (rst_n && ctx_if.xev_valid && ctx_if.xev_ready) begin
+    automatic int unsigned c = ctx_if.xev.ctx;
+    if (ev_seen[c]) begin
+      $error("ctx %0d: second xfer event", c);
+      errors++;
+    end
+    ev_seen[c]   = 1'b1;
+    ev_status[c] = ctx_if.xev.status;
+    ev_blk[c]    = ctx_if.xev.blk;
+  end
+end
+
+// DISPATCH
+always @(posedge clk) begin
+  if (!rst_n) begin
+    xfer_if.cmd_valid <= 1'b0;
+  end else if (!xfer_if.cmd_valid || xfer_if.cmd_ready) begin
+    if (dispatch_q.size() != 0) begin
+      xfer_if.cmd_valid <= 1'b1;
+      xfer_if.cmd_ctx   <= dispatch_q.pop_front();
+    end else begin
+      xfer_if.cmd_valid <= 1'b0;
+    end
+  end
+end
+
+// HOST READS
+// Like pln_dma, the models take no request under halt.
+bit xrd_ready_rnd;
+always @(posedge clk) xrd_ready_rnd <= perf || (($urandom % 5) != 0);
+assign dma_if.xrd_ready = (eager || xrd_ready_rnd) && !ctrl_if.halt;
+
+always @(posedge clk) begin
+  if (rst_n && dma_if.xrd_valid && dma_if.xrd_ready) begin
+    if (dma_if.xrd_list) begin
+      automatic int unsigned beats = dma_if.xrd_bytes / 16;
+      automatic int unsigned due = now + ListLat;
+      if (dma_if.xrd_addr[3:0] != 0 || dma_if.xrd_bytes == 0 || dma_if.xrd_bytes > 64 ||
+          (dma_if.xrd_bytes % 16) != 0 ||
+          ((dma_if.xrd_addr % 4096) + dma_if.xrd_bytes) > 4096) begin
+        $error("bad list read %h %0d", dma_if.xrd_addr, dma_if.xrd_bytes);
+        errors++;
+      end
+      if (list_q.size() != 0 && list_q[$].due > due) due = list_q[$].due;
+      for (int unsigned b = 0; b < beats; b++) begin
+        beat_t bt;
+        automatic longint unsigned a = dma_if.xrd_addr + b * 16;
+        bt.due = due + b;
+        bt.chan = dma_if.xrd_chan;
+        bt.data = {
+          hmem.exists(a + 8) ? hmem[a+8] : 64'hDEAD_BEEF_DEAD_BEEF,
+          hmem.exists(a) ? hmem[a] : 64'hDEAD_BEEF_DEAD_BEEF
+        };
+        bt.last = (b == beats - 1);
+        bt.err = 1'b0;
+        foreach (bad_list[i]) if (bad_list[i] == a) bt.err = 1'b1;
+        list_q.push_back(bt);
+      end
+    end else begin
+      seg_t   s;
+      event_t ev;
+      s.addr  = dma_if.xrd_addr;
+      s.bytes = dma_if.xrd_bytes;
+      s.last  = dma_if.xrd_blk_last;
+      got_seg[dma_if.xrd_ctx].push_back(s);
+      foreach (bad_data[i]) if (bad_data[i] == dma_if.xrd_addr) blk_bad[dma_if.xrd_chan] = 1'b1;
+      if (perf) begin
+        host_free_at = ((host_free_at > now + DataLat) ? host_free_at : now + DataLat) +
+            (dma_if.xrd_bytes + 15) / 16;
+      end
+      if (dma_if.xrd_blk_last) begin
+        ev.due  = perf ? host_free_at : now + DataLat;
+        ev.chan = dma_if.xrd_chan;
+        ev.err  = blk_bad[dma_if.xrd_chan];
+        if (stage_q.size() != 0 && stage_q[$].due > ev.due) ev.due = stage_q[$].due;
+        stage_q.push_back(ev);
+        blk_bad[dma_if.xrd_chan] = 1'b0;
+      end
+    end
+  end
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    dma_if.lrsp_valid <= 1'b0;
+  end else begin
+    dma_if.lrsp_valid <= 1'b0;
+    if (list_q.size() != 0 && list_q[0].due <= now) begin
+      automatic beat_t bt = list_q.pop_front();
+      dma_if.lrsp_valid <= 1'b1;
+      dma_if.lrsp_chan  <= bt.chan;
+      dma_if.lrsp_data  <= bt.data;
+      dma_if.lrsp_last  <= bt.last;
+      dma_if.lrsp_err   <= bt.err;
+    end
+  end
+end
+
+// HOST WRITES
+bit xwr_ready_rnd;
+always @(posedge clk) xwr_ready_rnd <= perf || (($urandom % 3) != 0);
+assign dma_if.xwr_ready = (eager || xwr_ready_rnd) && !ctrl_if.halt;
+
+always @(posedge clk) begin
+  if (rst_n && dma_if.xwr_valid && dma_if.xwr_ready) begin
+    seg_t   s;
+    event_t ev;
+    s.addr  = dma_if.xwr_addr;
+    s.bytes = dma_if.xwr_bytes;
+    s.last  = dma_if.xwr_blk_last;
+    got_seg[dma_if.xwr_ctx].push_back(s);
+    ev.due  = now + WdoneLat;
+    ev.chan = dma_if.xwr_chan;
+    ev.err  = 1'b0;
+    foreach (bad_wdone[i]) if (bad_wdone[i] == dma_if.xwr_addr) ev.err = 1'b1;
+    if (wdone_q.size() != 0 && wdone_q[$].due > ev.due) ev.due = wdone_q[$].due;
+    wdone_q.push_back(ev);
+  end
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    dma_if.wdone_valid <= 1'b0;
+  end else begin
+    dma_if.wdone_valid <= 1'b0;
+    if (wdone_q.size() != 0 && wdone_q[0].due <= now) begin
+      automatic event_t ev = wdone_q.pop_front();
+      dma_if.wdone_valid <= 1'b1;
+      dma_if.wdone_chan  <= ev.chan;
+      dma_if.wdone_err   <= ev.err;
+    end
+  end
+end
+
+// STAGING
+// Like pln_stage, the model grants nothing while init_req clears it.
+logic stage_clr_q;
+always @(posedge clk) stage_clr_q <= ctrl_if.init_req;
+assign stage_if.rsv_ready = stage_if.rsv_valid && (stage_if.rsv_pages <= free_pages) &&
+    !ctrl_if.init_req && !stage_clr_q;
+
+always @(posedge clk) begin
+  if (rst_n && stage_if.rsv_valid && stage_if.rsv_ready) free_pages -= stage_if.rsv_pages;
+end
+
+// A block whose host reads failed is reported with blk_err, in order with
+// the other blocks of its channel.
+always @(posedge clk) begin
+  if (!rst_n) begin
+    stage_if.blk_valid <= 1'b0;
+    stage_if.blk_err   <= 1'b0;
+  end else begin
+    stage_if.blk_valid <= 1'b0;
+    stage_if.blk_err   <= 1'b0;
+    if (stage_q.size() != 0 && stage_q[0].due <= now) begin
+      automatic event_t ev = stage_q.pop_front();
+      stage_if.blk_valid <= 1'b1;
+      stage_if.blk_chan  <= ev.chan;
+      stage_if.blk_err   <= ev.err;
+    end else if (be_q.size() != 0 && be_q[0].due <= now) begin
+      automatic event_t ev = be_q.pop_front();
+      stage_if.blk_valid <= 1'b1;
+      stage_if.blk_chan  <= ev.chan;
+    end
+  end
+end
+
+// BACKEND
+bit credit_ready_rnd;
+always @(posedge clk) credit_ready_rnd <= perf || (($urandom % 4) != 0);
+assign be_if.credit_ready = eager || credit_ready_rnd;
+assign be_if.cancel_ready = 1'b1;
+
+always @(posedge clk) begin
+  // Under halt the backend drops credits and the blocks it has not sent.
+  if (ctrl_if.halt) be_q.delete();
+  if (rst_n && be_if.credit_valid && be_if.credit_ready && !ctrl_if.halt) begin
+    event_t ev;
+    automatic bit found = 1'b0;
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      if (xfer_if.chan_busy[c] && xfer_if.chan_ctx[c] == be_if.credit_tag) begin
+        ev.chan = c;
+        found   = 1'b1;
+      end
+    end
+    if (!found) begin
+      $error("credit for unbound ctx %0d", be_if.credit_tag);
+      errors++;
+    end
+    ev.due = now + BeLat;
+    if (perf) begin
+      be_free_at = ((be_free_at > now + BeLat) ? be_free_at : now + BeLat) + 256;
+      ev.due = be_free_at;
+    end
+    ev.err = 1'b0;
+    if (be_q.size() != 0 && be_q[$].due > ev.due) ev.due = be_q[$].due;
+    be_q.push_back(ev);
+  end
+  if (rst_n && be_if.cancel_valid && be_if.cancel_ready) begin
+    cancel_seen[be_if.cancel_tag] = 1'b1;
+    // After a cancel the backend starts no block of the command, credited or not.
+    for (int i = be_q.size() - 1; i >= 0; i--) begin
+      if (xfer_if.chan_ctx[be_q[i].chan] == be_if.cancel_tag) be_q.delete(i);
+    end
+  end
+end
+
+// BLOCK PIPE
+bit job_ready_rnd;
+always @(posedge clk) job_ready_rnd <= ($urandom % 3) != 0;
+assign pi_if.job_ready = eager || (perf ? (pipe_free_at <= now) : job_ready_rnd);
+
+always @(posedge clk) begin
+  if (rst_n && pi_if.job_valid && pi_if.job_ready) begin
+    automatic pi_job_t j = pi_if.job;
+    res_t r;
+    automatic int unsigned c = j.ctx;
+    if (j.blk != job_blk[c]) begin
+      $error("ctx %0d: job block %0d, expected %0d", c, j.blk, job_blk[c]);
+      errors++;
+    end
+    if (j.first != (j.blk == 0) || j.to_media != (sqes[c].opc == OPC_NVM_WRITE)) begin
+      $error("ctx %0d: job flags", c);
+      errors++;
+    end
+    if (j.nodata && !j.flag) begin
+      $error("ctx %0d: block %0d without data is not flagged", c, j.blk);
+      errors++;
+    end
+    if (j.pit == 2'd1 && j.reftag != sqes[c].cdw14 + j.blk) begin
+      $error("ctx %0d: reference tag %h", c, j.reftag);
+      errors++;
+    end
+    job_blk[c]++;
+    if (perf) pipe_free_at = now + (j.lba4k ? 256 : 32);
+    if (!j.nodata) free_pages += stage_pages_of(j.to_media, j.lba4k, j.ms, j.op);
+    if (j.flag && !j.nodata) flag_blk[c] = j.blk;
+    r.due         = now + ResLat;
+    r.res.chan    = j.chan;
+    r.res.blk     = j.blk;
+    r.res.dropped = j.to_media && pipe_failed[c];
+    r.res.status  = ST_SUCCESS;
+    if (!r.res.dropped && pi_fail_blk[c] == int'(j.blk)) r.res.status = pi_fail_st[c];
+    if (j.to_media && (j.flag || r.res.status != ST_SUCCESS)) pipe_failed[c] = 1'b1;
+    res_q.push_back(r);
+  end
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    pi_if.res_valid <= 1'b0;
+  end else begin
+    pi_if.res_valid <= 1'b0;
+    if (res_q.size() != 0 && res_q[0].due <= now) begin
+      automatic res_t r = res_q.pop_front();
+      pi_if.res_valid <= 1'b1;
+      pi_if.res       <= r.res;
+    end
+  end
+end
+
+// TRACE
+always @(posedge clk) begin
+  if ($test$plusargs("trace") && rst_n) begin
+    if (ctx_if.xrd_valid && ctx_if.xrd_ready) $display("%0d bind ctx %0d", now, ctx_if.xrd_ctx);
+    if (stage_if.rsv_valid && stage_if.rsv_ready)
+      $display("%0d rsv chan %0d pages %0d", now, stage_if.rsv_chan, stage_if.rsv_pages);
+    if (dma_if.xrd_valid && dma_if.xrd_ready)
+      $display(
+          "%0d xrd list %0d chan %0d addr %h bytes %0d last %0d",
+          now,
+          dma_if.xrd_list,
+          dma_if.xrd_chan,
+          dma_if.xrd_addr,
+          dma_if.xrd_bytes,
+          dma_if.xrd_blk_last
+      );
+    if (dma_if.lrsp_valid)
+      $display(
+          "%0d lrsp chan %0d data %h err %0d",
+          now,
+          dma_if.lrsp_chan,
+          dma_if.lrsp_data,
+          dma_if.lrsp_err
+      );
+    if (dma_if.xwr_valid && dma_if.xwr_ready)
+      $display(
+          "%0d xwr chan %0d addr %h bytes %0d last %0d",
+          now,
+          dma_if.xwr_chan,
+          dma_if.xwr_addr,
+          dma_if.xwr_bytes,
+          dma_if.xwr_blk_last
+      );
+    if (stage_if.blk_valid)
+      $display("%0d blk chan %0d err %0d", now, stage_if.blk_chan, stage_if.blk_err);
+    if (pi_if.job_valid && pi_if.job_ready)
+      $display(
+          "%0d job chan %0d ctx %0d blk %0d nodata %0d flag %0d",
+          now,
+          pi_if.job.chan,
+          pi_if.job.ctx,
+          pi_if.job.blk,
+          pi_if.job.nodata,
+          pi_if.job.flag
+      );
+    if (be_if.credit_valid && be_if.credit_ready)
+      $display("%0d credit %0d", now, be_if.credit_tag);
+    if (ctx_if.xev_valid && ctx_if.xev_ready)
+      $display(
+          "%0d xev ctx %0d status %h blk %0d",
+          now,
+          ctx_if.xev.ctx,
+          ctx_if.xev.status,
+          ctx_if.xev.blk
+      );
+  end
+end
+
+// CONTROL
+initial begin
+  ctrl_if.init_req = 1'b0;
+  ctrl_if.halt     = 1'b0;
+  ctrl_if.run      = 1'b1;
+end
+
+// RESET AND INIT
+// The seed applies to the calling process only, so the random ready patterns of
+// the models leave the scenario's numbers alone.
+task automatic start_unit();
+  if (!$value$plusargs("seed=%d", seed_val)) seed_val = 1;
+  void'($urandom(seed_val));
+  repeat (4) @(posedge clk);
+  rst_n = 1'b1;
+  @(posedge clk);
+  init_unit();
+  wait (ctrl_if.xfer_init_done);
+endtask
+
+task automatic init_unit();
+  ctrl_if.init_req = 1'b1;
+  @(posedge clk);
+  ctrl_if.init_req = 1'b0;
+endtask
+
+// COMPLETION CHECKS
+task automatic wait_events(input int unsigned count, input int unsigned limit, input string what);
+  fork
+    begin
+      for (int unsigned i = 0; i < count; i++) wait (ev_seen[i]);
+      repeat (50) @(posedge clk);
+    end
+    begin
+      repeat (limit) @(posedge clk);
+      $error("%s", what);
+      errors++;
+    end
+  join_any
+  disable fork;
+endtask
+
+// Without prefix the segments must match exactly. With prefix the unit may
+// stop early, but only at the end of a block.
+function automatic void check_segs(input int unsigned ctx, input bit prefix);
+  if (prefix && got_seg[ctx].size() <= expect_seg[ctx].size()) begin
+    for (int unsigned k = 0; k < got_seg[ctx].size(); k++) begin
+      if (got_seg[ctx][k] != expect_seg[ctx][k]) begin
+        $error("ctx %0d seg %0d differs", ctx, k);
+        errors++;
+      end
+    end
+    if (got_seg[ctx].size() != 0 && !got_seg[ctx][$].last) begin
+      $error("ctx %0d: reads stop inside a block", ctx);
+      errors++;
+    end
+  end else if (got_seg[ctx].size() != expect_seg[ctx].size()) begin
+    $error("ctx %0d: %0d segments, expected %0d", ctx, got_seg[ctx].size(),
+           expect_seg[ctx].size());
+    errors++;
+  end else begin
+    for (int unsigned k = 0; k < got_seg[ctx].size(); k++) begin
+      if (got_seg[ctx][k] != expect_seg[ctx][k]) begin
+        $error("ctx %0d seg %0d: %h/%0d/%0d, expected %h/%0d/%0d", ctx, k, got_seg[ctx][k].addr,
+               got_seg[ctx][k].bytes, got_seg[ctx][k].last, expect_seg[ctx][k].addr,
+               expect_seg[ctx][k].bytes, expect_seg[ctx][k].last);
+        errors++;
+      end
+    end
+  end
+endfunction
+
+function automatic void check_idle();
+  if (free_pages != StagePages) begin
+    $error("staging pages leaked: %0d free", free_pages);
+    errors++;
+  end
+  if (!ctrl_if.xfer_idle) begin
+    $error("not idle at the end");
+    errors++;
+  end
+endfunction
+
+task automatic report(input string name);
+  if (errors == 0) $display("PASS %s", name);
+  else $display("FAIL %s: %0d errors", name, errors);
+  $finish;
+endtask
