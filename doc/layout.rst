@@ -55,16 +55,14 @@ each cell are still timed.
 Floorplan
 ---------
 
-The small build has a die of 333 um by 333 um (108,362 um2 of core) and the
-large build one of 402 um by 402 um (158,023 um2). The flow's macro placer
+The small build has a die of about 316 um by 316 um (97,503 um2 of core)
+and the large build one of about 402 um by 402 um (158,087 um2). The flow's macro placer
 puts each RAM near the logic that uses it rather than on the die edge only.
 In the small build:
 
 - The stage banks fill the lower left corner and the left edge.
 - The context entry RAM and the fetch buffers sit on the right edge.
 - The transfer unit's PRP rings and segment FIFOs sit on the bottom edge.
-- The completion unit's record and next-pointer register files form a block
-  across the middle of the core.
 
 In the large build the stage banks form a row along the top edge, the ten
 context entry RAMs fill the lower right, and the register files of the
@@ -90,11 +88,11 @@ completion, queue and interrupt units line the left side.
      - ``u_ctx`` entry RAM
    * - ``fakeregfile_32x46``
      - 6.1 x 16.8
-     - 64
+     - 20
      - 91
-     - ``u_cpl`` records (32) and next pointers (16), ``u_fetch`` buffer
-       (12), ``u_xfer`` segment FIFOs (4), and in the large build only the
-       ``u_queue`` SQ and CQ state (9 each) and the ``u_intr`` table (9)
+     - ``u_cpl`` records and next pointers (4 small, 48 large), ``u_fetch``
+       buffer (12), ``u_xfer`` segment FIFOs (4), and in the large build only
+       the ``u_queue`` SQ and CQ state (9 each) and the ``u_intr`` table (9)
    * - ``fakeregfile_64x64``
      - 8.4 x 28.0
      - 2
@@ -111,7 +109,7 @@ packs the other sides close.
 Results
 -------
 
-Every figure below was measured by ``make pnr`` on commit ``ef376dd``, with
+Every figure below was measured by ``make pnr`` on commit ``04f4826``, with
 the netlists that it synthesized from the same tree. Each build takes 7 to 13
 minutes on 3 threads, synthesis included, depending on the load of the
 machine. Two runs of the same tree gave the same figures.
@@ -123,35 +121,35 @@ machine. Two runs of the same tree gave the same figures.
      - Small
      - Large
    * - Worst setup slack (WC)
-     - 266.6 ps
-     - 372.1 ps
+     - 419.5 ps
+     - 336.4 ps
    * - Setup total negative slack
      - 0 ps
      - 0 ps
    * - Worst hold slack (BC)
-     - 13.0 ps
-     - 11.7 ps
+     - 15.9 ps
+     - 18.0 ps
    * - Hold total negative slack
      - 0 ps
      - 0 ps
    * - Core area
-     - 108,362 um2
-     - 158,023 um2
+     - 97,503 um2
+     - 158,087 um2
    * - Utilization (fill excluded)
-     - 42.3%
+     - 42.1%
      - 42.1%
    * - Standard-cell area
-     - 24,474 um2
-     - 28,858 um2
+     - 24,209 um2
+     - 28,806 um2
    * - Macro area
-     - 21,353 um2
+     - 16,859 um2
      - 37,731 um2
    * - Clock skew (WC)
-     - 46 ps
-     - 49 ps
+     - 43 ps
+     - 55 ps
    * - Routed wire length
-     - 1.31 m
-     - 1.73 m
+     - 1.14 m
+     - 1.74 m
    * - DRC violations after detailed route
      - 0
      - 0
@@ -159,21 +157,18 @@ machine. Two runs of the same tree gave the same figures.
      - 0
      - 0
 
-The standard-cell area grows 11% (small) and 13% (large) over synthesis with
+The standard-cell area grows 9% (small) and 13% (large) over synthesis with
 the clock tree, the taps, the tie cells and the buffers of timing repair.
 
-In the small build the worst setup path at WC runs from the ``m_axi_bvalid``
-port to the outstanding count of ``u_dma/u_b``. It passes a chain of hold
-buffers and still has 266 ps to spare. In the large build it runs inside
-``u_queue`` from ``c_avail`` to ``credit``. The worst hold path at BC ends on
-a RAM clock pin in both builds (the context entry RAM in the small build, a
-completion record register file in the large one), where the Liberty asks
-for 50 ps of hold time.
+Both builds keep more than 330 ps of setup slack at WC after routing. The
+worst hold path at BC ends on
+a completion record register file of ``u_cpl`` in both builds, where the
+Liberty asks for 50 ps of hold time.
 
-Hold repair inserts 9,410 buffers in the small build (6,184 after the clock
-tree and 3,226 after global routing) and 14,404 in the large one. Of these,
-6,074 (small) and 7,627 (large) sit on paths that leave an input port through
-at most one gate. The port budgets count from the ideal clock edge (40 ps
+Hold repair inserts 7,705 buffers in the small build (4,687 after the clock
+tree and 3,018 after global routing) and 10,663 in the large one (6,413 and
+4,250). On the earlier run of commit ``ef376dd``, about two thirds of them
+sat on paths that leave an input port through at most one gate. The port budgets count from the ideal clock edge (40 ps
 early), while the registers behind the ports see a clock tree of 190 to
 230 ps at BC, so each such path is delayed by about that much. The
 constraints hold no clock latency for the ports, and we have left them as
