@@ -790,7 +790,7 @@ module pln_queue
         OP_CLAIM: begin
           credit[row(p3_op.cq)]  <= credit_new;
           sq_pend[row(p3_op.sq)] <= !claim_all;
-          if (flag_at(sq_del, p3_op.sq) && claim_all && c_infl == '0 && claim_n == 3'd0) begin
+          if (flag_at(sq_del, p3_op.sq) && c_avail == '0 && c_infl == '0) begin
             sq_del_done[row(p3_op.sq)] <= 1'b1;
           end
         end
