@@ -1,5 +1,4 @@
 // Flop array with one registered read port and one masked write port.
-// A read of the address written in the same cycle returns the old word.
 module pln_ram_flop #(
     parameter  int unsigned Depth = 64,
     parameter  int unsigned Width = 32,
@@ -21,6 +20,7 @@ module pln_ram_flop #(
   logic [Width-1:0] rd_word;
 
   // READ
+  // A read of the address written in the same cycle returns the old word.
   // A depth that is not a power of two is read through a copy padded to a
   // power of two. A padded word copies the word whose index keeps only the
   // bits set in Depth - 1, so the mux levels it adds choose between equal
