@@ -493,10 +493,12 @@ Doorbell checks
 A doorbell write to a queue that does not exist is an invalid doorbell
 register. An SQ tail of the queue size or more, a CQ head of the queue size or
 more, or a CQ head that does not lie between the current head and the last
-posted entry is an invalid doorbell value. Either error ignores the write and
-reports an asynchronous event (type Error Status, information 00h for an
-invalid register and 01h for an invalid value) when an Asynchronous Event
-Request is outstanding.
+posted entry is an invalid doorbell value. Either error ignores the write,
+adds an entry to the error log and raises an asynchronous event of type Error
+Status (information 00h for an invalid register and 01h for an invalid value),
+as given in `Asynchronous Event Request`_. A doorbell write while the
+controller is not ready, or an SQ tail doorbell of an SQ that is being
+deleted, is dropped with neither.
 
 SQ head reporting
 ~~~~~~~~~~~~~~~~~
@@ -1087,6 +1089,10 @@ Register map
      - AER_UNMASK
      - WO
      - event type [2:0] whose log page the host has read
+   * - 0x208
+     - ERROR_COUNT
+     - RO
+     - Error Count of the newest error log entry, 0 when the log is empty
    * - 0x400 + 64i + 4j
      - ERROR_LOG
      - RO
@@ -1114,10 +1120,10 @@ writing CPL_TAG, CPL_DW0 and CPL_STATUS. A completion or transfer whose epoch
 is not the current one is dropped, so nothing from before a controller reset
 reaches the host.
 
-The forward queue, transfers, reset acknowledgement, AER injection and error
-log reads are specified here and not yet built. Until they are, every command
+The forward queue, transfers and the reset acknowledgement are specified here
+and not yet built. Until they are, every command
 that goes to the firmware completes at once with Invalid Command Opcode
-(0h/01h), including Abort, Asynchronous Event Request, Identify and Get Log
+(0h/01h), including Identify and Get Log
 Page, ``fw_irq`` stays low, and a controller reset does not wait for a
 firmware acknowledgement.
 
@@ -1127,43 +1133,220 @@ Abort, asynchronous events and the error log
 Abort
 ~~~~~
 
-Abort (CDW10: SQID [15:0], CID [31:16]) arms one of 4 abort entries. A fifth
-Abort while 4 are armed completes with Abort Command Limit Exceeded (1h/03h).
-An armed entry is compared with every command of its SQ at decode and when a
-command leaves the channel wait queue. A command found there completes with
-Command Abort Requested (0h/07h), after the backend has answered the cancel of
-its descriptor. The Abort completes with DW0 bit 0 clear when it aborted its
-target, and with DW0 bit 0 set (not aborted) when its target has already
-passed both points, when every command that its SQ held at the time has
-passed decode, or when fetching stops for a shutdown or a reset. An Abort
-whose SQID is 0 completes at once as not aborted, because admin commands
-cannot be caught at either point. An Abort whose SQID does not name an
-existing SQ completes at once as not aborted. No RAM is searched for the
-target.
+Abort takes SQID from CDW10 [15:0] and CID from CDW10 [31:16]. It completes
+with Successful Completion and DW0 bit 0 clear when it aborted its target, and
+with DW0 bit 0 set when it did not. DW0 bits [31:1] are 0. An aborted target
+completes with Command Abort Requested (0h/07h, DNR clear) and is never
+executed further, so it gets exactly one completion.
+
+The checks are made in this order when the Abort reaches the error unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - SQID is 0
+     - not aborted, at once (admin commands are never caught)
+   * - SQID is above ``NumIoq``, the SQ was not created, or it is being deleted
+     - not aborted, at once
+   * - fetching has stopped for a shutdown
+     - not aborted, at once
+   * - 4 Aborts are already armed
+     - Abort Command Limit Exceeded (1h/03h, DNR set)
+   * - otherwise
+     - the Abort arms one of 4 abort entries with (SQID, CID)
+
+An armed entry is compared at two points, and a command whose SQID and CID
+match is aborted there:
+
+- at decode, with every command of its SQ that reaches the route stage,
+- where a command leaves the channel wait queue of ``pln_xfer`` for a DMA
+  channel.
+
+A command aborted at decode completes at once and sends nothing to the
+backend. A Read, Write or Compare aborted at the channel wait queue has
+already sent its backend descriptor. It is not bound to a channel, a cancel
+for its descriptor goes to the backend, and its context is held until the
+backend returns the status of that descriptor. It then completes with
+Command Abort Requested.
+
+An armed Abort waits in two steps, and completes as not aborted when both
+have passed without a match:
+
+1. Every entry that its SQ held when the Abort was armed passes decode. These
+   are the entries between the SQ's decode position and the tail written by
+   the last accepted doorbell before the arm. An SQ that holds no such entry
+   ends this step at once.
+2. Every one of those entries that went to the channel wait queue leaves it.
+
+The outcome for the target of an armed Abort follows from where it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Outcome
+   * - not yet fetched, or fetched and not yet at decode
+     - aborted at decode
+   * - waiting for a DMA channel
+     - aborted when it leaves the wait queue, after the backend's status
+   * - moving data, or a Flush or Write Zeroes already sent to the backend
+     - not aborted, the target completes normally
+   * - already completed, or no command with that CID
+     - not aborted, when both steps have passed
+   * - target completes in the same cycle as the compare
+     - order free, with exactly one completion each, and DW0 bit 0 of the
+       Abort is clear exactly when the target completed with 0h/07h
+
+When two armed entries name the same SQID and CID, the entry armed first
+takes the match and the other completes as not aborted. A command of an SQ
+that is being deleted completes with Command Aborted due to SQ Deletion and is
+never matched.
+
+Other events end an armed Abort early:
+
+- When fetching stops for a shutdown (CC.SHN written), every armed Abort
+  completes as not aborted.
+- When Delete I/O SQ names the SQ of an armed Abort, that Abort completes as
+  not aborted. The order of its completion and the Delete's completion is free.
+- A controller reset (CC.EN cleared) and ``rst_n`` drop every armed Abort with
+  no completion.
 
 Asynchronous Event Request
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Up to 4 requests are outstanding (Asynchronous Event Request Limit Exceeded,
-1h/05h, for a fifth). Outstanding requests do not reserve admin CQ entries. An
-event completes the oldest outstanding request with DW0 as the NVMe Base
-Specification defines it (event type [2:0], information [15:8], log page
-[23:16]). Events are the invalid doorbell register and invalid doorbell value
-errors of `Doorbell checks`_, and events written by firmware to AER_EVENT. An
-event that finds no request waiting is kept, one per event type, until a
-request arrives. After an event type is reported, further events of that type
-are masked until firmware writes its type to AER_UNMASK, which firmware does
-when the host has read the matching log page. A completion of an event request
-takes a CQ entry when it is written, and waits on the admin CQ's pending list
-while the CQ is full.
+Up to 4 requests are outstanding (AERL 3 in the Identify data that firmware
+returns). A fifth completes at once with Asynchronous Event Request Limit
+Exceeded (1h/05h, DNR set). An event completes the oldest outstanding request
+with Successful Completion and this DW0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [2:0]
+     - asynchronous event type
+   * - [7:3]
+     - 0
+   * - [15:8]
+     - asynchronous event information
+   * - [23:16]
+     - log page identifier
+   * - [31:24]
+     - 0
+
+The events are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Type
+     - Information
+     - Log page
+   * - invalid doorbell register (`Doorbell checks`_)
+     - 0h, Error Status
+     - 00h
+     - 01h, Error Information
+   * - invalid doorbell value (`Doorbell checks`_)
+     - 0h, Error Status
+     - 01h
+     - 01h, Error Information
+   * - firmware write to AER_EVENT
+     - bits [2:0] of the write
+     - bits [15:8]
+     - bits [23:16]
+
+Firmware may inject any type, including 0h. An event that cannot be reported
+at once is kept pending, one per event type. The first event of a type is
+kept, and later events of that type are dropped while it waits. After an event
+of a type has been reported, that type is masked: a later event of the type
+waits as the pending one until firmware writes the type to AER_UNMASK, which
+firmware does once the host has read the log page. A pending event is
+reported as soon as its type is unmasked and a request is outstanding. When
+several types are pending, the lowest type number is reported first. A write
+to AER_UNMASK for a type that is not masked has no effect.
+
+Outstanding requests are left out of the admin CQ's fetch eligibility count
+(see `Fetch eligibility and arbitration`_), so 3 outstanding requests never
+stop the admin SQ of a 4-entry admin CQ. A request that completes takes its CQ
+entry at that point. If the admin CQ is full, the completion waits on the
+admin CQ's pending list until the host frees an entry.
+
+After CC.SHN is written, outstanding requests stay outstanding and complete no
+more. Events still arrive and wait as pending ones. A controller reset and
+``rst_n`` drop outstanding requests with no completion and clear the pending
+events and the masks.
 
 Error log
 ~~~~~~~~~
 
-Every command that completes with an error, and every invalid doorbell, adds
-an entry to a ring of 16 error information entries (the 64-byte format of the
-Error Information log page). Firmware reads the ring through ERROR_LOG and
-serves Get Log Page for it.
+The error log is a ring of 16 entries in the 64-byte format of the Error
+Information log page (NVM Express Base Specification, Error Information log
+page). An entry is added for every completion whose status is not Successful
+Completion, whatever unit ends the command, at the point where the completion
+gets its CQ slot. An entry is also added for every invalid doorbell write. A
+completion that a controller reset drops before it reaches its CQ adds no
+entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Command error
+     - Invalid doorbell
+   * - 7:0
+     - Error Count
+     - the count after this entry, bits [63:32] read 0
+     - same
+   * - 9:8
+     - Submission Queue ID
+     - SQID of the command
+     - FFFFh
+   * - 11:10
+     - Command ID
+     - CID of the command
+     - FFFFh
+   * - 13:12
+     - Status Field
+     - status [15:1] as in the CQE, phase tag [0] of the CQE
+     - 0
+   * - 15:14
+     - Parameter Error Location
+     - FFFFh
+     - FFFFh
+   * - 23:16
+     - LBA
+     - 0
+     - 0
+   * - 27:24
+     - Namespace
+     - 0
+     - 0
+   * - 35:32
+     - Command Specific Information
+     - 0
+     - queue identifier [15:0], CQ doorbell [16], invalid value [17]
+   * - all others
+     - reserved
+     - 0
+     - 0
+
+The completion path carries neither the failing field, the namespace nor the
+LBA, so Parameter Error Location reads FFFFh and LBA and Namespace read 0 in
+every entry.
+
+The Error Count starts at 1 for the first entry after ``rst_n`` and keeps
+counting when the ring wraps. It is 32 bits wide and goes from FFFF_FFFFh to
+1. Entry i of ERROR_LOG holds the entry whose count modulo 16 equals i + 1
+modulo 16, so the first entry lands in entry 0. ERROR_COUNT holds the count of
+the newest entry (0 when the log is empty), and firmware finds the newest
+entry at index (ERROR_COUNT - 1) modulo 16. An entry that was never written
+reads 0 in every dword. ``rst_n`` clears the log and the count. A controller
+reset keeps them, like the log page it serves.
 
 Requests that meet
 ------------------

@@ -108,4 +108,25 @@
 #define PLN_MB_FMT_PIT_MASK  0x3u
 #define PLN_MB_FMT_PIFIRST   (1u << 19)
 
+/* ASYNCHRONOUS EVENTS AND ERROR LOG */
+#define PLN_MB_AER_EVENT     0x0200u
+#define PLN_MB_AER_UNMASK    0x0204u
+#define PLN_MB_ERROR_COUNT   0x0208u
+#define PLN_MB_ERROR_LOG(i, j) (0x0400u + 64u * (unsigned)(i) + 4u * (unsigned)(j))
+#define PLN_ERROR_LOG_ENTRIES 16u
+
+#define PLN_AER_TYPE_SHIFT   0
+#define PLN_AER_TYPE_MASK    0x7u
+#define PLN_AER_INFO_SHIFT   8
+#define PLN_AER_INFO_MASK    0xFFu
+#define PLN_AER_LOG_SHIFT    16
+#define PLN_AER_LOG_MASK     0xFFu
+#define PLN_AER_TYPE_ERROR   0x0u
+#define PLN_AER_INFO_DB_REG  0x00u
+#define PLN_AER_INFO_DB_VAL  0x01u
+#define PLN_LOG_ERROR_INFO   0x01u
+
+/* Abort completion DW0 */
+#define PLN_ABORT_NOT_DONE   (1u << 0)
+
 #endif /* PLN_REGS_H */
