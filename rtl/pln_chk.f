@@ -7,6 +7,7 @@ rtl/chk/pln_ctx_chk.sv
 rtl/chk/pln_ctx_state_chk.sv
 rtl/chk/pln_decode_chk.sv
 rtl/chk/pln_decode_qop_chk.sv
+rtl/chk/pln_err_chk.sv
 rtl/chk/pln_dma_chk.sv
 rtl/chk/pln_fetch_arb_chk.sv
 rtl/chk/pln_fetch_chk.sv

@@ -62,4 +62,7 @@ rtl/be/pln_be.sv
 rtl/cpl/pln_cpl.sv
 rtl/intr/pln_intr.sv
 rtl/mbox/pln_mbox.sv
+rtl/err/pln_err_aer.sv
+rtl/err/pln_err_log.sv
+rtl/err/pln_err.sv
 rtl/pln_top.sv

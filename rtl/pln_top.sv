@@ -155,6 +155,7 @@ module pln_top
   pln_cpl_if cpl_if ();
   pln_intr_if intr_if ();
   pln_mbox_if mbox_if ();
+  pln_err_if err_if ();
 
   // REGISTERS AND CONTROL
   pln_bar #(
@@ -204,7 +205,8 @@ module pln_top
       .clk     (clk),
       .rst_n   (rst_n),
       .ctrl_if (ctrl_if),
-      .queue_if(queue_if)
+      .queue_if(queue_if),
+      .err_if  (err_if)
   );
 
   pln_fetch #(
@@ -235,7 +237,8 @@ module pln_top
       .be_if    (be_if),
       .cpl_if   (cpl_if),
       .intr_if  (intr_if),
-      .mbox_if  (mbox_if)
+      .mbox_if  (mbox_if),
+      .err_if   (err_if)
   );
 
   pln_ctx #(
@@ -246,7 +249,8 @@ module pln_top
       .rst_n  (rst_n),
       .ctrl_if(ctrl_if),
       .ctx_if (ctx_if),
-      .cpl_if (cpl_if)
+      .cpl_if (cpl_if),
+      .err_if (err_if)
   );
 
   // DATA PATH
@@ -262,7 +266,8 @@ module pln_top
       .dma_if  (dma_if),
       .stage_if(stage_if),
       .pi_if   (pi_if),
-      .be_if   (be_if)
+      .be_if   (be_if),
+      .err_if  (err_if)
   );
 
   pln_dma u_dma (
@@ -365,9 +370,15 @@ module pln_top
   );
 
   // COMPLETIONS AND INTERRUPTS
-  // Abort and Asynchronous Event Request complete through pln_mbox until pln_err is built.
-  assign cpl_if.err_valid = 1'b0;
-  assign cpl_if.err_req   = '0;
+  pln_err #(
+      .NumIoq(NumIoq)
+  ) u_err (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctrl_if(ctrl_if),
+      .cpl_if (cpl_if),
+      .err_if (err_if)
+  );
 
   pln_cpl #(
       .NumIoq   (NumIoq),
@@ -381,7 +392,8 @@ module pln_top
       .queue_if(queue_if),
       .ctx_if  (ctx_if),
       .dma_if  (dma_if),
-      .intr_if (intr_if)
+      .intr_if (intr_if),
+      .err_if  (err_if)
   );
 
   pln_intr #(
@@ -437,7 +449,8 @@ module pln_top
       .mbox_if     (mbox_if),
       .ctx_if      (ctx_if),
       .cpl_if      (cpl_if),
-      .stage_if    (stage_if)
+      .stage_if    (stage_if),
+      .err_if      (err_if)
   );
 
 endmodule

@@ -13,7 +13,8 @@ module pln_cpl
           pln_queue_if.cpl queue_if,
           pln_ctx_if.cpl   ctx_if,
           pln_dma_if.cpl   dma_if,
-          pln_intr_if.cpl  intr_if
+          pln_intr_if.cpl  intr_if,
+          pln_err_if.cpl   err_if
 );
 
   localparam int unsigned NumQ = NumIoq + 1;
@@ -377,6 +378,15 @@ module pln_cpl
           ien: queue_if.post_rsp_ien,
           iv: queue_if.post_rsp_iv
       };
+
+  // ERROR LOG
+  // Every completion with an error status is logged as its CQ slot is known, with the slot's phase.
+  assign err_if.log_valid = queue_if.post_rsp_valid &&
+      ({wait_out.rec.status.sct, wait_out.rec.status.sc} != '0);
+  assign err_if.log_sqid = wait_out.rec.sqid;
+  assign err_if.log_cid = wait_out.rec.cid;
+  assign err_if.log_status = wait_out.rec.status;
+  assign err_if.log_phase = queue_if.post_rsp_phase;
 
   // CQE WRITE
   logic       cqe_valid;

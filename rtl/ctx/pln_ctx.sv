@@ -9,7 +9,8 @@ module pln_ctx
     input logic           rst_n,
           pln_ctrl_if.ctx ctrl_if,
           pln_ctx_if.ctx  ctx_if,
-          pln_cpl_if.ctx  cpl_if
+          pln_cpl_if.ctx  cpl_if,
+          pln_err_if.ctx  err_if
 );
 
   localparam int unsigned NumCtx = NumIoCtx + NumAdmCtx;
@@ -108,6 +109,8 @@ module pln_ctx
   assign ctx_if.adm_free  = filling ? '0 : 4'(adm_count);
 
   // IDLE
+  // Outstanding Asynchronous Event Requests keep their admin contexts and
+  // never end on their own, so they do not count as in flight.
   logic all_free;
 
   always_ff @(posedge clk) begin
@@ -115,7 +118,7 @@ module pln_ctx
       all_free <= 1'b0;
     end else begin
       all_free <= !clr && !filling && (io_count == IoCntW'(NumIoCtx)) &&
-          (adm_count == AdmCntW'(NumAdmCtx));
+          (adm_count + AdmCntW'(err_if.aer_out) == AdmCntW'(NumAdmCtx));
     end
   end
 

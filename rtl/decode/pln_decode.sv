@@ -16,7 +16,8 @@ module pln_decode
           pln_be_if.decode     be_if,
           pln_cpl_if.decode    cpl_if,
           pln_intr_if.decode   intr_if,
-          pln_mbox_if.decode   mbox_if
+          pln_mbox_if.decode   mbox_if,
+          pln_err_if.decode    err_if
 );
 
   localparam logic [15:0] QueuesAllocated = 16'(NumIoq - 1);
@@ -28,7 +29,8 @@ module pln_decode
     ROUTE_IO,
     ROUTE_QOP,
     ROUTE_FWD,
-    ROUTE_IVC
+    ROUTE_IVC,
+    ROUTE_ERR
   } route_e;
 
   typedef enum logic [1:0] {
@@ -50,6 +52,7 @@ module pln_decode
     logic [QidW-1:0] sqid;
     logic [15:0]     cid;
     route_e          route;
+    logic            aer;         // ROUTE_ERR: Asynchronous Event Request, else Abort
     status_t         status;      // ROUTE_CPL, or the first early failure of an I/O command
     logic            early_fail;
     logic            mdts_fail;
@@ -217,6 +220,11 @@ module pln_decode
             s1_cmd.status = ST_FEAT_NOT_SAVEABLE;
           end
         end
+        OPC_ADM_ABORT: s1_cmd.route = ROUTE_ERR;
+        OPC_ADM_ASYNC_EV: begin
+          s1_cmd.route = ROUTE_ERR;
+          s1_cmd.aer   = 1'b1;
+        end
         OPC_ADM_GET_FEAT: begin
           if (s1_sqe.cdw10[10:8] != 3'b000) begin
             s1_cmd.route = ROUTE_FWD;
@@ -303,6 +311,35 @@ module pln_decode
       .out_of_range(lba_fail)
   );
 
+  // ABORT COMPARE
+  // A command of an SQ being deleted already completes as aborted by the
+  // deletion, so it is never matched.
+  logic [3:0] abort_match;
+  logic [3:0] abort_first;
+  logic       abort_hit;
+  logic [1:0] abort_idx;
+
+  always_comb begin
+    abort_idx = '0;
+    for (int unsigned e = 0; e < 4; e++) begin
+      abort_match[e] = err_if.arm_valid[e] && (err_if.arm_sqid[e] == s3_cmd.sqid) &&
+          (err_if.arm_cid[e] == s3_cmd.cid) && (s3_cmd.sqid != '0) &&
+          (s3_cmd.status != ST_ABORT_SQ_DELETED);
+    end
+    abort_first = abort_match & (~abort_match + 1'b1);
+    for (int unsigned e = 0; e < 4; e++) begin
+      if (abort_first[e]) abort_idx = 2'(e);
+    end
+  end
+
+  assign abort_hit = abort_match != '0;
+
+  assign err_if.dec_hit_valid  = s3_go && abort_hit;
+  assign err_if.dec_hit_idx    = abort_idx;
+  assign err_if.dec_pass_valid = s3_go && (s3_cmd.sqid != '0);
+  assign err_if.dec_pass_sqid  = s3_cmd.sqid;
+  assign err_if.dec_pass_wait  = (s3_final.route == ROUTE_IO) && s3_cmd.data;
+
   // Checks in order: early failures, LBA range, transfer size, then the type 1 reference tag.
   always_comb begin
     s3_final = s3_cmd;
@@ -319,6 +356,10 @@ module pln_decode
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_PI;
       end
+    end
+    if (abort_hit) begin
+      s3_final.route  = ROUTE_CPL;
+      s3_final.status = ST_ABORT_REQUESTED;
     end
   end
 
@@ -611,12 +652,20 @@ module pln_decode
   assign mbox_if.fwd_sqid  = s4_cmd.sqid;
   assign mbox_if.fwd_cid   = s4_cmd.cid;
 
+  // ABORT AND ASYNCHRONOUS EVENT REQUEST
+  assign err_if.cmd_valid = s4_valid && (s4_cmd.route == ROUTE_ERR);
+  assign err_if.cmd_aer   = s4_cmd.aer;
+  assign err_if.cmd_ctx   = s4_cmd.ctx;
+  assign err_if.cmd_cid   = s4_cmd.cid;
+  assign err_if.cmd_cdw10 = s4_cmd.cdw10;
+
   // ROUTE DONE
   always_comb begin
     case (s4_cmd.route)
       ROUTE_IO:  s4_done = io_push;
       ROUTE_QOP: s4_done = qop_fire;
       ROUTE_FWD: s4_done = mbox_if.fwd_ready;
+      ROUTE_ERR: s4_done = err_if.cmd_ready;
       default:   s4_done = s4_cpl_push;
     endcase
     s4_done = s4_done && s4_valid;

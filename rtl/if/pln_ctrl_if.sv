@@ -118,4 +118,6 @@ interface pln_ctrl_if;
   modport intr(input init_req, input run, input halt, output intr_init_done, output intr_idle);
 
   modport mbox(input init_req, input run, input halt, output fw_reset_ack);
+
+  modport err(input init_req, input shutdown);
 endinterface

@@ -20,16 +20,28 @@ interface pln_err_if;
   logic [1:0] dec_hit_idx;
   logic xfer_hit_valid;  // pln_xfer aborted a target
   logic [1:0] xfer_hit_idx;
-  logic dec_pass_valid;  // an entry of an SQ passed decode
+  logic dec_pass_valid;  // an entry of an I/O SQ passed decode
   logic [QidW-1:0] dec_pass_sqid;
+  logic dec_pass_wait;  // and joins the channel wait queue
+  logic xfer_pop;  // a command left the channel wait queue
+
+  // QUEUE STATE (pln_queue)
+  logic [MaxQ-1:0] sq_live;  // created and not being deleted
+  logic sqdb_valid;  // an accepted SQ tail doorbell
+  logic [QidW-1:0] sqdb_qid;
+  logic [QIdxW-1:0] sqdb_added;  // entries it added
+  logic [2:0] aer_out;  // outstanding AERs, left out of the admin CQ credit
 
   // ERROR EVENTS
   logic dberr_valid;  // pln_queue: invalid doorbell
   logic dberr_value;  // 1: invalid value, 0: invalid register
+  logic dberr_cq;  // 1: CQ head doorbell
   logic [QidW-1:0] dberr_qid;
   logic log_valid;  // pln_cpl: a command completed with an error
-  logic log_ready;
-  cpl_req_t log_cpl;
+  logic [QidW-1:0] log_sqid;
+  logic [15:0] log_cid;
+  status_t log_status;
+  logic log_phase;  // phase tag of its CQ slot
 
   // FIRMWARE (pln_mbox)
   logic fw_ev_valid;  // inject an asynchronous event
@@ -41,6 +53,7 @@ interface pln_err_if;
   logic [7:0] fw_log_rd_addr;
   logic fw_log_rvalid;
   logic [31:0] fw_log_rdata;
+  logic [31:0] log_count;  // Error Count of the newest entry
 
   modport err(
       input cmd_valid,
@@ -58,12 +71,22 @@ interface pln_err_if;
       input xfer_hit_idx,
       input dec_pass_valid,
       input dec_pass_sqid,
+      input dec_pass_wait,
+      input xfer_pop,
+      input sq_live,
+      input sqdb_valid,
+      input sqdb_qid,
+      input sqdb_added,
+      output aer_out,
       input dberr_valid,
       input dberr_value,
+      input dberr_cq,
       input dberr_qid,
       input log_valid,
-      output log_ready,
-      input log_cpl,
+      input log_sqid,
+      input log_cid,
+      input log_status,
+      input log_phase,
       input fw_ev_valid,
       output fw_ev_ready,
       input fw_ev_dw0,
@@ -72,7 +95,8 @@ interface pln_err_if;
       input fw_log_rd_valid,
       input fw_log_rd_addr,
       output fw_log_rvalid,
-      output fw_log_rdata
+      output fw_log_rdata,
+      output log_count
   );
 
   modport decode(
@@ -88,7 +112,8 @@ interface pln_err_if;
       output dec_hit_valid,
       output dec_hit_idx,
       output dec_pass_valid,
-      output dec_pass_sqid
+      output dec_pass_sqid,
+      output dec_pass_wait
   );
 
   modport xfer(
@@ -96,12 +121,31 @@ interface pln_err_if;
       input arm_sqid,
       input arm_cid,
       output xfer_hit_valid,
-      output xfer_hit_idx
+      output xfer_hit_idx,
+      output xfer_pop
   );
 
-  modport queue(output dberr_valid, output dberr_value, output dberr_qid);
+  modport queue(
+      output sq_live,
+      output sqdb_valid,
+      output sqdb_qid,
+      output sqdb_added,
+      input aer_out,
+      output dberr_valid,
+      output dberr_value,
+      output dberr_cq,
+      output dberr_qid
+  );
 
-  modport cpl(output log_valid, input log_ready, output log_cpl);
+  modport ctx(input aer_out);
+
+  modport cpl(
+      output log_valid,
+      output log_sqid,
+      output log_cid,
+      output log_status,
+      output log_phase
+  );
 
   modport mbox(
       output fw_ev_valid,
@@ -112,6 +156,7 @@ interface pln_err_if;
       output fw_log_rd_valid,
       output fw_log_rd_addr,
       input fw_log_rvalid,
-      input fw_log_rdata
+      input fw_log_rdata,
+      input log_count
   );
 endinterface

@@ -30,7 +30,8 @@ module pln_mbox
            pln_mbox_if.mbox         mbox_if,
            pln_ctx_if.mbox          ctx_if,
            pln_cpl_if.mbox          cpl_if,
-           pln_stage_if.mbox        stage_if
+           pln_stage_if.mbox        stage_if,
+           pln_err_if.mbox          err_if
 );
 
   localparam logic [31:0] MbId = 32'h504C_4E01;
@@ -80,10 +81,8 @@ module pln_mbox
   logic [ 3:0] wr_strb;
   logic [13:2] rd_addr;
   logic [31:0] rd_value;
-  // Reads have no side effect, so the read request itself is not used.
-  // verilator lint_off UNUSEDSIGNAL
+  logic        log_ready;  // an error log read has its answer
   logic        rd_go;
-  // verilator lint_on UNUSEDSIGNAL
 
   pln_axil_slave #(
       .AddrW(14)
@@ -108,12 +107,12 @@ module pln_mbox
       .s_rdata  (s_fw_rdata),
       .s_rresp  (s_fw_rresp),
       .wr_valid (wr_go),
-      .wr_ready (1'b1),
+      .wr_ready (err_if.fw_ev_ready),
       .wr_addr  (wr_addr),
       .wr_data  (wr_data),
       .wr_strb  (wr_strb),
       .rd_valid (rd_go),
-      .rd_ready (1'b1),
+      .rd_ready (log_ready),
       .rd_addr  (rd_addr),
       .rd_data  (rd_value)
   );
@@ -176,6 +175,36 @@ module pln_mbox
     end
   end
 
+  // ERROR UNIT REGISTERS
+  localparam logic [13:0] RegAerEvent = 14'h200;
+  localparam logic [13:0] RegAerUnmask = 14'h204;
+  localparam logic [13:0] RegErrorCount = 14'h208;
+  localparam logic [3:0] LogPage = 4'h1;  // 0x400 to 0x7FF
+
+  logic rd_log;
+  logic log_wait;
+
+  assign err_if.fw_ev_valid     = wr_go && (wr_addr == RegAerEvent[13:2]);
+  assign err_if.fw_ev_dw0       = wr_data;
+  assign err_if.fw_unmask_valid = wr_go && (wr_addr == RegAerUnmask[13:2]);
+  assign err_if.fw_unmask_type  = wr_data[2:0];
+
+  // An error log read is sent once and the slave waits for its answer.
+  assign rd_log                 = (rd_addr[13:10] == LogPage);
+  assign err_if.fw_log_rd_valid = rd_go && rd_log && !log_wait;
+  assign err_if.fw_log_rd_addr  = rd_addr[9:2];
+  assign log_ready              = !rd_log || err_if.fw_log_rvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_wait <= 1'b0;
+    end else if (err_if.fw_log_rvalid) begin
+      log_wait <= 1'b0;
+    end else if (err_if.fw_log_rd_valid) begin
+      log_wait <= 1'b1;
+    end
+  end
+
   // REGISTER READS
   logic              rd_ns;
   logic [NsIdxW-1:0] rd_idx;
@@ -189,6 +218,10 @@ module pln_mbox
       rd_value = MbId;
     end else if (rd_addr == RegCfg[13:2]) begin
       rd_value = {8'd0, 8'(NumVec), 8'(NumNs), 8'(NumIoq)};
+    end else if (rd_addr == RegErrorCount[13:2]) begin
+      rd_value = err_if.log_count;
+    end else if (rd_log) begin
+      rd_value = err_if.fw_log_rdata;
     end else if (rd_ns) begin
       case (rd_addr[3:2])
         NsSzeLow:  rd_value = nsze[rd_idx][31:0];

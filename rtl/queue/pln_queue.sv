@@ -8,7 +8,8 @@ module pln_queue
     input logic              clk,
     input logic              rst_n,
           pln_ctrl_if.queue  ctrl_if,
-          pln_queue_if.queue queue_if
+          pln_queue_if.queue queue_if,
+          pln_err_if.queue   err_if
 );
 
   localparam int unsigned NumQ = NumIoq + 1;
@@ -200,12 +201,11 @@ module pln_queue
   logic                            db_value_bad;
 
   // ERROR EVENTS
-  // Kept for the error unit, which will take them as a port.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                            dberr_valid;
   logic                            dberr_value;  // 1: bad value, 0: bad register
+  logic                            dberr_cq;
   logic     [  QidW-1:0]           dberr_qid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  idx_t                            c_db_added;  // entries a tail doorbell adds
 
   logic                            init_seen;
   logic                            init_done;
@@ -546,6 +546,7 @@ module pln_queue
       OP_SQ_DB: begin
         c_bad_value <= (p2_op.arg[15:QIdxW] != '0) || (p2_op.arg[QIdxW-1:0] > sq_row.size);
         c_db_pend   <= p2_op.arg[QIdxW-1:0] != sq_row.fetch;
+        c_db_added  <= ring_dist(p2_op.arg[QIdxW-1:0], sq_row.tail, sq_row.size);
       end
       OP_CQ_DB: begin
         c_bad_value <= (p2_op.arg[15:QIdxW] != '0) || (p2_op.arg[QIdxW-1:0] > cq_row.size);
@@ -810,11 +811,13 @@ module pln_queue
       queue_if.grant_valid    <= 1'b0;
       queue_if.post_rsp_valid <= 1'b0;
       dberr_valid             <= 1'b0;
+      err_if.sqdb_valid       <= 1'b0;
     end else begin
       queue_if.grant_valid <= p3_valid && p3_op.kind == OP_CLAIM;
       queue_if.post_rsp_valid <= p3_valid && p3_op.kind == OP_POST;
       dberr_valid <= p3_valid && p3_op.kind inside {OP_SQ_DB, OP_CQ_DB} &&
           (p3_op.bad_reg || (p3_op.ok && db_value_bad));
+      err_if.sqdb_valid <= p3_valid && p3_op.kind == OP_SQ_DB && p3_op.ok && !c_bad_value;
     end
   end
 
@@ -839,7 +842,20 @@ module pln_queue
     queue_if.post_rsp_iv <= c_iv;
     queue_if.post_rsp_ien <= c_ien;
     dberr_value <= !p3_op.bad_reg;
+    dberr_cq <= p3_op.kind == OP_CQ_DB;
     dberr_qid <= p3_op.sq;
+    err_if.sqdb_qid <= p3_op.sq;
+    err_if.sqdb_added <= c_db_added;
+  end
+
+  assign err_if.dberr_valid = dberr_valid;
+  assign err_if.dberr_value = dberr_value;
+  assign err_if.dberr_cq    = dberr_cq;
+  assign err_if.dberr_qid   = dberr_qid;
+
+  always_comb begin
+    err_if.sq_live = '0;
+    for (int unsigned q = 0; q < NumQ; q++) err_if.sq_live[q] = sq_valid[q] && !sq_del[q];
   end
 
   // EXPORTED QUEUE STATE

@@ -13,7 +13,8 @@ module pln_xfer
           pln_dma_if.xfer   dma_if,
           pln_stage_if.xfer stage_if,
           pln_pi_if.xfer    pi_if,
-          pln_be_if.xfer    be_if
+          pln_be_if.xfer    be_if,
+          pln_err_if.xfer   err_if
 );
 
   localparam int unsigned EntW = 20;
@@ -168,6 +169,12 @@ module pln_xfer
       .ld_meta_bytes(ld_meta_bytes),
       .idle         (bind_idle)
   );
+
+  // ABORT COMPARE
+  // The binder loads a channel in the cycle it pops the wait queue.
+  assign err_if.xfer_pop = load != '0;
+  assign err_if.xfer_hit_valid = 1'b0;
+  assign err_if.xfer_hit_idx = '0;
 
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
