@@ -1152,6 +1152,8 @@ The checks are made in this order when the Abort reaches the error unit:
      - not aborted, at once
    * - fetching has stopped for a shutdown
      - not aborted, at once
+   * - an armed Abort already names the same SQID and CID
+     - not aborted, at once
    * - 4 Aborts are already armed
      - Abort Command Limit Exceeded (1h/03h, DNR set)
    * - otherwise
@@ -1199,8 +1201,7 @@ The outcome for the target of an armed Abort follows from where it is:
      - order free, with exactly one completion each, and DW0 bit 0 of the
        Abort is clear exactly when the target completed with 0h/07h
 
-When two armed entries name the same SQID and CID, the entry armed first
-takes the match and the other completes as not aborted. A command of an SQ
+A command of an SQ
 that is being deleted completes with Command Aborted due to SQ Deletion and is
 never matched.
 
