@@ -1180,7 +1180,9 @@ have passed without a match:
    are the entries between the SQ's decode position and the tail written by
    the last accepted doorbell before the arm. An SQ that holds no such entry
    ends this step at once.
-2. Every one of those entries that went to the channel wait queue leaves it.
+2. Every command that is in the channel wait queue when step 1 ends, of any
+   SQ, leaves it. A target that was already waiting for a channel when the
+   Abort was armed is therefore compared before the Abort ends.
 
 The outcome for the target of an armed Abort follows from where it is:
 

@@ -42,9 +42,10 @@ module pln_queue_chk
     input logic                p3_release,
     input logic    [      2:0] claim_n,
     input logic    [QIdxW-1:0] claim_avail,
-    input logic    [QIdxW-1:0] claim_credit,
-    input logic    [QIdxW-1:0] release_credit,
-    input logic    [QIdxW-1:0] credit_live,
+    input logic    [  QIdxW:0] claim_credit,
+    input logic    [      2:0] claim_limit,
+    input logic    [  QIdxW:0] release_credit,
+    input logic    [  QIdxW:0] credit_live,
     input logic    [QIdxW-1:0] release_n,
     input logic    [QIdxW-1:0] cq_size,
     input logic                cq_full
@@ -110,9 +111,11 @@ module pln_queue_chk
   a_fetch_behind_tail :
   assert property (p3_claim |-> QIdxW'(claim_n) <= claim_avail);
   a_credit_claim :
-  assert property (p3_claim |-> QIdxW'(claim_n) <= claim_credit);
+  assert property (p3_claim |-> claim_n <= claim_limit);
   a_credit_release :
-  assert property (p3_release |-> {1'b0, release_credit} + {1'b0, release_n} <= {1'b0, cq_size});
+  assert property (p3_release |->
+      $signed({release_credit[QIdxW], release_credit}) + $signed({2'b00, release_n}) <=
+      $signed({2'b00, cq_size}));
   a_credit_forward :
   assert property (p3_claim || p3_release |-> claim_credit == credit_live);
   a_post_room :
@@ -166,6 +169,7 @@ bind pln_queue pln_queue_chk #(
     .claim_n        (claim_n),
     .claim_avail    (c_avail),
     .claim_credit   (c_credit),
+    .claim_limit    (claim_limit),
     .release_credit (c_credit),
     .credit_live    (credit[row(p3_op.cq)]),
     .release_n      (c_rel),

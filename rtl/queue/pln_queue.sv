@@ -19,6 +19,9 @@ module pln_queue
   localparam int unsigned InflW = QIdxW + 1;
 
   typedef logic [QIdxW-1:0] idx_t;
+  // Credit has a sign bit because outstanding AERs lend theirs back to the
+  // admin CQ, and claims can spend that loan.
+  typedef logic [QIdxW:0] credit_t;
 
   // STATE ROWS
   typedef struct packed {
@@ -86,7 +89,7 @@ module pln_queue
   logic     [  NumQ-1:0][QidW-1:0] sq_cqid_r;
   logic     [  NumQ-1:0]           cq_valid;
   logic     [  NumQ-1:0]           cq_room_r;
-  idx_t     [  NumQ-1:0]           credit;
+  credit_t  [  NumQ-1:0]           credit;
   logic     [  NumQ-1:0]           cq_has_credit;
   logic     [  NumQ-1:0]           sq_ready_r;
   logic     [  NumQ-1:0]           post_held;  // a post to this CQ is in the pipeline
@@ -188,10 +191,11 @@ module pln_queue
   // STAGE 3 VALUES
   logic     [  NumQ-1:0]           credit_sel;  // one-hot CQ row of the P2 op
   logic     [  NumQ-1:0]           credit_sel_p3;
-  idx_t                            credit_read;
-  idx_t                            c_credit;
+  credit_t                         credit_read;
+  credit_t                         c_credit;
   logic                            credit_wr;
-  idx_t                            credit_new;
+  credit_t                         credit_new;
+  logic     [       2:0]           claim_limit;
   logic     [       2:0]           claim_n;
   logic                            claim_wrap;
   idx_t                            claim_fetch;
@@ -255,6 +259,16 @@ module pln_queue
 
   function automatic logic [2:0] sat3(input logic [QIdxW:0] value);
     return (value > (QIdxW + 1)'(3'd7)) ? 3'd7 : value[2:0];
+  endfunction
+
+  // Admin CQ credit plus the outstanding AERs, from 0 to 7. The credit lies
+  // between -4 and the CQ size, so below 8 its low bits and sign decide.
+  function automatic logic [2:0] adm_limit(input credit_t loaned, input logic [2:0] aer);
+    logic signed [4:0] near;
+    near = $signed({loaned[QIdxW], loaned[3:0]}) + $signed({2'b00, aer});
+    if (!loaned[QIdxW] && (loaned[QIdxW-1:3] != '0)) return 3'd7;
+    if (near[4]) return 3'd0;
+    return (near > 5'sd7) ? 3'd7 : near[2:0];
   endfunction
 
   function automatic logic [2:0] min3(input logic [2:0] a, input logic [2:0] b);
@@ -593,12 +607,14 @@ module pln_queue
 
   always_comb begin
     credit_read = '0;
-    for (int unsigned q = 0; q < NumQ; q++) credit_read |= credit[q] & {QIdxW{credit_sel[q]}};
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      credit_read |= credit[q] & {(QIdxW + 1) {credit_sel[q]}};
+    end
   end
 
   always_ff @(posedge clk) begin
     if (p3_valid && p3_op.ok && p3_op.kind == OP_ADM) begin
-      c_credit <= credit_sel[0] ? ctrl_if.acqs : '0;
+      c_credit <= credit_sel[0] ? credit_t'(ctrl_if.acqs) : '0;
     end else if (credit_wr && (credit_sel_p3 & credit_sel) != '0) begin
       c_credit <= credit_new;
     end else begin
@@ -607,8 +623,9 @@ module pln_queue
   end
 
   // STAGE 3: CLAIM SIZE
+  assign claim_limit = credit_sel_p3[0] ? adm_limit(c_credit, err_if.aer_out) : sat3(c_credit);
   assign claim_n = !p3_op.ok ? 3'd0 : min3(
-      min3(p3_op.arg[2:0], sat3({1'b0, c_avail})), min3(sat3(c_to_end), sat3({1'b0, c_credit}))
+      min3(p3_op.arg[2:0], sat3({1'b0, c_avail})), min3(sat3(c_to_end), claim_limit)
   );
   assign claim_wrap = (c_to_end == (QIdxW + 1)'(claim_n));
   assign claim_fetch = claim_wrap ? '0 : c_fetch + idx_t'(claim_n);
@@ -627,16 +644,16 @@ module pln_queue
       case (p3_op.kind)
         OP_NEW_CQ: begin
           credit_wr  = 1'b1;
-          credit_new = qop_q.qsize[QIdxW-1:0];
+          credit_new = credit_t'(qop_q.qsize[QIdxW-1:0]);
         end
         OP_DEL_CQ: credit_wr = 1'b1;
         OP_CQ_DB: begin
           credit_wr  = cqdb_ok;
-          credit_new = c_credit + c_rel;
+          credit_new = c_credit + credit_t'(c_rel);
         end
         OP_CLAIM: begin
           credit_wr  = 1'b1;
-          credit_new = c_credit - idx_t'(claim_n);
+          credit_new = c_credit - credit_t'(claim_n);
         end
         default:   ;
       endcase
@@ -745,7 +762,7 @@ module pln_queue
           cq_valid    <= NumQ'(1);
           cq_room_r   <= NumQ'(ctrl_if.acqs != '0);
           credit      <= '0;
-          credit[0]   <= ctrl_if.acqs;
+          credit[0]   <= credit_t'(ctrl_if.acqs);
         end
         OP_NEW_SQ: begin
           sq_valid[row(p3_op.sq)]    <= 1'b1;
@@ -863,6 +880,7 @@ module pln_queue
     for (int unsigned q = 0; q < NumQ; q++) begin
       cq_has_credit[q] = credit[q] != '0;
     end
+    cq_has_credit[0] = adm_limit(credit[0], err_if.aer_out) != '0;
   end
 
   always_ff @(posedge clk) begin
