@@ -56,6 +56,7 @@ void pm_host_put(uint64_t addr, uint8_t value)
   struct pm_host_page *page = host_page(addr, 1);
   unsigned offset = addr % PM_PAGE_BYTES;
 
+  pm_err_note_host(addr);
   page->bytes[offset] = value;
   page->dontcare[offset / 8] &= (uint8_t)~(1u << (offset % 8));
 }
@@ -68,6 +69,7 @@ void pm_host_mark(uint64_t addr, uint64_t len)
     struct pm_host_page *page = host_page(addr + i, 1);
     unsigned offset = (addr + i) % PM_PAGE_BYTES;
 
+    pm_err_note_host(addr + i);
     page->dontcare[offset / 8] |= (uint8_t)(1u << (offset % 8));
   }
 }
@@ -201,8 +203,10 @@ void pm_media_get(int nsid, uint64_t lba, uint8_t *bytes, int len)
 
 void pm_media_put(int nsid, uint64_t lba, const uint8_t *bytes, int len)
 {
-  struct pm_media_block *block = pm_media_find(nsid, lba, 1);
+  struct pm_media_block *block;
 
+  pm_err_note_media(nsid, lba);
+  block = pm_media_find(nsid, lba, 1);
   memcpy(block->bytes, bytes, (size_t)len);
   memset(block->dontcare, 0, sizeof(block->dontcare));
   block->written = 1;
@@ -210,9 +214,11 @@ void pm_media_put(int nsid, uint64_t lba, const uint8_t *bytes, int len)
 
 void pm_media_mark(int nsid, uint64_t lba, int len)
 {
-  struct pm_media_block *block = pm_media_find(nsid, lba, 1);
+  struct pm_media_block *block;
   int i;
 
+  pm_err_note_media(nsid, lba);
+  block = pm_media_find(nsid, lba, 1);
   for (i = 0; i < len; i++)
     block->dontcare[i / 8] |= (uint8_t)(1u << (i % 8));
 }
@@ -317,6 +323,7 @@ void pm_reset(void)
   int num_ns = pm.num_ns;
 
   free_images();
+  pm_err_reset();
   memset(&pm, 0, sizeof(pm));
   pm.num_ioq = num_ioq;
   pm.num_io_ctx = num_io_ctx;
@@ -340,6 +347,7 @@ void pm_controller_reset(void)
   memset(pm.sq, 0, sizeof(pm.sq));
   memset(pm.cq, 0, sizeof(pm.cq));
   memset(&pm.feat, 0, sizeof(pm.feat));
+  pm_err_controller_reset();
   pm.sq[0] = admin_sq;
   pm.cq[0] = admin_cq;
 }
@@ -406,10 +414,12 @@ void pm_submit(int sqid, const int sqe[16], int *status, int *dw0)
   pm.alt_status = PM_NO_ALT;
   pm.fail_block = -1;
 
+  pm_err_begin(sqid, entry);
   if (sqid == 0)
     *status = pm_admin_command(entry, &result);
   else
     *status = pm_io_command(entry, &result);
+  pm_err_end(*status, result);
   *dw0 = (int)result;
 }
 

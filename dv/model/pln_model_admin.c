@@ -214,16 +214,13 @@ int pm_admin_command(const uint32_t *sqe, uint32_t *dw0)
   case OPC_CREATE_CQ:
     return create_cq(sqe);
   case OPC_ABORT:
-    /* The model completes every command at submission, so the target of an
-       Abort has always finished and is reported as not aborted. */
-    *dw0 = 1;
-    return PM_SUCCESS;
+    return pm_err_abort_command(sqe, dw0);
   case OPC_SET_FEATURES:
     return set_features(sqe, dw0);
   case OPC_GET_FEATURES:
     return get_features(sqe, dw0);
   case OPC_ASYNC_EVENT:
-    return PM_NO_COMPLETION;
+    return pm_err_aer_command(sqe, dw0);
   default:
     return firmware_command();
   }

@@ -5,6 +5,7 @@
 #include <stddef.h>
 
 #include "pln_model.h"
+#include "pln_model_err.h"
 
 /* LIMITS */
 #define PM_MAX_Q 129          /* doorbell identifiers 0 to 127, plus slack */
@@ -120,6 +121,16 @@ int pm_media_error_of(int nsid, uint64_t lba);
 /* COMMAND SETS */
 int pm_admin_command(const uint32_t *sqe, uint32_t *dw0);
 int pm_io_command(const uint32_t *sqe, uint32_t *dw0);
+
+/* ERROR UNIT HOOKS */
+void pm_err_begin(int sqid, const uint32_t *sqe);
+void pm_err_end(int status, uint32_t dw0);
+void pm_err_note_host(uint64_t addr);
+void pm_err_note_media(int nsid, uint64_t lba);
+int pm_err_abort_command(const uint32_t *sqe, uint32_t *dw0);
+int pm_err_aer_command(const uint32_t *sqe, uint32_t *dw0);
+void pm_err_controller_reset(void);
+void pm_err_reset(void);
 
 /* PROTECTION INFORMATION */
 uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len);

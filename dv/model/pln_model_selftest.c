@@ -2,6 +2,7 @@
 #include <string.h>
 
 #include "pln_model.h"
+#include "pln_model_err.h"
 
 static int passed;
 static int failed;
@@ -830,6 +831,162 @@ static void test_sgl(void)
   pm_feature("sgl", 0);
 }
 
+/* ABORT, EVENTS AND ERROR LOG */
+static int cqe(int sqid, int cid, int status, int dw0, int *expect_dw0)
+{
+  int expect_status;
+
+  if (!pm_err_cqe(sqid, cid, status, dw0, 1, &expect_status, expect_dw0))
+    return -2;
+  return expect_status;
+}
+
+static void abort_sqe(int *sqe, int cid, int sqid, int target_cid)
+{
+  sqe_clear(sqe, 0x08, cid);
+  sqe[10] = sqid | (target_cid << 16);
+}
+
+static void test_abort(void)
+{
+  int sqe[16];
+  int dw0;
+  int i;
+
+  setup();
+  pm_err_journal(1);
+  host_fill(READ_BUF, 512, 3);
+  pm_media_write32(1, 7, 0, 0x11223344);
+  sqe_rw(sqe, 0x02, 1, 7, 1, READ_BUF, 0);
+  sqe[0] = (sqe[0] & 0xffff) | (0x20 << 16);
+  expect("abort target read", io(sqe), 0);
+  expect("abort target read data", pm_host_read32(READ_BUF), 0x11223344);
+
+  abort_sqe(sqe, 0x30, 1, 0x20);
+  expect("abort armed", submit(0, sqe, NULL), PM_NO_COMPLETION);
+  expect("abort armed count", pm_err_aborts_armed(), 1);
+  expect("abort target aborted", cqe(1, 0x20, PM_ABORT_REQUESTED, 0, &dw0), PM_ABORT_REQUESTED);
+  expect("abort read rolled back", host_equal(READ_BUF, READ_BUF, 4) &&
+         pm_host_read32(READ_BUF) != 0x11223344, 1);
+  expect("abort must say aborted", cqe(0, 0x30, 0, 1, &dw0), 0);
+  expect("abort must say aborted dw0", dw0, 0);
+  expect("abort disarmed", pm_err_aborts_armed(), 0);
+
+  /* Abort first, not aborted, then the target must complete normally */
+  sqe_rw(sqe, 0x01, 1, 9, 1, DATA_BUF, 0);
+  sqe[0] = (sqe[0] & 0xffff) | (0x21 << 16);
+  expect("abort target write", io(sqe), 0);
+  abort_sqe(sqe, 0x31, 1, 0x21);
+  expect("abort armed again", submit(0, sqe, NULL), PM_NO_COMPLETION);
+  expect("abort reports not aborted", cqe(0, 0x31, 0, 1, &dw0), 0);
+  expect("abort reports not aborted dw0", dw0, 1);
+  expect("target must complete", cqe(1, 0x21, PM_ABORT_REQUESTED, 0, &dw0), 0);
+
+  /* unknown CID, SQID 0, missing SQ, limit */
+  abort_sqe(sqe, 0x32, 0, 0x32);
+  expect("abort sqid 0", submit(0, sqe, &dw0), 0);
+  expect("abort sqid 0 dw0", dw0, 1);
+  abort_sqe(sqe, 0x33, 5, 1);
+  expect("abort missing sq", submit(0, sqe, &dw0), 0);
+  expect("abort missing sq dw0", dw0, 1);
+  for (i = 0; i < 4; i++) {
+    abort_sqe(sqe, 0x40 + i, 1, 0x100 + i);
+    expect("abort unknown armed", submit(0, sqe, NULL), PM_NO_COMPLETION);
+  }
+  abort_sqe(sqe, 0x44, 1, 0x104);
+  expect("abort limit", submit(0, sqe, NULL), PM_ABORT_LIMIT);
+  expect("abort unknown not aborted", cqe(0, 0x40, 0, 0, &dw0), 0);
+  expect("abort unknown not aborted dw0", dw0, 1);
+
+  /* a command submitted after its Abort may still be caught */
+  sqe_rw(sqe, 0x01, 1, 11, 1, DATA_BUF, 0);
+  sqe[0] = (sqe[0] & 0xffff) | (0x101 << 16);
+  expect("late target", io(sqe), 0);
+  expect("late target aborted", cqe(1, 0x101, PM_ABORT_REQUESTED, 0, &dw0), PM_ABORT_REQUESTED);
+  expect("late target abort", cqe(0, 0x41, 0, 1, &dw0), 0);
+  expect("late target abort dw0", dw0, 0);
+  expect("late write rolled back", pm_media_written(1, 11), 0);
+
+  pm_err_shutdown();
+  expect("shutdown abort", cqe(0, 0x42, 0, 0, &dw0), 0);
+  expect("shutdown abort dw0", dw0, 1);
+  pm_err_journal(0);
+}
+
+static void test_events(void)
+{
+  int sqe[16];
+  int dw0;
+  int i;
+
+  setup();
+  for (i = 0; i < 4; i++) {
+    sqe_clear(sqe, 0x0c, 0x50 + i);
+    expect("aer waits", submit(0, sqe, NULL), PM_NO_COMPLETION);
+  }
+  sqe_clear(sqe, 0x0c, 0x54);
+  expect("aer limit", submit(0, sqe, NULL), PM_AER_LIMIT);
+  expect("aers waiting", pm_err_aers_waiting(), 4);
+
+  pm_err_doorbell(5, 0, 0);
+  pm_err_doorbell(6, 0, 0);
+  pm_err_event(0x00020102);
+  pm_err_unmask(0);
+  pm_err_doorbell(1, 1, 1);
+  pm_err_doorbell(7, 0, 0);
+  expect("aer oldest", cqe(0, 0x50, 0, 0, &dw0), 0);
+  expect("aer oldest dw0", dw0, PM_EVENT_DOORBELL_REGISTER);
+  expect("aer other type", cqe(0, 0x51, 0, 0, &dw0), 0);
+  expect("aer other type dw0", dw0, 0x00020102);
+  expect("aer masked event after unmask", cqe(0, 0x52, 0, 0, &dw0), 0);
+  expect("aer masked event after unmask dw0", dw0, PM_EVENT_DOORBELL_REGISTER);
+  expect("event kept while masked", pm_err_events_pending(), 1);
+  pm_err_unmask(0);
+  expect("aer first kept event", cqe(0, 0x53, 0, 0, &dw0), 0);
+  expect("aer first kept event dw0", dw0, PM_EVENT_DOORBELL_VALUE);
+
+  pm_err_event(0x00ab0003);
+  pm_err_event(0x00cd0001);
+  expect("events of two types kept", pm_err_events_pending(), 2);
+  sqe_clear(sqe, 0x0c, 0x55);
+  expect("aer takes the lowest type", submit(0, sqe, &dw0), 0);
+  expect("aer lowest type dw0", dw0, 0x00cd0001);
+  expect("log of doorbells", pm_err_log_count(), 4);
+}
+
+static void test_error_log(void)
+{
+  int sqe[16];
+  int entry[16];
+  int dw0;
+
+  setup();
+  sqe_rw(sqe, 0x02, 1, 2000, 1, READ_BUF, 0);
+  sqe[0] = (sqe[0] & 0xffff) | (0x60 << 16);
+  expect("log lba range", io(sqe), 0x4080);
+  expect("log lba range cqe", cqe(1, 0x60, 0x4080, 0, &dw0), 0x4080);
+  pm_err_doorbell(9, 1, 1);
+  expect("log count", pm_err_log_count(), 2);
+
+  memset(entry, 0, sizeof(entry));
+  entry[0] = 2;
+  entry[2] = (int)0xffffffffu;
+  entry[3] = (int)0xffff0000u;
+  entry[8] = 9 | (1 << 16);
+  expect("log doorbell flags", pm_err_log_match(entry), -1);
+  entry[8] = 9 | (3 << 16);
+  expect("log doorbell entry", pm_err_log_match(entry), 1);
+  expect("log doorbell entry once", pm_err_log_match(entry), -1);
+  memset(entry, 0, sizeof(entry));
+  entry[0] = 1;
+  entry[2] = 1 | (0x60 << 16);
+  entry[3] = (int)((0x4080u << 1) | 1 | 0xffff0000u);
+  entry[6] = 1;
+  expect("log namespace is 0", pm_err_log_match(entry), -1);
+  entry[6] = 0;
+  expect("log command entry", pm_err_log_match(entry), 0);
+}
+
 int main(void)
 {
   test_crc();
@@ -844,6 +1001,9 @@ int main(void)
   test_media_errors();
   test_transfer_errors();
   test_sgl();
+  test_abort();
+  test_events();
+  test_error_log();
 
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
