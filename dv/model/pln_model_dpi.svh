@@ -44,3 +44,5 @@ import "DPI-C" function int pm_cq_ien(input int cqid);
 import "DPI-C" function void pm_admin_queues(input int asqs, input int acqs, input longint asq,
                                              input longint acq);
 import "DPI-C" function int pm_feature_value(input int fid, input int vector);
+
+`include "pln_model_err_dpi.svh"

@@ -308,6 +308,14 @@ int pm_err_log_count(void)
   return err.log_count;
 }
 
+void pm_err_log_unmatch(void)
+{
+  int i;
+
+  for (i = 0; i < err.log_count; i++)
+    err.log[i].matched = 0;
+}
+
 const char *pm_err_log_text(void)
 {
   return err.text;
@@ -604,6 +612,7 @@ int pm_err_cqe(int sqid, int cid, int status, int dw0, int phase, int *expect_st
                int *expect_dw0)
 {
   struct err_record *record = record_find(sqid, cid);
+  int decided = 1;
   int must_abort;
 
   if (!record)
@@ -612,8 +621,7 @@ int pm_err_cqe(int sqid, int cid, int status, int dw0, int phase, int *expect_st
   *expect_dw0 = (int)record->dw0;
 
   if (sqid == 0 && record->opcode == OPC_ASYNC_EVENT && record->status == PM_NO_COMPLETION) {
-    if (!event_cqe(cid, expect_status, expect_dw0))
-      snprintf(err.text, sizeof(err.text), "AER CID %04x completed with no event", cid);
+    event_cqe(cid, expect_status, expect_dw0);
   } else if (sqid == 0 && record->opcode == OPC_ABORT && record->status == PM_NO_COMPLETION) {
     struct err_abort *entry = abort_of_cid(cid);
 
@@ -630,16 +638,19 @@ int pm_err_cqe(int sqid, int cid, int status, int dw0, int phase, int *expect_st
       *expect_status = PM_ABORT_REQUESTED;
       *expect_dw0 = 0;
       rollback(record);
+    } else {
+      decided = 0;
     }
     aborts_settle(sqid, cid, aborted);
+  } else {
+    decided = 0;
   }
 
-  if (status == *expect_status && status != PM_SUCCESS && status != PM_NO_COMPLETION)
-    log_command(record, status, phase);
-  else if (record->alt_status >= 0 && status == record->alt_status && status != PM_SUCCESS)
+  /* A wrong status fails in the testbench, so the log takes what was seen. */
+  if (status != PM_SUCCESS)
     log_command(record, status, phase);
   record_remove(record);
-  return 1;
+  return decided;
 }
 
 /* RESETS */

@@ -51,9 +51,11 @@ int pm_err_events_pending(void);
  * of the newest). pm_err_log_match() takes the 16 dwords of an entry read
  * through ERROR_LOG and returns the index of the error it records (0 for the
  * first error), or -1 when no error that has not been matched yet has the
- * same fields. pm_err_log_text() describes the last mismatch. */
+ * same fields. pm_err_log_unmatch() starts a new reading of the ring, and
+ * pm_err_log_text() describes the last mismatch. */
 int pm_err_log_count(void);
 int pm_err_log_match(const int entry[16]);
+void pm_err_log_unmatch(void);
 const char *pm_err_log_text(void);
 
 #ifdef __cplusplus

@@ -450,6 +450,7 @@ function automatic void check_cqe(int unsigned cqid, int unsigned dw[4]);
     tb_fail($sformatf(
             "SQ %0d CID %0h completed on CQ %0d, expected CQ %0d", sqid, cid, cqid, sq_cqid[sqid]));
   if (dw[1] != 0) tb_fail($sformatf("SQ %0d CID %0h: DW1 %h", sqid, cid, dw[1]));
+  err_resolve(key, status, dw[0], dw[3][16]);
   if (status != cmds[key].expect_status &&
       !(cmds[key].alt_status >= 0 && status == cmds[key].alt_status))
     tb_fail($sformatf(

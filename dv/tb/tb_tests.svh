@@ -15,6 +15,7 @@
 `include "test_config.svh"
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
+`include "test_err.svh"
 
 // TEST SELECTION
 initial begin
@@ -79,6 +80,18 @@ initial begin
     "ns_table": test_ns_table();
     "doorbell_invalid": test_doorbell_invalid();
     "shutdown_cancel": test_shutdown_cancel();
+    "abort_states": test_abort_states();
+    "abort_limit": test_abort_limit();
+    "abort_admin": test_abort_admin();
+    "abort_meet": test_abort_meet();
+    "abort_write_cancel": test_abort_write_cancel();
+    "aer_limit": test_aer_limit();
+    "aer_doorbell": test_aer_doorbell();
+    "aer_firmware": test_aer_firmware();
+    "aer_admin_cq": test_aer_admin_cq();
+    "shutdown_err": test_shutdown_err();
+    "error_log": test_error_log();
+    "err_reset": test_err_reset();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
