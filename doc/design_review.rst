@@ -32,8 +32,7 @@ the plan added the rows marked C.
      - Cancel descriptor and exactly one status per descriptor. A failing
        write sends its failing block flagged and nothing after it. The
        context and its pages are held until the backend's status.
-     - ``list_err_read``, ``list_err_write``; the Abort case is not
-       yet written (the error unit is not built)
+     - ``list_err_read``, ``list_err_write``, ``abort_write_cancel``
    * - R3
      - A 4 KiB read described by sixteen 256-byte SGL data blocks: the pipe
        waits for the walker to hold all 16 descriptors, which do not fit its
@@ -49,7 +48,7 @@ the plan added the rows marked C.
      - high
      - The shutdown drain waits for I/O and hardware admin commands only.
        Armed Aborts complete as not aborted when fetching stops.
-     - not yet written (Abort and AER not built)
+     - ``shutdown_err``
    * - R5
      - Identify goes to firmware, the host clears CC.EN, re-enables and reuses
        the context. Firmware then completes the old Identify into the new
@@ -97,7 +96,7 @@ the plan added the rows marked C.
      - Outstanding AERs do not count against the admin CQ. An event
        completion takes its CQ entry when it is written and waits on the
        admin CQ's pending list if the CQ is full.
-     - not yet written (AER not built); the rule is in the specification
+     - ``aer_admin_cq``
    * - C2
      - ``rst_n`` alone in mid-traffic. The bridge still expects the rest of
        a write burst, and old read data returns with an ID that is in use
@@ -121,7 +120,7 @@ the plan added the rows marked C.
        free context.
      - high
      - An Abort whose SQID is 0 completes at once as not aborted.
-     - not yet written (Abort not built)
+     - ``abort_admin``
    * - C5
      - Seven channels write 512 + 8 byte blocks at 3 pages each and keep the
        buffer full. The eighth needs 17 pages for a 4,096 + 8 byte block and

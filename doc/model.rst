@@ -36,10 +36,15 @@ don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
      - queue management, features, firmware commands
    * - ``dv/model/pln_model_io.c``
      - NVM command set, PRP and SGL walks, protection information
+   * - ``dv/model/pln_model_err.c``, ``dv/model/pln_model_err.h``
+     - Abort, asynchronous events and the error log
+   * - ``dv/model/pln_model_err_dpi.svh``
+     - the DPI-C import lines of the error part, included by
+       ``pln_model_dpi.svh``
    * - ``dv/model/pln_model_selftest.c``
      - stand-alone self-test
 
-The three model sources are plain C99 and are given to the simulator on its
+The model sources are plain C99 and are given to the simulator on its
 command line next to the testbench file list. The include path must hold
 ``dv/model`` for ``pln_model_dpi.svh``.
 
@@ -90,11 +95,26 @@ Functions
      - record the admin pair from AQA, ASQ and ACQ
    * - ``pm_feature_value(fid, vector)``
      - current Get Features DW0 of FID 01h, 07h, 08h or 09h
+   * - ``pm_err_cqe(sqid, cid, status, dw0, phase, expect_status, expect_dw0)``
+     - report a CQE, get the expected status and DW0 of an order-free outcome
+   * - ``pm_err_journal(on)``
+     - keep the bytes each command changes, so an aborted target can be undone
+   * - ``pm_err_doorbell(qid, cq, value_error)``, ``pm_err_event(dw0)``,
+       ``pm_err_unmask(type)``
+     - an invalid doorbell write, a write to AER_EVENT, a write to AER_UNMASK
+   * - ``pm_err_shutdown()``
+     - CC.SHN written, so armed Aborts end as not aborted and no event completes
+   * - ``pm_err_aborts_armed``, ``pm_err_aers_waiting``, ``pm_err_events_pending``
+     - counts for placing stimulus
+   * - ``pm_err_log_count``, ``pm_err_log_match(entry[16])``,
+       ``pm_err_log_unmatch``, ``pm_err_log_text``
+     - expected ERROR_COUNT, check of one ERROR_LOG entry, start of a new
+       reading, text of the last mismatch
 
 The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
 [12:11], SCT [10:8], SC [7:0]). ``pm_submit`` returns -1 for a command that
-stays outstanding (Asynchronous Event Request, and firmware commands when the
-``mbox`` switch is set).
+stays outstanding (an Asynchronous Event Request with no event for it, an
+armed Abort, and firmware commands when the ``mbox`` switch is set).
 
 .. list-table::
    :header-rows: 1
@@ -119,9 +139,8 @@ Commands
 Admin commands follow the check order of doc/interface.rst. Create I/O CQ and
 SQ record the queue, Delete I/O SQ and CQ remove it. Set and Get Features
 handle FID 01h, 07h, 08h and 09h with SEL 000b, and everything else goes to
-the firmware, which today means Invalid Command Opcode. Abort completes
-successfully with DW0 bit 0 set, because the model has always finished the
-target already.
+the firmware, which today means Invalid Command Opcode. Abort and
+Asynchronous Event Request follow the next section.
 
 I/O commands are checked in the order of doc/interface.rst: FUSE, NSID,
 PSDT, PRP1 alignment, LBA range, MDTS and then the type 1 ILBRT check. Flush
@@ -205,16 +224,61 @@ marks the affected bytes as don't care.
   failed block is flagged to the backend, which may skip the compare
   (alternative PI status).
 
+Abort, events and the error log
+-------------------------------
+
+The error part keeps a record of every command from ``pm_submit`` until the
+testbench reports its CQE through ``pm_err_cqe``, which it does for every CQE
+in the order the host reaps them. The model still executes each command at
+once, so it cannot know where a command is when an Abort arrives. It follows
+the specification where the outcome does not depend on timing and accepts
+both outcomes where it does.
+
+- An Abort with SQID 0, with an SQ that does not exist, or after
+  ``pm_err_shutdown`` completes at once as not aborted. With 4 Aborts armed it
+  gets Abort Command Limit Exceeded (1h/03h, DNR). Otherwise it is armed and
+  ``pm_submit`` returns -1.
+- An armed Abort whose target is not outstanding must report not aborted
+  (DW0 1). Otherwise the first of the Abort and its target to complete
+  decides. A target that completes with Command Abort Requested (0h/07h)
+  binds its Abort to DW0 0, a target that completes normally binds it to DW0
+  1, and an Abort that completes first binds its target the same way. A
+  second Abort on the same target reports not aborted.
+- ``pm_err_cqe`` returns 1 with the expected status and DW0 when it made such
+  a decision, and the testbench then compares the CQE with them. For every
+  other command it returns 0 and the testbench keeps its own expectation.
+- With ``pm_err_journal(1)`` every command keeps the host and media bytes it
+  changed, and a target that turns out aborted has them restored, so the
+  final memory checks hold for both outcomes.
+- Up to 4 AERs wait, and a fifth gets Asynchronous Event Request Limit
+  Exceeded (1h/05h, DNR). Events come from ``pm_err_doorbell`` and
+  ``pm_err_event``. An event waits as the pending one of its type (the first
+  is kept) until its type is unmasked and a request waits, and the lowest
+  pending type goes first. A reported type is masked until
+  ``pm_err_unmask``. After ``pm_err_shutdown`` no request completes.
+- The error log gets one record for every CQE whose status is not Successful
+  Completion, with the phase tag of that CQE, and one for every invalid
+  doorbell. ``pm_err_log_match`` takes an entry read from ERROR_LOG and finds
+  an unmatched record with the same fields, so the ring is checked without
+  assuming an order between CQs. ``pm_err_log_count`` gives the expected
+  ERROR_COUNT.
+- ``pm_controller_reset`` drops armed Aborts, waiting AERs, pending events
+  and masks and keeps the log. ``pm_reset`` clears the log as well.
+
+The testbench tells the model of an event or unmask just before it writes
+the register, so a request that the controller completes at once is already
+expected when its CQE lands.
+
 Not covered
 -----------
 
-- Queue flow: SQ head, phase tags, CQ fullness, doorbell errors,
-  Command Aborted due to SQ Deletion and shutdown ordering are checked by the
-  testbench's host driver.
+- Queue flow: SQ head, phase tags, CQ fullness, which doorbell writes are
+  invalid, Command Aborted due to SQ Deletion and shutdown ordering are
+  checked by the testbench's host driver.
 - Interrupt timing and coalescing. The model only stores features 08h and 09h
   and reports each CQ's vector and IEN.
-- The firmware mailbox, Abort of a command in flight and Asynchronous Event
-  Requests that complete.
+- The firmware mailbox. Where an Abort's target is at a given moment, and
+  Delete I/O SQ of an armed Abort's SQ.
 - Controller registers, CSTS.CFS after fetch or CQE errors, and controller
   reset.
 
@@ -222,7 +286,8 @@ Self-test
 ---------
 
 ``pln_model_selftest.c`` checks the CRC against the T10 reference codewords
-and runs hand-worked cases of every command, check and error above. It is
+and runs hand-worked cases of every command, check and error above, including
+both outcomes of an Abort, the limits, event masking and the log matching. It is
 built and run with::
 
    cc -O2 -std=c99 -o build/model/selftest dv/model/*.c
