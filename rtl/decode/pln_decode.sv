@@ -119,7 +119,6 @@ module pln_decode
 
   assign ctx_if.ent_wr_valid = s1_valid && !s1_written;
   assign ctx_if.ent_wr_ctx = s1_ctx;
-  assign ctx_if.ent_wr_sqe = s1_sqe;
 
   assign s1_go = s1_valid && (s1_written || ctx_if.ent_wr_ready) && s2_free;
 
@@ -151,6 +150,13 @@ module pln_decode
   assign io_wz = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_WRITE_ZEROES);
   assign io_flush = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_FLUSH);
   assign fuse_fail = (s1_sqe.fuse != 2'b00);
+
+  // The stored entry of a data command carries its SQID in CDW2, which the
+  // abort compare reads where the command leaves the channel wait queue.
+  always_comb begin
+    ctx_if.ent_wr_sqe = s1_sqe;
+    if (io_rw) ctx_if.ent_wr_sqe.rsvd2[QidW-1:0] = s1_sqid;
+  end
   assign psdt_fail = (s1_sqe.psdt != 2'b00);
   assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
 

@@ -41,6 +41,7 @@ module pln_xfer
   logic     [     EntW-1:0]                ld_entries;
   logic     [     LenW-1:0]                ld_prp_bytes;
   logic     [          6:0]                ld_meta_bytes;
+  logic                                    ld_abort;
   logic                                    bind_idle;
 
   // CHANNEL STATE
@@ -167,14 +168,18 @@ module pln_xfer
       .ld_entries   (ld_entries),
       .ld_prp_bytes (ld_prp_bytes),
       .ld_meta_bytes(ld_meta_bytes),
+      .ld_abort     (ld_abort),
+      .arm_valid    (err_if.arm_valid),
+      .arm_sqid     (err_if.arm_sqid),
+      .arm_cid      (err_if.arm_cid),
+      .hit_valid    (err_if.xfer_hit_valid),
+      .hit_idx      (err_if.xfer_hit_idx),
       .idle         (bind_idle)
   );
 
   // ABORT COMPARE
   // The binder loads a channel in the cycle it pops the wait queue.
   assign err_if.xfer_pop = load != '0;
-  assign err_if.xfer_hit_valid = 1'b0;
-  assign err_if.xfer_hit_idx = '0;
 
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
@@ -233,6 +238,7 @@ module pln_xfer
         .ld_op      (ld_op),
         .ld_tags    (ld_tags),
         .ld_pages   (ld_pages),
+        .ld_abort   (ld_abort),
         .busy       (busy[c]),
         .ctx        (ctx[c]),
         .write      (write[c]),

@@ -39,6 +39,13 @@ module pln_xfer_bind
     output logic     [     EntW-1:0] ld_entries,
     output logic     [     LenW-1:0] ld_prp_bytes,
     output logic     [          6:0] ld_meta_bytes,
+    output logic                     ld_abort,
+    // ABORT COMPARE
+    input  logic     [          3:0] arm_valid,
+    input  logic     [3:0][QidW-1:0] arm_sqid,
+    input  logic     [3:0][    15:0] arm_cid,
+    output logic                     hit_valid,
+    output logic     [          1:0] hit_idx,
     output logic                     idle
 );
 
@@ -163,6 +170,30 @@ module pln_xfer_bind
       mptr  <= xrd_sqe.mptr;
       fmt   <= ns_fmt[xrd_sqe.nsid[NsW-1:0]-1'b1];
     end
+  end
+
+  // ABORT COMPARE
+  // Decode keeps the SQID of a data command in CDW2 of its stored entry.
+  logic [3:0] match;
+  logic [3:0] match_first;
+
+  always_comb begin
+    hit_idx = '0;
+    for (int unsigned e = 0; e < 4; e++) begin
+      match[e] = arm_valid[e] && (arm_sqid[e] == xrd_sqe.rsvd2[QidW-1:0]) &&
+          (arm_cid[e] == xrd_sqe.cid);
+    end
+    match_first = match & (~match + 1'b1);
+    for (int unsigned e = 0; e < 4; e++) begin
+      if (match_first[e]) hit_idx = 2'(e);
+    end
+  end
+
+  assign hit_valid = (state == B_WAIT) && xrd_rvalid && (match != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) ld_abort <= 1'b0;
+    else if (state == B_WAIT && xrd_rvalid) ld_abort <= match != '0;
   end
 
   // PROTECTION AND SIZES

@@ -22,6 +22,7 @@ module pln_xfer_chan
     input  pi_op_e                   ld_op,
     input  pi_tags_t                 ld_tags,
     input  logic     [BlkPagesW-1:0] ld_pages,
+    input  logic                     ld_abort,     // aborted in the wait queue: cancel only
     output logic                     busy,
     output logic     [     CtxW-1:0] ctx,
     output logic                     write,
@@ -117,6 +118,8 @@ module pln_xfer_chan
   logic    [  BlkW-1:0] err_blk;
   logic                 done_q;
   logic                 fail_flight;  // a failure not yet merged
+  logic                 aborted;
+  logic                 abort_cancel;
 
   // JOB READINESS
   logic                 in_stage;
@@ -131,9 +134,9 @@ module pln_xfer_chan
   assign total = CntW'(nblk) + 1'b1;
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
-  assign list_stop = data_stop || !busy || halt;
+  assign list_stop = data_stop || aborted || !busy || halt;
 
-  assign rsv_req = busy && !halt && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
+  assign rsv_req = busy && !halt && !aborted && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
       (inflight < ahead);
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
   assign credit_req = busy && !halt && !write && (cred_cnt != rsv_cnt);
@@ -170,22 +173,37 @@ module pln_xfer_chan
 
   // The backend drops credited blocks that it has not started when the cancel
   // arrives, so the cancel waits until every credited block is in staging.
-  assign cancel_req = busy && !halt && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt) &&
-      (stg_cnt == cred_cnt);
+  assign cancel_req = busy && !halt && (cancel_pend || abort_cancel) && !rsv_pend &&
+      (cred_cnt == rsv_cnt) && (stg_cnt == cred_cnt);
 
   // COMPLETION
   assign jobs_target = (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
-  assign no_more_rsv = !rsv_pend && (data_stop || list_failed || (rsv_cnt == total));
+  assign no_more_rsv = !rsv_pend && (data_stop || list_failed || aborted || (rsv_cnt == total));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
-      (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && list_quiet && !partial &&
+      (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && !abort_cancel && list_quiet &&
+      !partial &&
       (write || (cred_cnt == rsv_cnt)) && !fail_flight;
   assign finished = finished_core && !seg_left;
   assign seg_flush = finished_core && seg_left;
 
   assign xev_req = busy && done_q;
-  assign xev_status = err_valid ? err_status : ST_SUCCESS;
-  assign xev_blk = err_valid ? err_blk : '0;
+  assign xev_status = aborted ? ST_ABORT_REQUESTED : err_valid ? err_status : ST_SUCCESS;
+  assign xev_blk = (err_valid && !aborted) ? err_blk : '0;
+
+  // ABORT IN THE WAIT QUEUE
+  // The command holds the channel only to cancel its descriptor and report.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      aborted      <= 1'b0;
+      abort_cancel <= 1'b0;
+    end else if (load) begin
+      aborted      <= ld_abort;
+      abort_cancel <= ld_abort;
+    end else if (cancel_take) begin
+      abort_cancel <= 1'b0;
+    end
+  end
 
   assign res_fail = res_valid && !res_dropped && (res_status != ST_SUCCESS);
 
