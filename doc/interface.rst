@@ -1135,7 +1135,8 @@ Abort
 
 Abort takes SQID from CDW10 [15:0] and CID from CDW10 [31:16]. It completes
 with Successful Completion and DW0 bit 0 clear when it aborted its target, and
-with DW0 bit 0 set when it did not. DW0 bits [31:1] are 0. An aborted target
+with DW0 bit 0 set when it did not. An Abort that completes with Abort
+Command Limit Exceeded also has DW0 bit 0 set. DW0 bits [31:1] are 0. An aborted target
 completes with Command Abort Requested (0h/07h, DNR clear) and is never
 executed further, so it gets exactly one completion.
 

@@ -165,6 +165,7 @@ module pln_err
       cmd_cpl.dw0    = 32'd1;
     end else if (free == '0) begin
       cmd_cpl.status = ST_ABORT_LIMIT;
+      cmd_cpl.dw0    = 32'd1;
     end else begin
       cmd_quick = 1'b0;
     end
