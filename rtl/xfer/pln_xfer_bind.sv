@@ -173,15 +173,24 @@ module pln_xfer_bind
   end
 
   // ABORT COMPARE
-  // Decode keeps the SQID of a data command in CDW2 of its stored entry.
-  logic [3:0] match;
-  logic [3:0] match_first;
+  // Decode keeps the SQID of a data command in CDW2 of its stored entry. The
+  // compare is made from registers in B_DERIVE to keep it off the RAM output.
+  logic [QidW-1:0] entry_sqid;
+  logic [    15:0] entry_cid;
+  logic [     3:0] match;
+  logic [     3:0] match_first;
+
+  always_ff @(posedge clk) begin
+    if (state == B_WAIT && xrd_rvalid) begin
+      entry_sqid <= xrd_sqe.rsvd2[QidW-1:0];
+      entry_cid  <= xrd_sqe.cid;
+    end
+  end
 
   always_comb begin
     hit_idx = '0;
     for (int unsigned e = 0; e < 4; e++) begin
-      match[e] = arm_valid[e] && (arm_sqid[e] == xrd_sqe.rsvd2[QidW-1:0]) &&
-          (arm_cid[e] == xrd_sqe.cid);
+      match[e] = arm_valid[e] && (arm_sqid[e] == entry_sqid) && (arm_cid[e] == entry_cid);
     end
     match_first = match & (~match + 1'b1);
     for (int unsigned e = 0; e < 4; e++) begin
@@ -189,11 +198,11 @@ module pln_xfer_bind
     end
   end
 
-  assign hit_valid = (state == B_WAIT) && xrd_rvalid && (match != '0);
+  assign hit_valid = (state == B_DERIVE) && (match != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) ld_abort <= 1'b0;
-    else if (state == B_WAIT && xrd_rvalid) ld_abort <= match != '0;
+    else if (state == B_DERIVE) ld_abort <= match != '0;
   end
 
   // PROTECTION AND SIZES
