@@ -68,7 +68,7 @@ Units
    * - ``pln_mbox``
      - firmware slave, namespace table, forwarded commands
    * - ``pln_err``
-     - Abort, Asynchronous Event Request, error log (not yet built)
+     - Abort with 4 armed entries, Asynchronous Event Request, asynchronous events, error log
 
 Units talk through SystemVerilog interfaces with one modport per side
 (``rtl/if``). Shared widths, opcodes, status codes and records are in

@@ -63,10 +63,11 @@ the target's status always agree.
 The entries are exported as ``arm_valid``, ``arm_sqid`` and ``arm_cid``.
 Decode compares them at stage 3 with the command's SQID and CID. A match
 turns the command into a completion with Command Abort Requested and pulses
-``dec_hit``. The binder of pln_xfer compares them when it reads the entry of
-the command it has popped from the wait queue. It takes the SQID from CDW2 of
-the stored entry, where decode writes it for Read, Write and Compare (the
-field is reserved for these commands). A match pulses ``xfer_hit`` and loads a
+``dec_hit``. The binder of pln_xfer compares them with the entry of the
+command at the head of the wait queue, from registers a cycle after the entry
+read and before it pops the command. It takes the SQID from CDW2 of the
+stored entry, where decode writes it for Read, Write and Compare (the field
+is reserved for these commands). A match pulses ``xfer_hit`` and loads a
 channel with ``ld_abort``. That channel reserves nothing, lets the walker
 read no list, sends a cancel for the descriptor and then reports its data
 part with Command Abort Requested. pln_ctx completes the command after the
@@ -84,6 +85,10 @@ keeps a count per SQ of entries rung and not yet decoded, in flops, because
 a doorbell and a pass can change two rows and an arm reads a third in one
 cycle (65 x 12 bits in the large build). An Abort copies the count of its SQ
 at the arm, corrected by the events of that cycle.
+
+Note that a command leaves the wait queue only when a channel is free, so an
+Abort of a command waiting for a channel can take as long as the transfers
+ahead of it.
 
 The wait queue is a FIFO, so two free-running counters of its entries and
 exits (11 bits, past its depth) replace a search. When an entry leaves
