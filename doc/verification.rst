@@ -751,15 +751,15 @@ The points not hit are of these kinds, largest first:
   the claim and context waits of ``pln_fetch`` (159 to 162, 269), and the
   release and event handshakes of ``pln_cpl`` (489 to 491).
 - The default items of state machines and decoders, which no legal state
-  reaches (``pln_bar`` 184, ``pln_ctrl`` 135 and 204, ``pln_queue`` 802 and
-  932, ``pln_queue_adm`` 115 and 161, ``pln_xfer_bind`` 138, ``pln_decode``
+  reaches (``pln_bar`` 184, ``pln_ctrl`` 135 and 204, ``pln_queue_flags`` 143,
+  ``pln_queue`` 512, ``pln_queue_adm`` 115 and 161, ``pln_xfer_bind`` 138, ``pln_decode``
   212, ``pln_mbox`` 159 and 197), and the arbiter inputs of ``pln_fetch_arb``
   past the last I/O SQ (67, 68).
 - Single arms: CC.EN cleared while the flush-all of a shutdown waits for the
   backend (``pln_ctrl.sv`` 170), reads of the MSI-X window outside the table
   and PBA (``pln_intr.sv`` 368), the coalescing age tick (216), Delete I/O
-  SQ finishing at a claim (``pln_queue.sv`` 793), the admin queue load with
-  an admin CQ size of 0 (600), the metadata entry read of ``pln_ctx`` (157),
+  SQ finishing at a claim (``pln_queue_flags.sv`` 135), the admin queue load
+  with an admin CQ size of 0 (``pln_queue_flow.sv`` 154), the metadata entry read of ``pln_ctx`` (157),
   a write cursor that moves to a newly linked page of ``pln_stage`` (250),
   and the wait of ``pln_xfer_bind`` for its list read (131).
 - The functions in ``pln_bar`` (104 to 106) and ``pln_ctx_state`` (54 to

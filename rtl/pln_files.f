@@ -35,7 +35,12 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/bar/pln_bar.sv
 rtl/ctrl/pln_ctrl.sv
+rtl/queue/pln_queue_pkg.sv
 rtl/queue/pln_queue_adm.sv
+rtl/queue/pln_queue_rows.sv
+rtl/queue/pln_queue_db.sv
+rtl/queue/pln_queue_flow.sv
+rtl/queue/pln_queue_flags.sv
 rtl/queue/pln_queue.sv
 rtl/fetch/pln_fetch_arb.sv
 rtl/fetch/pln_fetch.sv

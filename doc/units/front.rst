@@ -159,6 +159,30 @@ Queue ids come from doorbell offsets and commands, so they can name a queue
 past ``NumIoq``. The flops are read by id through copies padded with zeros to
 a power of two, and such an id reads as a queue that does not exist.
 
+The unit is split into modules along the pipeline. ``pln_queue`` holds what
+precedes the state reads and connects the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``pln_queue``
+     - admin load, fdone, claim and post slots, round robin, pipeline registers
+   * - ``pln_queue_rows``
+     - SQ and CQ arrays, row registers, masked writes in P3
+   * - ``pln_queue_db``
+     - doorbell slot, register and value checks, ``dberr_*``
+   * - ``pln_queue_flow``
+     - claim, fdone and post arithmetic, CQ credits, ``grant_*`` and
+       ``post_rsp_*``
+   * - ``pln_queue_flags``
+     - per-queue flops, ``sq_ready``, ``cq_room`` with held posts
+   * - ``pln_queue_adm``
+     - Create and Delete I/O queue checks and sequence
+   * - ``pln_queue_pkg``
+     - operation and row types, ring helpers
+
 Every request passes one five-stage pipeline.
 
 .. list-table::

@@ -25,8 +25,8 @@ The lines were drawn by ``dv/mutants/draw.py``. A row is removed only when
 its mutant does not build or its line is gone, and later draws only add
 rows. The test column is a line of ``dv/tests.list`` (name, build and seed,
 or ``unit_<unit> - <seed>`` for a unit testbench). Line numbers are those
-of the commit that a row was drawn from, and a mutant is applied by its old
-text.
+of the commit that a row was drawn from, or of the file that its line has
+since moved to, and a mutant is applied by its old text.
 
 """
 DRAW = re.compile(r"^- Rows (\d+) to (\d+) were drawn from commit ([0-9a-f]+)\.$")

@@ -167,7 +167,7 @@ bind pln_queue pln_queue_chk #(
     .claim_avail    (c_avail),
     .claim_credit   (c_credit),
     .release_credit (c_credit),
-    .credit_live    (credit[row(p3_op.cq)]),
+    .credit_live    (u_flow.credit[row(p3_op.cq)]),
     .release_n      (c_rel),
     .cq_size        (c_size),
     .cq_full        (c_cq_full)
