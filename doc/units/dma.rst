@@ -160,7 +160,9 @@ Control
 -------
 
 - ``halt`` stops new client requests and new AR and AW at once. A request
-  being split is dropped. Bursts already issued finish, and R and B are always
+  being split is dropped. ``cwr_ready`` is low under halt, and pln_cpl may
+  withdraw a shown CQE write then (see pln_cpl), which is safe because
+  nothing of a CQE write is kept before its handshake. Bursts already issued finish, and R and B are always
   accepted. If the pipe stops supplying host data, a started data burst is
   finished with empty strobes, and every later data beat until ``init_req`` is
   sent empty too, because the stream position is lost.

@@ -76,9 +76,15 @@ Special cases:
 - A ``cdone`` with an error pulses ``ctrl_if.cfs_cqe``. The context is still
   released, but no event is sent.
 - While ``ctrl_if.run`` is low nothing is popped, and requests are still
-  taken into the lists. While ``ctrl_if.halt`` is high a CQE that has not yet
-  been shown to the DMA is dropped, and one already shown is kept valid until
-  taken. A post already shown to pln_queue is also kept until taken.
+  taken into the lists. A post already shown to pln_queue is kept until taken.
+- A shown CQE write on ``dma_if.cwr`` can be withdrawn, and only by halt.
+  While ``ctrl_if.halt`` is high, ``cwr_valid`` is low, the CQE
+  FIFO drops one entry a cycle (a CQE already shown included), and pln_dma
+  holds ``cwr_ready`` low. A CQE write that was shown and not taken leaves no
+  state in pln_dma, so both ends agree that the CQE was never written. This
+  keeps CQE writes inside the 8 cycles allowed after CC.EN is cleared, and
+  also stops them under a fatal status. Outside halt, ``cwr_valid`` and the
+  CQE are held until ``cwr_ready``.
 - ``cpl_idle`` is high when no request is in the intake or append stage and
   no pop, post, CQE or CQE write is in flight. Contexts still waiting in the
   lists are not counted, because ``init_req`` clears the lists and pln_ctx
@@ -87,8 +93,9 @@ Special cases:
   drops for one cycle and is set again on the second cycle after the pulse.
   The RAMs need no clearing, because a word is written before it is read.
 
-The bound checker (``pln_cpl_chk``) covers the handshakes of post, CQE write,
-release and event, the reserved FIFO room, the in-order ``cdone`` and the pop
+The bound checker (``pln_cpl_chk``) covers the handshakes of post, CQE write
+(held until taken, withdrawn and dropped only under halt), release and
+event, the reserved FIFO room, the in-order ``cdone`` and the pop
 of a non-empty list. It also checks that every request carries a context
 below NumIoCtx + NumAdmCtx and every offer a CQ below NumIoq + 1. The RAMs
 hold no other contexts, and the list flops are read through copies padded

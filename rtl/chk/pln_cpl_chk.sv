@@ -23,6 +23,8 @@ module pln_cpl_chk
     input logic                    cwr_valid,
     input logic                    cwr_ready,
     input logic [       AddrW-1:0] cwr_addr,
+    input logic                    cqe_valid,
+    input logic                    cqe_pop,
     input cqe_t                    cwr_cqe,
     input logic                    write_in_ready,
     input logic                    write_valid,
@@ -59,6 +61,12 @@ module pln_cpl_chk
   ) && $stable(
       cwr_cqe
   )));
+  // A shown CQE write may be withdrawn only by halt. Neither end moves it
+  // under halt, and the CQE is dropped rather than shown again.
+  a_cwr_halt_flush :
+  assert property (halt |-> !cwr_valid && !cwr_ready);
+  a_cwr_halt_drop :
+  assert property (halt && cqe_valid |-> cqe_pop);
   a_rel_stable :
   assert property (rel_valid && !rel_ready |=> rel_valid && $stable(rel_ctx));
   a_ev_stable :
@@ -115,6 +123,8 @@ bind pln_cpl pln_cpl_chk #(
     .cwr_ready     (dma_if.cwr_ready),
     .cwr_addr      (dma_if.cwr_addr),
     .cwr_cqe       (dma_if.cwr_cqe),
+    .cqe_valid     (cqe_valid),
+    .cqe_pop       (cqe_pop),
     .write_in_ready(write_in_ready),
     .write_valid   (write_valid),
     .cdone_valid   (dma_if.cdone_valid),
