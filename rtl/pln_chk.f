@@ -11,6 +11,7 @@ rtl/chk/pln_dma_chk.sv
 rtl/chk/pln_fetch_arb_chk.sv
 rtl/chk/pln_fetch_chk.sv
 rtl/chk/pln_fifo_chk.sv
+rtl/chk/pln_fifo_ram_chk.sv
 rtl/chk/pln_intr_chk.sv
 rtl/chk/pln_mbox_chk.sv
 rtl/chk/pln_pi_chk.sv

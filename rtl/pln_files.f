@@ -15,6 +15,7 @@ rtl/if/pln_intr_if.sv
 rtl/if/pln_err_if.sv
 rtl/if/pln_mbox_if.sv
 rtl/common/pln_fifo.sv
+rtl/common/pln_fifo_ram.sv
 rtl/common/pln_skid.sv
 rtl/common/pln_axil_slave.sv
 rtl/common/pln_rr_arb.sv

@@ -1,8 +1,9 @@
 // One-read, one-write RAM with a one-cycle read and a bit write mask; large arrays use register file macros.
 // A read of the address written in the same cycle returns the old word.
 module pln_ram_1r1w #(
-    parameter  int unsigned Depth = 64,
-    parameter  int unsigned Width = 32,
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 32,
+    parameter int unsigned FlopBits = 4096,  // largest array built from flops
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,
@@ -14,8 +15,6 @@ module pln_ram_1r1w #(
     input  logic [Width-1:0] wr_mask,
     input  logic [Width-1:0] wr_data
 );
-
-  localparam int unsigned FlopBits = 4096;
 
   if (Depth * Width > FlopBits) begin : g_macro
     pln_ram_1r1w_tiles #(

@@ -1,5 +1,6 @@
 rtl/pkg/pln_pkg.sv
 rtl/common/pln_fifo.sv
+rtl/common/pln_fifo_ram.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
@@ -31,6 +32,7 @@ rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_prp.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/chk/pln_fifo_chk.sv
+rtl/chk/pln_fifo_ram_chk.sv
 rtl/chk/pln_ram_1r1w_chk.sv
 rtl/chk/pln_ram_1rw_chk.sv
 rtl/chk/pln_rr_arb_chk.sv

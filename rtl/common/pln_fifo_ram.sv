@@ -1,0 +1,140 @@
+// FIFO held in a register file macro, with first-word fall-through from a two-entry output buffer.
+module pln_fifo_ram #(
+    parameter  int unsigned Width = 9,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Lanes = 4,                 // entries packed in one RAM word
+    localparam int unsigned CntW  = $clog2(Depth + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clr,        // synchronous flush
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [Width-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [Width-1:0] out_data,
+    output logic [ CntW-1:0] count
+);
+
+  localparam int unsigned Words = Depth / Lanes;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
+  localparam int unsigned WordW = (Words > 1) ? $clog2(Words) : 1;
+  localparam int unsigned RamW = Lanes * Width;
+
+  if (Depth != (1 << PtrW) || Lanes != (1 << $clog2(Lanes)) || Words < 2) begin : g_bad_size
+    $error("pln_fifo_ram: Depth and Lanes must be powers of two with Depth at least 2 x Lanes");
+  end
+
+  logic                        push;
+  logic                        pop;
+  logic                        bypass;  // push straight into the output buffer
+  logic                        ram_push;
+  logic                        ram_read;
+  logic [   PtrW:0]            ram_count;  // entries in the RAM, not yet read
+  logic [ PtrW-1:0]            wr_ptr;
+  logic [ PtrW-1:0]            rd_ptr;
+  logic                        rd_pending;  // RAM word arrives this cycle
+  logic [LaneW-1:0]            rd_lane;
+  logic [ RamW-1:0]            ram_rd_data;
+  logic [ RamW-1:0]            ram_wr_mask;
+  logic [ RamW-1:0]            ram_wr_data;
+  logic [      1:0][Width-1:0] buffer;
+  logic [      1:0]            buffer_count;
+  logic [      1:0]            buffer_kept;  // after this cycle's pop
+  logic                        buffer_in;
+  logic [Width-1:0]            buffer_data;
+
+  // Lanes and words are the low and high bits of a pointer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LaneW-1:0] lane_of(input logic [PtrW-1:0] ptr);
+    return (Lanes > 1) ? LaneW'(ptr) : '0;
+  endfunction
+
+  function automatic logic [WordW-1:0] word_of(input logic [PtrW-1:0] ptr);
+    return WordW'(ptr >> $clog2(Lanes));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HANDSHAKES
+  assign in_ready    = count != CntW'(Depth);
+  assign out_valid   = buffer_count != '0;
+  assign out_data    = buffer[0];
+  assign push        = in_valid && in_ready;
+  assign pop         = out_valid && out_ready;
+  assign buffer_kept = buffer_count - 2'(pop);
+
+  // An entry bypasses the RAM only when nothing older is in the RAM or on its
+  // way out of it, so the order is kept.
+  assign bypass      = push && ram_count == '0 && !rd_pending && buffer_kept != 2'd2;
+  assign ram_push    = push && !bypass;
+
+  // A word is read only when its entry will find room in the buffer.
+  assign ram_read    = ram_count != '0 && (buffer_kept + 2'(rd_pending)) < 2'd2;
+
+  // COUNTS AND POINTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      count      <= '0;
+      ram_count  <= '0;
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      rd_pending <= 1'b0;
+    end else begin
+      count      <= count + CntW'(push) - CntW'(pop);
+      ram_count  <= ram_count + (PtrW + 1)'(ram_push) - (PtrW + 1)'(ram_read);
+      rd_pending <= ram_read;
+      if (ram_push) wr_ptr <= wr_ptr + 1'b1;
+      if (ram_read) rd_ptr <= rd_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) rd_lane <= lane_of(rd_ptr);
+  end
+
+  // STORAGE
+  // Each entry is written into its own lane through the bit mask. A read of
+  // the word being written returns the old word, which is safe because only
+  // lanes written in earlier cycles are read.
+  always_comb begin
+    ram_wr_mask = '0;
+    ram_wr_mask[lane_of(wr_ptr)*Width+:Width] = '1;
+    ram_wr_data = {Lanes{in_data}};
+  end
+
+  pln_ram_1r1w #(
+      .Depth   (Words),
+      .Width   (RamW),
+      .FlopBits(0)
+  ) u_ram (
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(word_of(rd_ptr)),
+      .rd_data(ram_rd_data),
+      .wr_en  (ram_push),
+      .wr_addr(word_of(wr_ptr)),
+      .wr_mask(ram_wr_mask),
+      .wr_data(ram_wr_data)
+  );
+
+  // OUTPUT BUFFER
+  // The RAM word is registered here before any consumer sees it.
+  assign buffer_in   = rd_pending || bypass;
+  assign buffer_data = rd_pending ? ram_rd_data[rd_lane*Width+:Width] : in_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      buffer_count <= '0;
+    end else begin
+      buffer_count <= buffer_kept + 2'(buffer_in);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) buffer[0] <= buffer[1];
+    if (buffer_in) buffer[buffer_kept[0]] <= buffer_data;
+  end
+
+endmodule
