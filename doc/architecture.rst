@@ -197,7 +197,9 @@ RAMs
      - 64 x 128
      - one read, one write
 
-Arrays of up to 4,096 bits are flops in either build.
+Arrays of up to 4,096 bits are flops in either build, except the I/O
+context free list and the channel wait queue, which are register file macros
+(see ``pln_fifo_ram`` in the command path notes).
 
 Reset
 -----

@@ -283,13 +283,50 @@ Free lists
 ~~~~~~~~~~
 
 The I/O list holds contexts 0 to NumIoCtx - 1 and the admin list NumIoCtx to
-NumIoCtx + NumAdmCtx - 1, both as ``pln_fifo`` in FIFO order. ``init_req``
+NumIoCtx + NumAdmCtx - 1, both in FIFO order. The I/O list is a
+``pln_fifo_ram`` (see below), so its storage is a register file macro and
+not 9 flops per context. The admin list is a ``pln_fifo`` of 8 entries.
+Both take one push and one pop a cycle. ``init_req``
 empties them and refills them in index order, one context of each a cycle.
 While the fill runs both lists read as empty (``avail`` low, ``free`` 0) and
 ``rel_ready`` is low. ``ctx_init_done`` rises after the fill and stays high
 until the next ``init_req``. A released context goes back to the list of its
 own range. ``ctx_idle`` and ``io_idle`` are the same registered signal: both
 lists are full and no fill is running.
+
+RAM FIFO
+~~~~~~~~
+
+``pln_fifo_ram`` (``rtl/common``) is the FIFO behind the I/O free list and
+the ``pln_xfer`` wait queue. It has the ports of ``pln_fifo`` and the same
+behaviour at them: one push and one pop a cycle, ``out_valid`` one cycle after
+a push into an empty FIFO, ``count`` updated at the edge after each push or
+pop, and ``in_ready`` low only at ``Depth`` entries.
+
+- The entries are packed four to a word of a ``pln_ram_1r1w`` of Depth / 4
+  words, and each push writes its own lane through the bit mask. The RAM is
+  asked for macros below the usual 4,096-bit limit, because a flop array would
+  cost 9 flops per context plus a 256-way read mux. Both builds get register
+  file macros (two 32 x 46 in the large build, one in the small build).
+- The head is served from a two-entry output buffer of flops. A word is read
+  only when its entry will find room there, and the read word is registered
+  into the buffer before any consumer sees it, so the one-cycle RAM read does
+  not cost a bubble at one pop a cycle.
+- A push goes straight into the buffer when the RAM holds nothing and no read
+  is on its way, which keeps the order and the one-cycle latency.
+- A read of the word being written returns the old word. This is safe because
+  only lanes written in earlier cycles are read.
+
+The flops that remain are the two buffer entries, the pointers and the
+counts, 57 in the large build.
+``pln_fifo_ram_chk`` checks the handshakes, that the count equals the
+entries in the RAM, on the way out and in the buffer, that the RAM is never
+written past its unread entries or read when empty, and that every entry
+comes out in push order against its own copy. ``pln_ctx_chk`` adds that no
+context is handed out twice, that only a handed-out context is released,
+and that handed-out and free contexts always add up to every context once
+the fill is done. ``dv/unit/fifo_ram`` runs both depths against a queue model
+with random offers and takes, flushes, and full and empty phases.
 
 Entry RAM
 ~~~~~~~~~

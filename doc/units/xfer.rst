@@ -34,8 +34,9 @@ completed, the channel reports the data part to ``pln_ctx`` and is free again.
 Binding
 -------
 
-The wait queue is a flop FIFO of ``NumIoCtx`` context indices filled from
-``xfer_if.cmd``. When the head is valid, a channel is free and ``halt`` is low,
+The wait queue is a ``pln_fifo_ram`` of ``NumIoCtx`` context indices filled
+from ``xfer_if.cmd`` (one push and one pop a cycle, see ``pln_ctx`` for the
+FIFO itself). When the head is valid, a channel is free and ``halt`` is low,
 the binder reads the entry through ``ctx_if.xrd``, takes the format
 ``ns_fmt[nsid-1]`` and derives the command fields over five cycles. It then
 loads the lowest free channel and pops the queue. One bind is in progress at a

@@ -69,7 +69,7 @@ module pln_ctx
   assign adm_push = filling ? (fill_idx < CtxW'(NumAdmCtx)) : (ctx_if.rel_valid && rel_adm);
   assign adm_push_ctx = filling ? (FirstAdmCtx + fill_idx) : ctx_if.rel_ctx;
 
-  pln_fifo #(
+  pln_fifo_ram #(
       .Width(CtxW),
       .Depth(NumIoCtx)
   ) u_io_list (

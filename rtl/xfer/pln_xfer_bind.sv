@@ -93,7 +93,7 @@ module pln_xfer_bind
   logic        [     TotW-1:0] total;
 
   // WAIT QUEUE
-  pln_fifo #(
+  pln_fifo_ram #(
       .Width(CtxW),
       .Depth(NumIoCtx)
   ) u_wait_fifo (
