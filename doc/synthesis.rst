@@ -434,3 +434,74 @@ layout estimate. The large build missed the clock in the P3 claim of
 Together these took the large build from -54.7 ps to 50.1 ps at an ideal
 clock. The small build went from 57.9 ps to 42.7 ps, on a reset path into the
 PRP walker (``pln_xfer_prp``), whose RTL did not change.
+
+Context free list and wait queue
+--------------------------------
+
+The I/O context free list of ``pln_ctx`` and the channel wait queue of
+``pln_xfer`` were flop FIFOs of ``NumIoCtx`` x 9 bits. Both now use
+``pln_fifo_ram``, which packs four entries to a word of a register file
+macro. We ran ``make synth`` on commit ``9b5a571`` before the change and on
+commit ``6d4bc3b`` after it. The second commit also contains the split of
+``pln_queue`` and the checker change of ``pln_cpl``, neither of which changes
+the logic.
+
+.. list-table:: Area in um2 and worst setup slack, before and after
+   :header-rows: 1
+
+   * - Figure
+     - Large before
+     - Large after
+     - Small before
+     - Small after
+   * - Standard-cell area
+     - 25,580
+     - 23,180
+     - 22,208
+     - 21,974
+   * - Macro area
+     - 35,287
+     - 35,616
+     - 16,149
+     - 16,314
+   * - ``pln_ctx`` cells
+     - 1,691
+     - 493
+     - 1,720
+     - 1,586
+   * - ``pln_ctx`` macros
+     - 16,321
+     - 16,486
+     - 3,035
+     - 3,117
+   * - ``pln_xfer`` cells
+     - 8,695
+     - 7,470
+     - 7,582
+     - 7,473
+   * - ``pln_xfer`` macros
+     - 788
+     - 953
+     - 788
+     - 871
+   * - Slack by the layout estimate
+     - 18.6 ps
+     - 17.0 ps
+     - 20.0 ps
+     - 36.0 ps
+   * - Slack at an ideal clock
+     - 28.4 ps
+     - 55.4 ps
+     - 123.4 ps
+     - 45.8 ps
+
+The large build saves 2,400 um2 of standard cells for 330 um2 of macros
+(two 32 x 46 register files per FIFO). The small build saves little,
+because its FIFOs hold 32 entries, and it takes one register file per FIFO.
+No worst path of either run touches the two FIFOs. In the large build it
+ends at the segment write data of ``pln_xfer`` (``wq_data``) after the
+change and at a channel issue count before it. In the small build it moved
+from a reset path into the PRP walker to a channel count path (``rsv_cnt``
+to ``iss_cnt``), whose RTL did not change, as the notes above describe for
+runs of nearly the same RTL. The tables above this section still hold the
+figures of commit ``1f16d17``.
