@@ -443,8 +443,9 @@ The I/O context free list of ``pln_ctx`` and the channel wait queue of
 ``pln_fifo_ram``, which packs four entries to a word of a register file
 macro. We ran ``make synth`` on commit ``9b5a571`` before the change and on
 commit ``6d4bc3b`` after it. The second commit also contains the split of
-``pln_queue`` and the checker change of ``pln_cpl``, neither of which changes
-the logic.
+``pln_queue``, which keeps its behaviour at the ports (checked by the queue
+tests and mutants, not proved equivalent), and a checker change of
+``pln_cpl``, which synthesis does not read.
 
 .. list-table:: Area in um2 and worst setup slack, before and after
    :header-rows: 1
