@@ -15,6 +15,7 @@ rtl/if/pln_intr_if.sv
 rtl/if/pln_err_if.sv
 rtl/if/pln_mbox_if.sv
 rtl/common/pln_fifo.sv
+rtl/common/pln_fifo_ram.sv
 rtl/common/pln_skid.sv
 rtl/common/pln_axil_slave.sv
 rtl/common/pln_rr_arb.sv
@@ -35,7 +36,12 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/bar/pln_bar.sv
 rtl/ctrl/pln_ctrl.sv
+rtl/queue/pln_queue_pkg.sv
 rtl/queue/pln_queue_adm.sv
+rtl/queue/pln_queue_rows.sv
+rtl/queue/pln_queue_db.sv
+rtl/queue/pln_queue_flow.sv
+rtl/queue/pln_queue_flags.sv
 rtl/queue/pln_queue.sv
 rtl/fetch/pln_fetch_arb.sv
 rtl/fetch/pln_fetch.sv

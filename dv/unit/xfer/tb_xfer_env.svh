@@ -14,6 +14,12 @@ pln_dma_if dma_if ();
 pln_stage_if stage_if ();
 pln_pi_if pi_if ();
 pln_be_if be_if ();
+pln_err_if err_if ();
+
+// No abort is ever armed here.
+assign err_if.arm_valid = '0;
+assign err_if.arm_sqid  = '0;
+assign err_if.arm_cid   = '0;
 
 pln_xfer #(
     .NumIoCtx(NumIoCtx)
@@ -27,7 +33,8 @@ pln_xfer #(
     .dma_if  (dma_if),
     .stage_if(stage_if),
     .pi_if   (pi_if),
-    .be_if   (be_if)
+    .be_if   (be_if),
+    .err_if  (err_if)
 );
 
 // MODEL STATE
