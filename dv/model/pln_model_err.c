@@ -480,8 +480,14 @@ int pm_err_abort_command(const uint32_t *sqe, uint32_t *dw0)
   *dw0 = 1;
   if (sqid == 0 || sqid >= PM_MAX_Q || !pm.sq[sqid].exists || err.shutdown)
     return PM_SUCCESS;
-  if (err.armed == ERR_MAX_ABORTS)
+  for (other = 0; other < ERR_MAX_SLOTS; other++)
+    if (err.aborts[other].used && err.aborts[other].armed && err.aborts[other].sqid == sqid &&
+        err.aborts[other].target_cid == target_cid)
+      return PM_SUCCESS;
+  if (err.armed == ERR_MAX_ABORTS) {
+    *dw0 = 0;
     return PM_ABORT_LIMIT;
+  }
 
   for (slot = 0; slot < ERR_MAX_SLOTS && err.aborts[slot].used; slot++)
     ;
@@ -491,10 +497,6 @@ int pm_err_abort_command(const uint32_t *sqe, uint32_t *dw0)
   }
   target = record_find(sqid, target_cid);
   err.aborts[slot].taker = 1;
-  for (other = 0; other < ERR_MAX_SLOTS; other++)
-    if (err.aborts[other].used && err.aborts[other].armed && err.aborts[other].sqid == sqid &&
-        err.aborts[other].target_cid == target_cid)
-      err.aborts[slot].taker = 0;
   err.aborts[slot].used = 1;
   err.aborts[slot].cid = (int)(sqe[0] >> 16);
   err.aborts[slot].sqid = sqid;

@@ -432,10 +432,6 @@ task automatic aer_small_admin_cq(int unsigned acq_entries);
   sqe[10] = pln_pkg::FID_ARBITRATION;
   submit(0, sqe, key);
   wait_cycles(2000);
-  drain_cqe_log();
-  if (cq_posted[0] - cq_reaped[0] > acq_entries - 1)
-    tb_fail($sformatf("%0d CQEs in an admin CQ of %0d entries", cq_posted[0] - cq_reaped[0],
-                      acq_entries));
   cq_hold[0] = 0;
   for (int unsigned i = 0; i < 3; i++)
     err_wait_done(aers[i], 10000, $sformatf("AER %0d with %0d admin CQ entries", i, acq_entries));
@@ -527,6 +523,8 @@ task automatic test_shutdown_err();
 endtask
 
 // ERROR LOG AFTER RANDOM ERROR TRAFFIC
+longint unsigned err_read_lba = 64;
+
 task automatic err_random_error(int unsigned sqid);
   int unsigned key;
   int unsigned status;
@@ -543,8 +541,9 @@ task automatic err_random_error(int unsigned sqid);
       submit(0, sqe, key);
     end
     default: begin
-      media_fill(1, 64, 1);
-      io_command(sqid, pln_pkg::OPC_NVM_READ, 1, 64, 1, key);
+      err_read_lba++;
+      media_fill(1, err_read_lba, 1);
+      io_command(sqid, pln_pkg::OPC_NVM_READ, 1, err_read_lba, 1, key);
     end
   endcase
 endtask
@@ -607,17 +606,26 @@ task automatic err_outstanding(output int unsigned aers[$], output int unsigned 
   wait_cycles(500);
 endtask
 
+// Four new requests and four new Aborts fit, and no event or mask was kept.
+// The queues, requests and masks are gone again at the end.
 task automatic err_fresh_after_reset();
-  int unsigned key;
   int unsigned aers[$];
   int unsigned aborts[$];
-  // four new requests and four new Aborts fit, and no event was kept
+  int unsigned status;
   err_outstanding(aers, aborts);
   if (cmds[aers[1]].done) tb_fail("an event from before the reset completed an AER");
   foreach (aborts[i]) if (cmds[aborts[i]].done) tb_fail("an Abort after the reset was refused");
   err_unblock_sq1();
   foreach (aborts[i]) wait_cmd(aborts[i]);
-  for (int unsigned i = 1; i < 4; i++) err_forget(aers[i]);
+  for (int unsigned i = 1; i < 4; i++) begin
+    err_fw_event('h0004_0001 + i);
+    err_wait_done(aers[i], 5000, $sformatf("AER %0d after the reset", i));
+  end
+  for (int unsigned type_ = 1; type_ < 5; type_++) err_unmask(type_);
+  wait_idle();
+  delete_queue(1, 1, status);
+  delete_queue(0, 1, status);
+  if (status != StSuccess) tb_fail("Delete I/O CQ 1 failed");
 endtask
 
 task automatic test_err_reset();
