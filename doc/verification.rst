@@ -33,6 +33,9 @@ Testbench structure
    * - ``dv/tb/tb_host.svh``
      - host driver, register access servers, firmware model and the final
        checks
+   * - ``dv/tb/tb_err.svh``
+     - Abort and AER submission, firmware events, invalid doorbells, the
+       error log check and the hook that settles order-free Abort outcomes
    * - ``dv/tb/tb_cover.svh``
      - covergroups and their sampling
    * - ``dv/tb/tb_tests.svh``
@@ -161,7 +164,9 @@ FMT of each namespace). The same format goes to the backend and to the
 reference model (``pm_set_ns``). It enables the RESET interrupt, and on
 ``fw_irq`` (or a slow poll of IRQ_STATUS) it reads RESET_CAUSE, writes
 RESET_ACK and clears the status bit. Forwarded commands are not served yet,
-because the mailbox completes them itself for now.
+because the mailbox completes them itself for now. The error unit tests also
+write AER_EVENT and AER_UNMASK and read ERROR_COUNT and ERROR_LOG through
+``s_fw``, each time telling the model first.
 
 Host driver
 ~~~~~~~~~~~
@@ -199,6 +204,14 @@ Checks
      - ``check_cqe``
    * - status and DW0 equal the model's, DW1 is 0
      - ``check_cqe``
+   * - an Abort and its target agree (Abort DW0 bit 0 is clear exactly when
+       the target completed with Command Abort Requested), and an AER carries
+       the event the model assigned to it
+     - ``err_resolve`` with ``pm_err_cqe``
+   * - ERROR_COUNT equals the number of error completions and invalid
+       doorbells, every written slot holds the newest count that maps to it
+       and an error the model has seen, and unwritten slots read 0
+     - ``err_check_log``
    * - the reported SQ head only moves forward, stays within the submitted
        entries and has passed the command's own entry
      - ``check_cqe``
@@ -376,6 +389,61 @@ Tests
        once, the fetched commands complete and no other entry is fetched.
        Then the same while the backend holds the flush-all, and traffic after
        a new enable
+   * - ``abort_states``
+     - Abort of a Read not yet fetched (behind a full CQ), fetched but not yet
+       at decode (300 cycles of host latency), a Write waiting for a channel
+       while eight long writes hold every channel, a Read moving data, a
+       command already completed, a CID not in use, an SQ that does not exist
+       and one above ``NumIoq``. The first three must be aborted (0h/07h,
+       Abort DW0 0, one cancel for the Write and none of its data), the rest
+       not (DW0 1)
+   * - ``abort_limit``
+     - four Aborts armed on unfetched Reads, a fifth gets Abort Command Limit
+       Exceeded and its target completes normally, the four targets are
+       aborted once fetched, and a new Abort can be armed afterwards
+   * - ``abort_admin``
+     - four AERs outstanding and three rounds of four Aborts with SQID 0
+       aimed at them: each completes at once as not aborted, and admin
+       commands still run (plan review case C4)
+   * - ``abort_meet``
+     - an Abort against the doorbell of its target, see below
+   * - ``abort_write_cancel``
+     - a Write waiting for a channel is aborted while the backend returns
+       statuses 3,000 cycles late and 40 Flushes claim contexts. One cancel,
+       no data of the Write, no descriptor on its tag before its status, and
+       the Write completes with 0h/07h only after that status (plan review
+       case R2)
+   * - ``aer_limit``
+     - four AERs wait, a fifth gets Asynchronous Event Request Limit
+       Exceeded, events of four types complete the four in order
+   * - ``aer_doorbell``
+     - events from a doorbell of a queue that does not exist and from an SQ
+       tail and CQ head of the queue size or more or past the last posted
+       entry, masking until AER_UNMASK, the first event kept while no AER
+       waits, then the error log
+   * - ``aer_firmware``
+     - AER_EVENT of every type with junk in the reserved bits, masking, the
+       first event of a type kept, the lowest pending type first, and an
+       unmask of a type that is not masked
+   * - ``aer_admin_cq``
+     - admin CQs of 2 and 4 entries with four AERs outstanding: Create and
+       Delete I/O queues still run, and event completions and a Get Features
+       wait while the host does not reap the admin CQ (plan review case C1)
+   * - ``shutdown_err``
+     - CC.SHN 01b with three AERs and two Aborts armed on unfetched Reads:
+       SHST reaches 10b, one flush-all, the Aborts complete as not aborted,
+       and neither the AERs nor the Reads complete, even after an event
+       (plan review case R4)
+   * - ``error_log``
+     - ERROR_COUNT and all 16 entries after enable, after 10 errors one at a
+       time (logged in completion order), after 70 random errors and invalid
+       doorbells from two queues (the ring wraps), and across a controller
+       reset, which keeps the log
+   * - ``err_reset``
+     - CC.EN cleared and then ``rst_n`` alone with four AERs and four Aborts
+       outstanding: no completion after either reset, four new AERs and four
+       new Aborts fit, no event or mask survives, the first access after
+       ``rst_n`` is accepted, and ``rst_n`` clears the error log
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -460,9 +528,12 @@ rather than passing it unexercised.
        more than 8 cycles after it, and no host transaction is open when
        RDY falls.
    * - Abort and the completion of its target
-     - none
-     - Abort goes to the firmware path, which completes it at once as an
-       Invalid Command Opcode.
+     - ``abort_meet``
+     - The doorbell of a one-block Read is taken from 120 cycles before to
+       118 cycles after the admin doorbell of its Abort, in steps of 2 cycles,
+       at 40 cycles of host latency. Each Read and each Abort completes
+       exactly once, the Abort's DW0 bit 0 is clear exactly when the Read
+       completed with 0h/07h, and both outcomes must occur.
    * - Delete I/O SQ and that SQ's commands
      - ``sq_delete_full``, ``shutdown_delete_sq``, ``meet_delete_sq``
      - The doorbell of three waiting entries is taken 0 to 159 cycles after
