@@ -484,10 +484,8 @@ int pm_err_abort_command(const uint32_t *sqe, uint32_t *dw0)
     if (err.aborts[other].used && err.aborts[other].armed && err.aborts[other].sqid == sqid &&
         err.aborts[other].target_cid == target_cid)
       return PM_SUCCESS;
-  if (err.armed == ERR_MAX_ABORTS) {
-    *dw0 = 0;
+  if (err.armed == ERR_MAX_ABORTS)
     return PM_ABORT_LIMIT;
-  }
 
   for (slot = 0; slot < ERR_MAX_SLOTS && err.aborts[slot].used; slot++)
     ;

@@ -248,14 +248,17 @@ task automatic test_abort_write_cancel();
   err_wait_backend_tag(1, 2000, tag);
   wait_cycles(50);
 
-  // statuses now come back late
+  // The write leaves the wait queue once a channel frees, and from then on
+  // statuses come back late.
+  err_abort(1, cmds[key].cid, abort_key);
+  wait_cycles(500);
+  if (u_be.desc_count[6] != cancels) tb_fail("a cancel while every channel was held");
   u_be.latency_min = 3000;
   u_be.latency_max = 3000;
-  err_abort(1, cmds[key].cid, abort_key);
-  for (int unsigned i = 0; i < 5000 && u_be.desc_count[6] == cancels; i++) @(posedge clk);
+  u_be.wr_ready_percent = 85;
+  for (int unsigned i = 0; i < 50000 && u_be.desc_count[6] == cancels; i++) @(posedge clk);
   cancel_cycle = cycle;
   if (u_be.desc_count[6] != cancels + 1) tb_fail("no cancel for the aborted write");
-  u_be.wr_ready_percent = 85;
 
   // traffic on SQ 2 keeps claiming contexts while the status is late
   for (int unsigned i = 0; i < 40; i++) begin
