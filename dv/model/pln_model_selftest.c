@@ -893,8 +893,12 @@ static void test_abort(void)
     abort_sqe(sqe, 0x40 + i, 1, 0x100 + i);
     expect("abort unknown armed", submit(0, sqe, NULL), PM_NO_COMPLETION);
   }
+  abort_sqe(sqe, 0x45, 1, 0x103);
+  expect("abort of an armed target", submit(0, sqe, &dw0), 0);
+  expect("abort of an armed target dw0", dw0, 1);
   abort_sqe(sqe, 0x44, 1, 0x104);
-  expect("abort limit", submit(0, sqe, NULL), PM_ABORT_LIMIT);
+  expect("abort limit", submit(0, sqe, &dw0), PM_ABORT_LIMIT);
+  expect("abort limit dw0", dw0, 1);
   expect("abort unknown not aborted", cqe(0, 0x40, 0, 0, &dw0), 0);
   expect("abort unknown not aborted dw0", dw0, 1);
 
