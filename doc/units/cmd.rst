@@ -222,6 +222,8 @@ Routing
      - ``queue_if.qop``, completion with ``qop_done_status`` and dw0 0
    * - Set/Get Features 01h, 07h, 08h, 09h
      - answered in decode (09h through ``intr_if.ivc``)
+   * - Abort, Asynchronous Event Request
+     - ``err_if.cmd``
    * - Other admin opcodes, other FIDs, Get Features with SEL != 000b
      - ``mbox_if.fwd``
    * - Failed check, unknown I/O opcode
@@ -232,6 +234,14 @@ arm is accepted, so neither leaves before ``pln_ctx`` has the arm. The
 descriptor tag is the context. For Flush only op, tag and ns are set. For the
 others SLBA is CDW11:CDW10, NLB CDW12[15:0], FUA CDW12[30], PRACT CDW12[29],
 PRCHK CDW12[28:26], ILBRT CDW14, LBAT CDW15[15:0] and LBATM CDW15[31:16].
+
+At the end of stage 3 every command of an I/O SQ is compared with the armed
+aborts of ``pln_err``. A match turns it into a completion with Command Abort
+Requested, unless the command already completes with Command Aborted due to
+SQ Deletion, and pulses ``dec_hit``. Each command of an I/O SQ that leaves
+stage 3 also pulses ``dec_pass``, flagged when it joins the channel wait
+queue. The entry stored for a Read, Write or Compare carries its SQID in the
+low bits of CDW2, a reserved field, for the compare in the channel binder.
 
 A queue operation leaves the route stage when ``qop_ready`` is seen and its
 context and CID go into a four-entry table. Results arrive in order and

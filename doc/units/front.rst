@@ -243,10 +243,20 @@ Operations:
   ``post_sqid``. The tail moves on, the phase flips when it wraps to 0, and
   the SQ's in-flight count falls by 1.
 
-Doorbells are acted on only while ``run`` is high. ``dberr_valid``,
-``dberr_value`` (1 for a bad value, 0 for a bad register) and ``dberr_qid`` are
-internal and pulse one cycle for each rejected doorbell. They are kept for the
-error unit.
+Doorbells are acted on only while ``run`` is high. The doorbell part drives
+two event ports of ``pln_err_if``, each a one-cycle pulse from P3:
+
+- ``dberr_*`` for each rejected doorbell, with the queue, a CQ bit and a bit
+  that tells a bad value (1) from a bad register (0),
+- ``sqdb_*`` for each accepted SQ tail doorbell, with the number of entries it
+  adds (the ring distance from the old tail to the new one).
+
+``sq_live`` is the created bit of each SQ without its deleting bit.
+
+The credit of a CQ carries a sign bit. Outstanding AERs (``aer_out``) are lent
+back to the admin CQ, so a claim of the admin SQ may take up to its credit
+plus ``aer_out`` (``adm_limit``), and the admin CQ's credit can then fall as
+low as -4. It returns to its usual value when the AERs complete.
 
 ``sq_ready`` is registered, so it falls one cycle after the claim that
 emptied an SQ or the last credit. A claim in that cycle gets n = 0.

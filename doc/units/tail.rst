@@ -44,6 +44,11 @@ order, and the head entry then releases its context and, when IEN is set and
 the write succeeded, sends ``intr_if.ev``. The release and the event are sent
 independently, and the entry retires when both are done.
 
+When the post response of a completion whose SCT or SC is not 0 arrives, its
+SQID, CID, status and the phase tag of its slot go to the error log of
+``pln_err`` (``err_if.log_*``). The log takes one entry every cycle, so this
+port has no ready.
+
 The CQE is built as follows.
 
 .. list-table::

@@ -89,6 +89,15 @@ blocks x PRP stream bytes per block, the command uses ceil(T / 4096) pages.
 One page uses PRP1 only, two pages use PRP2 as the second page, and more pages
 make PRP2 a list pointer.
 
+The binder compares the SQID (CDW2 of the stored entry) and the CID of the
+command it binds with the armed aborts of ``pln_err``, from registers in the
+first derive cycle. A match pulses ``xfer_hit`` and loads the channel with
+``ld_abort``. Such a channel reserves no block, keeps its walker stopped,
+sends a cancel for the descriptor and reports its data part with Command
+Abort Requested once the cancel is taken. pln_ctx then completes the command
+after the backend's status. ``xfer_pop`` pulses for every load, which is the
+cycle the wait queue is popped.
+
 PRP walker
 ----------
 
