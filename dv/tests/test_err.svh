@@ -161,10 +161,12 @@ task automatic test_abort_admin();
   for (int unsigned round = 0; round < 3; round++) begin
     int unsigned aborts[$];
     aborts.delete();
-    for (int unsigned i = 0; i < 4; i++) begin
-      err_abort(0, cmds[aers[i]].cid, key);
+    // five in one doorbell, so any that were armed would run into the limit
+    for (int unsigned i = 0; i < 5; i++) begin
+      err_abort(0, (i < 4) ? cmds[aers[i]].cid : 16'hABCD, key, .ring(0));
       aborts.push_back(key);
     end
+    ring_sq(0);
     foreach (aborts[i]) begin
       err_wait_done(aborts[i], 5000, $sformatf("Abort %0d with SQID 0", i));
       if (cmds[aborts[i]].dw0 != 1) tb_fail($sformatf("Abort %0d with SQID 0 reported aborted", i));
