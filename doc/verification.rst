@@ -529,11 +529,14 @@ rather than passing it unexercised.
        RDY falls.
    * - Abort and the completion of its target
      - ``abort_meet``
-     - The doorbell of a one-block Read is taken from 120 cycles before to
-       118 cycles after the admin doorbell of its Abort, in steps of 2 cycles,
-       at 40 cycles of host latency. Each Read and each Abort completes
-       exactly once, the Abort's DW0 bit 0 is clear exactly when the Read
-       completed with 0h/07h, and both outcomes must occur.
+     - The doorbell of the target is taken from 120 cycles before to 118
+       cycles after the admin doorbell of its Abort, in steps of 2 cycles, at
+       40 cycles of host latency. The target is a one-block Read, a Flush, or
+       a Read past the end of the namespace that completes at decode. Each
+       target and each Abort completes exactly once, the Abort's DW0 bit 0 is
+       clear exactly when the target completed with 0h/07h, and the Read and
+       the Flush must each see both outcomes (each was aborted 33 times of
+       120 on both builds).
    * - Delete I/O SQ and that SQ's commands
      - ``sq_delete_full``, ``shutdown_delete_sq``, ``meet_delete_sq``
      - The doorbell of three waiting entries is taken 0 to 159 cycles after

@@ -182,45 +182,56 @@ task automatic test_abort_admin();
 endtask
 
 // ABORT AGAINST ITS TARGET
-// The Abort is taken at every offset around the doorbell of a one-block
-// read, from well before to after the read's completion. Each pair must
-// agree, and the sweep must see both outcomes.
+// The Abort is taken at every offset around the doorbell of its target, from
+// well before to after the target's completion. The target is a one-block
+// Read, a Flush, or a Read past the namespace that completes at decode. Each
+// pair must agree, and the Read and the Flush must each see both outcomes.
 task automatic test_abort_meet();
-  int unsigned aborted;
-  int unsigned survived;
+  int unsigned aborted[3];
+  int unsigned survived[3];
   bring_up();
   pm_err_journal(1);
   set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
   create_pair(1, 16);
   u_mem.read_latency_min = 40;
   u_mem.read_latency_max = 40;
-  aborted  = 0;
-  survived = 0;
-  for (int unsigned delay = 0; delay < 240; delay += 2) begin
-    int unsigned key;
-    int unsigned abort_key;
-    media_fill(1, delay, 1);
-    io_command(1, pln_pkg::OPC_NVM_READ, 1, delay, 1, key, .ring(0));
-    err_abort(1, cmds[key].cid, abort_key, .ring(0));
-    @(posedge clk);
-    if (delay < 120) begin
-      meet_write(RegDoorbell + 8, sq_tail[1]);
-      wait_cycles(120 - delay);
-      meet_write(RegDoorbell, sq_tail[0]);
-    end else begin
-      meet_write(RegDoorbell, sq_tail[0]);
-      wait_cycles(delay - 120);
-      meet_write(RegDoorbell + 8, sq_tail[1]);
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    aborted[kind]  = 0;
+    survived[kind] = 0;
+    for (int unsigned delay = 0; delay < 240; delay += 2) begin
+      int unsigned key;
+      int unsigned abort_key;
+      case (kind)
+        0: begin
+          media_fill(1, delay, 1);
+          io_command(1, pln_pkg::OPC_NVM_READ, 1, delay, 1, key, .ring(0));
+        end
+        1: io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key, .ring(0));
+        default: io_command(1, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key, .ring(0));
+      endcase
+      err_abort(1, cmds[key].cid, abort_key, .ring(0));
+      @(posedge clk);
+      if (delay < 120) begin
+        meet_write(RegDoorbell + 8, sq_tail[1]);
+        wait_cycles(120 - delay);
+        meet_write(RegDoorbell, sq_tail[0]);
+      end else begin
+        meet_write(RegDoorbell, sq_tail[0]);
+        wait_cycles(delay - 120);
+        meet_write(RegDoorbell + 8, sq_tail[1]);
+      end
+      err_wait_done(key, 10000, "target");
+      err_wait_done(abort_key, 10000, "Abort");
+      if (cmds[key].done && cmds[key].status == StAbortRequested) aborted[kind]++;
+      else survived[kind]++;
+      err_forget(key);
+      err_forget(abort_key);
     end
-    err_wait_done(key, 10000, "read");
-    err_wait_done(abort_key, 10000, "Abort");
-    if (cmds[key].done && cmds[key].status == StAbortRequested) aborted++;
-    else survived++;
-    err_forget(key);
-    err_forget(abort_key);
+    $display("tb: target kind %0d was aborted %0d times and completed %0d times", kind,
+             aborted[kind], survived[kind]);
+    if (kind < 2 && (aborted[kind] == 0 || survived[kind] == 0))
+      tb_fail($sformatf("target kind %0d: the sweep did not cross the moment of the Abort", kind));
   end
-  $display("tb: the read was aborted %0d times and completed %0d times", aborted, survived);
-  if (aborted == 0 || survived == 0) tb_fail("the sweep did not cross the moment of the Abort");
   pm_err_journal(0);
 endtask
 
