@@ -461,6 +461,18 @@ the backend takes at 0.25 beats a cycle. We allow twice that for each of the
 two blocks, plus 4,000 cycles for the fetch, the host reads and the status.
 The slowest write took about 21,000 cycles on both builds.
 
+Each error unit test was seen to fail. Against the first RTL of the error
+unit, ``abort_states`` and ``abort_write_cancel`` saw a Write waiting for a
+channel complete normally, ``aer_admin_cq`` hung with three AERs on an admin
+CQ of 4 entries, and ``abort_limit`` saw the DW0 of a refused Abort differ
+from the model. Against copies of the model with one change each,
+``aer_limit`` (a limit of 5), ``abort_admin`` (an Abort with SQID 0 armed),
+``aer_firmware`` (the highest pending type first), ``aer_doorbell`` (a wrong
+flag in the log entry of an invalid doorbell), ``err_reset`` (masks kept over
+a controller reset) and ``abort_meet`` (the Abort's DW0 inverted) failed. We
+did not change the model for ``shutdown_err`` and ``error_log``, whose main
+checks do not come from it.
+
 ``ns_format_sweep`` takes ``+rounds=N`` and ``+commands=N`` (per round).
 For debugging, ``+sweep_combo=N`` fixes the format (bit 0 for 4,096-byte
 data, bits 2:1 for the PI type, bit 3 for extended LBAs, bit 4 for PI first),
