@@ -437,8 +437,8 @@ Tests
    * - ``error_log``
      - ERROR_COUNT and all 16 entries after enable, after 10 errors one at a
        time (logged in completion order), after 70 random errors and invalid
-       doorbells from two queues (the ring wraps), and across a controller
-       reset, which keeps the log
+       doorbell registers and values from two queues (the ring wraps), and
+       across a controller reset, which keeps the log
    * - ``err_reset``
      - CC.EN cleared and then ``rst_n`` alone with four AERs and four Aborts
        outstanding: no completion after either reset, four new AERs and four
@@ -467,11 +467,11 @@ channel complete normally, ``aer_admin_cq`` hung with three AERs on an admin
 CQ of 4 entries, and ``abort_limit`` saw the DW0 of a refused Abort differ
 from the model. Against copies of the model with one change each,
 ``aer_limit`` (a limit of 5), ``abort_admin`` (an Abort with SQID 0 armed),
-``aer_firmware`` (the highest pending type first), ``aer_doorbell`` (a wrong
-flag in the log entry of an invalid doorbell), ``err_reset`` (masks kept over
-a controller reset) and ``abort_meet`` (the Abort's DW0 inverted) failed. We
-did not change the model for ``shutdown_err`` and ``error_log``, whose main
-checks do not come from it.
+``aer_firmware`` (the highest pending type first), ``aer_doorbell`` and
+``error_log`` (a wrong flag in the log entry of an invalid doorbell value),
+``err_reset`` (masks kept over a controller reset) and ``abort_meet`` (the
+Abort's DW0 inverted) failed. We did not change the model for
+``shutdown_err``, whose checks do not come from it.
 
 ``ns_format_sweep`` takes ``+rounds=N`` and ``+commands=N`` (per round).
 For debugging, ``+sweep_combo=N`` fixes the format (bit 0 for 4,096-byte

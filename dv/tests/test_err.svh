@@ -543,15 +543,15 @@ longint unsigned err_read_lba = 64;
 
 task automatic err_random_error(int unsigned sqid);
   int unsigned key;
-  int unsigned status;
   sqe_t        sqe;
-  case (host_rng.range(0, 6))
+  case (host_rng.range(0, 7))
     0: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key);
     1: io_command(sqid, pln_pkg::OPC_NVM_READ, 9, 0, 1, key);
     2: io_command(sqid, 8'h7F, 1, 0, 1, key);
     3: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, 0, 300, key);
     4: err_bad_doorbell(NumIoq + 1 + host_rng.range(0, 126 - NumIoq), host_rng.range(0, 1), 1);
-    5: begin
+    5: err_bad_doorbell(sqid, 0, 16 + host_rng.range(0, 100));
+    6: begin
       sqe_init(sqe, pln_pkg::OPC_ADM_DELETE_SQ, 0);
       sqe[10] = NumIoq + 1;
       submit(0, sqe, key);
