@@ -423,7 +423,6 @@ task automatic aer_small_admin_cq(int unsigned acq_entries);
   int unsigned aers[$];
   int unsigned key;
   int unsigned status;
-  int unsigned dw0;
   sqe_t        sqe;
   controller_enable(16, acq_entries);
   fork
