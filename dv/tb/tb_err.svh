@@ -114,11 +114,14 @@ endtask
 // ERROR LOG
 // Every written slot must hold the newest count that maps to it and an error
 // the model has seen, and every other slot reads 0. With in_order set the
-// errors must also be logged in the order the host reaped them.
+// errors must also be logged in the order the host reaped them. The entry of
+// an invalid doorbell may land after the write response, so the log is read
+// a while after the last write.
 task automatic err_check_log(string when, bit in_order = 0);
   int unsigned count;
   int unsigned expected;
   int          entry    [16];
+  wait_cycles(100);
   fw_read(FwErrorCount, count);
   expected = pm_err_log_count();
   if (count != expected)
