@@ -178,8 +178,9 @@ module pln_err
 
   // COMPLETION SELECT
   // Finished aborts go first, then event reports, then commands that
-  // complete at once. A command is taken only in a cycle that can also
-  // place its completion.
+  // complete at once. A command that completes at once is taken only while
+  // the register is empty, which keeps the completion arbiter of pln_cpl off
+  // the ready path into decode's pipeline.
   logic                   out_valid;
   cpl_req_t               out_req;
   logic                   out_load;
@@ -210,7 +211,7 @@ module pln_err
   assign out_load = !out_valid || cpl_if.err_ready;
   assign take_done = out_load && (done != '0);
   assign rep_take = out_load && !take_done && rep_valid;
-  assign take_quick = out_load && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick;
+  assign take_quick = !out_valid && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick;
 
   assign cmd_take = err_if.cmd_valid && (cmd_quick ? take_quick : 1'b1);
   assign err_if.cmd_ready = cmd_take;
