@@ -32,11 +32,11 @@ module pln_err
     logic [WaitW-1:0] mark;       // wait queue exits that end the wait
   } abort_t;
 
-  abort_state_e [3:0] state;
-  logic         [3:0] aborted;
+  abort_state_e [Entries-1:0] state;
+  logic         [Entries-1:0] aborted;
 
-  logic               clr;
-  logic               stop;
+  logic                       clr;
+  logic                       stop;
 
   assign clr  = ctrl_if.init_req;
   assign stop = ctrl_if.shutdown;
