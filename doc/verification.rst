@@ -437,8 +437,8 @@ Tests
    * - ``error_log``
      - ERROR_COUNT and all 16 entries after enable, after 10 errors one at a
        time (logged in completion order), after 70 random errors and invalid
-       doorbells from two queues (the ring wraps), and across a controller
-       reset, which keeps the log
+       doorbell registers and values from two queues (the ring wraps), and
+       across a controller reset, which keeps the log
    * - ``err_reset``
      - CC.EN cleared and then ``rst_n`` alone with four AERs and four Aborts
        outstanding: no completion after either reset, four new AERs and four
@@ -460,6 +460,18 @@ the order they were requested. A 4,104-byte block then waits at most for the
 the backend takes at 0.25 beats a cycle. We allow twice that for each of the
 two blocks, plus 4,000 cycles for the fetch, the host reads and the status.
 The slowest write took about 21,000 cycles on both builds.
+
+Each error unit test was seen to fail. Against the first RTL of the error
+unit, ``abort_states`` and ``abort_write_cancel`` saw a Write waiting for a
+channel complete normally, ``aer_admin_cq`` hung with three AERs on an admin
+CQ of 4 entries, and ``abort_limit`` saw the DW0 of a refused Abort differ
+from the model. Against copies of the model with one change each,
+``aer_limit`` (a limit of 5), ``abort_admin`` (an Abort with SQID 0 armed),
+``aer_firmware`` (the highest pending type first), ``aer_doorbell`` and
+``error_log`` (a wrong flag in the log entry of an invalid doorbell value),
+``err_reset`` (masks kept over a controller reset) and ``abort_meet`` (the
+Abort's DW0 inverted) failed. We did not change the model for
+``shutdown_err``, whose checks do not come from it.
 
 ``ns_format_sweep`` takes ``+rounds=N`` and ``+commands=N`` (per round).
 For debugging, ``+sweep_combo=N`` fixes the format (bit 0 for 4,096-byte
@@ -529,11 +541,14 @@ rather than passing it unexercised.
        RDY falls.
    * - Abort and the completion of its target
      - ``abort_meet``
-     - The doorbell of a one-block Read is taken from 120 cycles before to
-       118 cycles after the admin doorbell of its Abort, in steps of 2 cycles,
-       at 40 cycles of host latency. Each Read and each Abort completes
-       exactly once, the Abort's DW0 bit 0 is clear exactly when the Read
-       completed with 0h/07h, and both outcomes must occur.
+     - The doorbell of the target is taken from 120 cycles before to 118
+       cycles after the admin doorbell of its Abort, in steps of 2 cycles, at
+       40 cycles of host latency. The target is a one-block Read, a Flush, or
+       a Read past the end of the namespace that completes at decode. Each
+       target and each Abort completes exactly once, the Abort's DW0 bit 0 is
+       clear exactly when the target completed with 0h/07h, and the Read and
+       the Flush must each see both outcomes (each was aborted 33 times of
+       120 on both builds).
    * - Delete I/O SQ and that SQ's commands
      - ``sq_delete_full``, ``shutdown_delete_sq``, ``meet_delete_sq``
      - The doorbell of three waiting entries is taken 0 to 159 cycles after

@@ -161,10 +161,12 @@ task automatic test_abort_admin();
   for (int unsigned round = 0; round < 3; round++) begin
     int unsigned aborts[$];
     aborts.delete();
-    for (int unsigned i = 0; i < 4; i++) begin
-      err_abort(0, cmds[aers[i]].cid, key);
+    // five in one doorbell, so any that were armed would run into the limit
+    for (int unsigned i = 0; i < 5; i++) begin
+      err_abort(0, (i < 4) ? cmds[aers[i]].cid : 16'hABCD, key, .ring(0));
       aborts.push_back(key);
     end
+    ring_sq(0);
     foreach (aborts[i]) begin
       err_wait_done(aborts[i], 5000, $sformatf("Abort %0d with SQID 0", i));
       if (cmds[aborts[i]].dw0 != 1) tb_fail($sformatf("Abort %0d with SQID 0 reported aborted", i));
@@ -180,45 +182,56 @@ task automatic test_abort_admin();
 endtask
 
 // ABORT AGAINST ITS TARGET
-// The Abort is taken at every offset around the doorbell of a one-block
-// read, from well before to after the read's completion. Each pair must
-// agree, and the sweep must see both outcomes.
+// The Abort is taken at every offset around the doorbell of its target, from
+// well before to after the target's completion. The target is a one-block
+// Read, a Flush, or a Read past the namespace that completes at decode. Each
+// pair must agree, and the Read and the Flush must each see both outcomes.
 task automatic test_abort_meet();
-  int unsigned aborted;
-  int unsigned survived;
+  int unsigned aborted[3];
+  int unsigned survived[3];
   bring_up();
   pm_err_journal(1);
   set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
   create_pair(1, 16);
   u_mem.read_latency_min = 40;
   u_mem.read_latency_max = 40;
-  aborted  = 0;
-  survived = 0;
-  for (int unsigned delay = 0; delay < 240; delay += 2) begin
-    int unsigned key;
-    int unsigned abort_key;
-    media_fill(1, delay, 1);
-    io_command(1, pln_pkg::OPC_NVM_READ, 1, delay, 1, key, .ring(0));
-    err_abort(1, cmds[key].cid, abort_key, .ring(0));
-    @(posedge clk);
-    if (delay < 120) begin
-      meet_write(RegDoorbell + 8, sq_tail[1]);
-      wait_cycles(120 - delay);
-      meet_write(RegDoorbell, sq_tail[0]);
-    end else begin
-      meet_write(RegDoorbell, sq_tail[0]);
-      wait_cycles(delay - 120);
-      meet_write(RegDoorbell + 8, sq_tail[1]);
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    aborted[kind]  = 0;
+    survived[kind] = 0;
+    for (int unsigned delay = 0; delay < 240; delay += 2) begin
+      int unsigned key;
+      int unsigned abort_key;
+      case (kind)
+        0: begin
+          media_fill(1, delay, 1);
+          io_command(1, pln_pkg::OPC_NVM_READ, 1, delay, 1, key, .ring(0));
+        end
+        1: io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key, .ring(0));
+        default: io_command(1, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key, .ring(0));
+      endcase
+      err_abort(1, cmds[key].cid, abort_key, .ring(0));
+      @(posedge clk);
+      if (delay < 120) begin
+        meet_write(RegDoorbell + 8, sq_tail[1]);
+        wait_cycles(120 - delay);
+        meet_write(RegDoorbell, sq_tail[0]);
+      end else begin
+        meet_write(RegDoorbell, sq_tail[0]);
+        wait_cycles(delay - 120);
+        meet_write(RegDoorbell + 8, sq_tail[1]);
+      end
+      err_wait_done(key, 10000, "target");
+      err_wait_done(abort_key, 10000, "Abort");
+      if (cmds[key].done && cmds[key].status == StAbortRequested) aborted[kind]++;
+      else survived[kind]++;
+      err_forget(key);
+      err_forget(abort_key);
     end
-    err_wait_done(key, 10000, "read");
-    err_wait_done(abort_key, 10000, "Abort");
-    if (cmds[key].done && cmds[key].status == StAbortRequested) aborted++;
-    else survived++;
-    err_forget(key);
-    err_forget(abort_key);
+    $display("tb: target kind %0d was aborted %0d times and completed %0d times", kind,
+             aborted[kind], survived[kind]);
+    if (kind < 2 && (aborted[kind] == 0 || survived[kind] == 0))
+      tb_fail($sformatf("target kind %0d: the sweep did not cross the moment of the Abort", kind));
   end
-  $display("tb: the read was aborted %0d times and completed %0d times", aborted, survived);
-  if (aborted == 0 || survived == 0) tb_fail("the sweep did not cross the moment of the Abort");
   pm_err_journal(0);
 endtask
 
@@ -410,7 +423,6 @@ task automatic aer_small_admin_cq(int unsigned acq_entries);
   int unsigned aers[$];
   int unsigned key;
   int unsigned status;
-  int unsigned dw0;
   sqe_t        sqe;
   controller_enable(16, acq_entries);
   fork
@@ -530,15 +542,15 @@ longint unsigned err_read_lba = 64;
 
 task automatic err_random_error(int unsigned sqid);
   int unsigned key;
-  int unsigned status;
   sqe_t        sqe;
-  case (host_rng.range(0, 6))
+  case (host_rng.range(0, 7))
     0: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key);
     1: io_command(sqid, pln_pkg::OPC_NVM_READ, 9, 0, 1, key);
     2: io_command(sqid, 8'h7F, 1, 0, 1, key);
     3: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, 0, 300, key);
     4: err_bad_doorbell(NumIoq + 1 + host_rng.range(0, 126 - NumIoq), host_rng.range(0, 1), 1);
-    5: begin
+    5: err_bad_doorbell(sqid, 0, 16 + host_rng.range(0, 100));
+    6: begin
       sqe_init(sqe, pln_pkg::OPC_ADM_DELETE_SQ, 0);
       sqe[10] = NumIoq + 1;
       submit(0, sqe, key);
