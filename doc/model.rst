@@ -277,8 +277,9 @@ Not covered
   checked by the testbench's host driver.
 - Interrupt timing and coalescing. The model only stores features 08h and 09h
   and reports each CQ's vector and IEN.
-- The firmware mailbox. Where an Abort's target is at a given moment, and
-  Delete I/O SQ of an armed Abort's SQ.
+- The firmware mailbox, and where an Abort's target is at a given moment.
+  A test that deletes the SQ of an armed Abort sets the target's status
+  itself.
 - Controller registers, CSTS.CFS after fetch or CQE errors, and controller
   reset.
 

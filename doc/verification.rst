@@ -407,6 +407,10 @@ Tests
        commands still run (plan review case C4)
    * - ``abort_meet``
      - an Abort against the doorbell of its target, see below
+   * - ``abort_delete_sq``
+     - Delete I/O SQ of the SQ of an armed Abort whose Flush target waits
+       behind a full CQ: the target completes with Command Aborted due to SQ
+       Deletion, the Abort as not aborted, and the Delete with Success
    * - ``abort_write_cancel``
      - a Write waiting for a channel is aborted while the backend returns
        statuses 3,000 cycles late and 40 Flushes claim contexts. One cancel,

@@ -84,6 +84,7 @@ initial begin
     "abort_limit": test_abort_limit();
     "abort_admin": test_abort_admin();
     "abort_meet": test_abort_meet();
+    "abort_delete_sq": test_abort_delete_sq();
     "abort_write_cancel": test_abort_write_cancel();
     "aer_limit": test_aer_limit();
     "aer_doorbell": test_aer_doorbell();

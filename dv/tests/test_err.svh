@@ -181,6 +181,38 @@ task automatic test_abort_admin();
   end
 endtask
 
+// DELETE I/O SQ OF AN ARMED ABORT'S SQ
+// The target waits unfetched behind a full CQ. The Delete aborts it for the
+// deletion, which is never a match, and the Abort ends as not aborted.
+task automatic test_abort_delete_sq();
+  int unsigned key;
+  int unsigned abort_key;
+  int unsigned delete_key;
+  sqe_t        sqe;
+  bring_up();
+  set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
+  err_block_sq1();
+  io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
+  cmds[key].expect_status = 'h008;
+  wait_cycles(300);
+  err_abort(1, cmds[key].cid, abort_key);
+  wait_cycles(500);
+  if (cmds[abort_key].done) tb_fail("the Abort ended before its unfetched target moved");
+
+  sqe_init(sqe, pln_pkg::OPC_ADM_DELETE_SQ, 0);
+  sqe[10] = 1;
+  submit(0, sqe, delete_key);
+  wait_cycles(500);
+  err_unblock_sq1();
+  err_wait_done(delete_key, 20000, "Delete I/O SQ");
+  err_wait_done(key, 20000, "target");
+  err_wait_done(abort_key, 20000, "Abort");
+  if (cmds[delete_key].status != StSuccess)
+    tb_fail($sformatf("Delete I/O SQ: %s", status_text(cmds[delete_key].status)));
+  if (cmds[abort_key].dw0 != 1) tb_fail("the Abort of a deleted SQ reported its target aborted");
+  sq_live[1] = 0;
+endtask
+
 // ABORT AGAINST ITS TARGET
 // The Abort is taken at every offset around the doorbell of its target, from
 // well before to after the target's completion. The target is a one-block
