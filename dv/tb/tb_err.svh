@@ -31,8 +31,12 @@ function automatic void err_resolve(int unsigned key, int unsigned status, int u
   if (!pm_err_cqe(cmds[key].sqid, cmds[key].cid, status, dw0, phase, expect_status, expect_dw0))
     return;
   if (expect_status < 0)
-    tb_fail($sformatf("SQ %0d CID %0h opcode %02h completed, and the model expects no completion",
-                      cmds[key].sqid, cmds[key].cid, cmds[key].opcode));
+    tb_fail($sformatf(
+            "SQ %0d CID %0h opcode %02h completed, and the model expects no completion",
+            cmds[key].sqid,
+            cmds[key].cid,
+            cmds[key].opcode
+            ));
   cmds[key].expect_status = expect_status & 'h7FFF;
   cmds[key].alt_status = -1;
   cmds[key].expect_dw0 = expect_dw0;
@@ -72,14 +76,21 @@ task automatic err_expect_outcome(int unsigned target, int unsigned abort_key, b
   err_wait_done(abort_key, 20000, {what, ": Abort"});
   if (!cmds[target].done || !cmds[abort_key].done) return;
   if (aborted && cmds[target].status != StAbortRequested)
-    tb_fail($sformatf("%s: target %s, expected Command Abort Requested", what, status_text(
-            cmds[target].status)));
+    tb_fail(
+        $sformatf(
+        "%s: target %s, expected Command Abort Requested", what, status_text(cmds[target].status)));
   if (!aborted && cmds[target].status == StAbortRequested)
     tb_fail($sformatf("%s: target aborted, expected to complete normally", what));
   if (cmds[abort_key].status != StSuccess || cmds[abort_key].dw0 != (aborted ? 0 : 1))
     tb_fail($sformatf(
-            "%s: Abort %s DW0 %h, expected DW0 %0d", what, status_text(cmds[abort_key].status),
-            cmds[abort_key].dw0, aborted ? 0 : 1));
+            "%s: Abort %s DW0 %h, expected DW0 %0d",
+            what,
+            status_text(
+                cmds[abort_key].status
+            ),
+            cmds[abort_key].dw0,
+            aborted ? 0 : 1
+            ));
 endtask
 
 // FIRMWARE EVENTS
@@ -144,15 +155,18 @@ task automatic err_check_log(string when, bit in_order = 0);
     end
     want = expected - ((expected - 1 - i) % 16);
     if (entry[0] != want || entry[1] != 0) begin
-      tb_fail($sformatf("%s: error log entry %0d has count %h_%h, expected %0d", when, i, entry[1],
-                        entry[0], want));
+      tb_fail(
+          $sformatf(
+          "%s: error log entry %0d has count %h_%h, expected %0d", when, i, entry[1], entry[0], want
+          ));
       continue;
     end
     index = pm_err_log_match(entry);
     if (index < 0) tb_fail($sformatf("%s: error log entry %0d: %s", when, i, pm_err_log_text()));
     else if (in_order && index != want - 1)
-      tb_fail($sformatf("%s: error log entry %0d with count %0d records error %0d", when, i, want,
-                        index + 1));
+      tb_fail($sformatf(
+              "%s: error log entry %0d with count %0d records error %0d", when, i, want, index + 1
+              ));
   end
 endtask
 
@@ -180,7 +194,8 @@ endtask
 
 // Tag of the active backend command of an operation at an LBA, or -1.
 function automatic int err_backend_tag(int unsigned op, longint unsigned slba);
-  foreach (u_be.cmds[t]) if (u_be.cmds[t].active && u_be.cmds[t].op == op && u_be.cmds[t].slba == slba) return t;
+  foreach (u_be.cmds[t])
+  if (u_be.cmds[t].active && u_be.cmds[t].op == op && u_be.cmds[t].slba == slba) return t;
   return -1;
 endfunction
 

@@ -1,12 +1,10 @@
-// Abort, asynchronous events and the error log at the top level.
-
 // ABORT OF A COMMAND IN EACH STATE
 task automatic test_abort_states();
   int unsigned key;
   int unsigned abort_key;
   int unsigned cancels;
   int          tag;
-  int unsigned keys[$];
+  int unsigned keys      [$];
   bring_up();
   pm_err_journal(1);
   set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
@@ -50,14 +48,19 @@ task automatic test_abort_states();
   wait_cycles(50);
   err_abort(2, cmds[key].cid, abort_key);
   wait_cycles(500);
-  if (cmds[key].done) tb_fail("the write waiting for a channel completed while every channel was held");
+  if (cmds[key].done)
+    tb_fail("the write waiting for a channel completed while every channel was held");
   u_be.wr_ready_percent = 85;
   err_expect_outcome(key, abort_key, 1, "waiting for a channel");
   if (u_be.desc_count[6] != cancels + 1)
     tb_fail($sformatf("%0d cancels for one aborted write", u_be.desc_count[6] - cancels));
   if (tag >= 0 && (!u_be.cmds[tag].cancelled || u_be.cmds[tag].received != 0))
-    tb_fail($sformatf("aborted write tag %0h: cancelled %0d, %0d blocks written", tag,
-                      u_be.cmds[tag].cancelled, u_be.cmds[tag].received));
+    tb_fail($sformatf(
+            "aborted write tag %0h: cancelled %0d, %0d blocks written",
+            tag,
+            u_be.cmds[tag].cancelled,
+            u_be.cmds[tag].received
+            ));
   foreach (keys[i]) wait_cmd(keys[i]);
 
   // moving data: a long read whose first block has reached the host
@@ -120,8 +123,12 @@ task automatic test_abort_limit();
   err_abort(1, cmds[targets[4]].cid, abort_key);
   err_wait_done(abort_key, 5000, "fifth Abort");
   if (cmds[abort_key].status != StAbortLimit)
-    tb_fail($sformatf("fifth Abort: %s, expected Abort Command Limit Exceeded", status_text(
-            cmds[abort_key].status)));
+    tb_fail($sformatf(
+            "fifth Abort: %s, expected Abort Command Limit Exceeded",
+            status_text(
+                cmds[abort_key].status
+            )
+            ));
 
   err_unblock_sq1();
   foreach (aborts[i]) err_expect_outcome(targets[i], aborts[i], 1, $sformatf("armed Abort %0d", i));
@@ -219,7 +226,7 @@ endtask
 // Read, a Flush, or a Read past the namespace that completes at decode. Each
 // pair must agree, and the Read and the Flush must each see both outcomes.
 task automatic test_abort_meet();
-  int unsigned aborted[3];
+  int unsigned aborted [3];
   int unsigned survived[3];
   bring_up();
   pm_err_journal(1);
@@ -271,11 +278,11 @@ endtask
 // The cancel must reach the backend, no data of the write may follow, and
 // the context may not be reused before the backend's status.
 task automatic test_abort_write_cancel();
-  int unsigned key;
-  int unsigned abort_key;
-  int unsigned cancels;
-  int unsigned keys[$];
-  int          tag;
+  int unsigned     key;
+  int unsigned     abort_key;
+  int unsigned     cancels;
+  int unsigned     keys         [$];
+  int              tag;
   longint unsigned cancel_cycle;
   bring_up();
   pm_err_journal(1);
@@ -314,12 +321,14 @@ task automatic test_abort_write_cancel();
   err_expect_outcome(key, abort_key, 1, "write waiting for a channel");
   if (tag >= 0) begin
     if (u_be.cmds[tag].received != 0)
-      tb_fail($sformatf("%0d blocks of the aborted write reached the backend", u_be.cmds[tag].received
-              ));
+      tb_fail($sformatf(
+              "%0d blocks of the aborted write reached the backend", u_be.cmds[tag].received));
     if (err_status_cycle[tag] < cancel_cycle || err_status_cycle[tag] > cmds[key].done_cycle)
       tb_fail($sformatf(
               "aborted write completed at cycle %0d, its backend status was taken at cycle %0d",
-              cmds[key].done_cycle, err_status_cycle[tag]));
+              cmds[key].done_cycle,
+              err_status_cycle[tag]
+              ));
     if (cmds[key].done_cycle < cancel_cycle + 2000)
       tb_fail("the aborted write completed before its late status could have returned");
   end
@@ -343,9 +352,14 @@ task automatic test_aer_limit();
   err_aer(key);
   err_wait_done(key, 5000, "fifth AER");
   if (cmds[key].status != StAerLimit)
-    tb_fail($sformatf("fifth AER: %s, expected Asynchronous Event Request Limit Exceeded",
-                      status_text(cmds[key].status)));
-  foreach (aers[i]) if (cmds[aers[i]].done) tb_fail($sformatf("AER %0d completed with no event", i));
+    tb_fail($sformatf(
+            "fifth AER: %s, expected Asynchronous Event Request Limit Exceeded",
+            status_text(
+                cmds[key].status
+            )
+            ));
+  foreach (aers[i])
+    if (cmds[aers[i]].done) tb_fail($sformatf("AER %0d completed with no event", i));
 
   // events of four types complete the four in order
   for (int unsigned i = 0; i < 4; i++) err_fw_event('h0003_0000 | (i << 8) | (i + 1));
@@ -407,11 +421,11 @@ task automatic test_aer_firmware();
   bring_up();
 
   // an event per type, including 0h, each reported once
-  for (int unsigned type_ = 0; type_ < 8; type_++) begin
+  for (int unsigned event_type = 0; event_type < 8; event_type++) begin
     err_aer(key);
     wait_cycles(200);
-    err_fw_event('hA500_00F8 | (type_ << 16) | ((type_ * 16 + 3) << 8) | type_);
-    err_wait_done(key, 5000, $sformatf("AER for event type %0d", type_));
+    err_fw_event('hA500_00F8 | (event_type << 16) | ((event_type * 16 + 3) << 8) | event_type);
+    err_wait_done(key, 5000, $sformatf("AER for event type %0d", event_type));
   end
 
   // every type is masked now, so the next events wait, the first of each type kept
@@ -452,7 +466,7 @@ task automatic wait_idle_but(int unsigned key);
 endtask
 
 task automatic aer_small_admin_cq(int unsigned acq_entries);
-  int unsigned aers[$];
+  int unsigned aers   [$];
   int unsigned key;
   int unsigned status;
   sqe_t        sqe;
@@ -546,7 +560,8 @@ task automatic test_shutdown_err();
     if (csts[3:2] == 2'b10) break;
     wait_cycles(20);
   end
-  if (csts[3:2] != 2'b10) tb_fail($sformatf("CSTS.SHST %b with AERs and Aborts outstanding", csts[3:2]));
+  if (csts[3:2] != 2'b10)
+    tb_fail($sformatf("CSTS.SHST %b with AERs and Aborts outstanding", csts[3:2]));
   if (u_be.desc_count[5] != flushes + 1)
     tb_fail($sformatf("%0d flush-all descriptors, expected 1", u_be.desc_count[5] - flushes));
   foreach (aborts[i]) begin
@@ -555,8 +570,10 @@ task automatic test_shutdown_err();
   end
   err_fw_event('h0002_0001);
   wait_cycles(2000);
-  foreach (aers[i]) if (cmds[aers[i]].done) tb_fail($sformatf("AER %0d completed after shutdown", i));
-  foreach (targets[i]) if (cmds[targets[i]].done) tb_fail("an unfetched target completed after shutdown");
+  foreach (aers[i])
+    if (cmds[aers[i]].done) tb_fail($sformatf("AER %0d completed after shutdown", i));
+  foreach (targets[i])
+    if (cmds[targets[i]].done) tb_fail("an unfetched target completed after shutdown");
 
   reg_write(RegCc, cc & ~(32'h3 << 14));
   controller_disable();
@@ -575,7 +592,9 @@ longint unsigned err_read_lba = 64;
 task automatic err_random_error(int unsigned sqid);
   int unsigned key;
   sqe_t        sqe;
-  case (host_rng.range(0, 7))
+  case (host_rng.range(
+      0, 7
+  ))
     0: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key);
     1: io_command(sqid, pln_pkg::OPC_NVM_READ, 9, 0, 1, key);
     2: io_command(sqid, 8'h7F, 1, 0, 1, key);
@@ -668,7 +687,7 @@ task automatic err_fresh_after_reset();
     err_fw_event('h0004_0001 + i);
     err_wait_done(aers[i], 5000, $sformatf("AER %0d after the reset", i));
   end
-  for (int unsigned type_ = 1; type_ < 5; type_++) err_unmask(type_);
+  for (int unsigned event_type = 1; event_type < 5; event_type++) err_unmask(event_type);
   wait_idle();
   delete_queue(1, 1, status);
   delete_queue(0, 1, status);
@@ -676,7 +695,7 @@ task automatic err_fresh_after_reset();
 endtask
 
 task automatic test_err_reset();
-  int unsigned aers[$];
+  int unsigned aers  [$];
   int unsigned aborts[$];
   int unsigned count;
   bring_up();
