@@ -128,7 +128,9 @@ module pln_err
   logic                   arm_now;
   logic                   aer_push;
   logic                   aer_full;
-  logic     [  QIdxW-1:0] held_now;
+  logic     [  QIdxW-1:0] held_arm;
+  logic                   pass_same;
+  logic                   held_none;
   logic                   cmd_quick;  // completes at once
   cpl_req_t               cmd_cpl;
   logic                   cmd_take;
@@ -171,10 +173,12 @@ module pln_err
     end
   end
 
-  assign held_now = (db_hit && (err_if.sqdb_qid == abort_sqid[QidW-1:0])) ? db_sum :
-      (pass_q && (pass_sqid == abort_sqid[QidW-1:0])) ? pass_less : held_at(
-      held, abort_sqid[QidW-1:0]
-  );
+  // An arm copies the count of its SQ less a pass of this cycle. A doorbell
+  // of the same cycle counts as later than the arm, which keeps the doorbell
+  // path off the entry state.
+  assign held_arm  = held_at(held, abort_sqid[QidW-1:0]);
+  assign pass_same = pass_q && (pass_sqid == abort_sqid[QidW-1:0]);
+  assign held_none = (held_arm == '0) || ((held_arm == QIdxW'(1)) && pass_same);
 
   // COMPLETION SELECT
   // Finished aborts go first, then event reports, then commands that
@@ -269,7 +273,7 @@ module pln_err
         unique case (state[e])
           A_FREE: begin
             if (arm_now && free_pick[e]) begin
-              state[e]   <= (held_now == '0) ? A_WAITQ : A_DECODE;
+              state[e]   <= held_none ? A_WAITQ : A_DECODE;
               aborted[e] <= 1'b0;
             end
           end
@@ -302,7 +306,7 @@ module pln_err
         entry[e].cid       <= err_if.cmd_cid;
         entry[e].sqid      <= abort_sqid[QidW-1:0];
         entry[e].tcid      <= abort_tcid;
-        entry[e].remaining <= held_now;
+        entry[e].remaining <= held_arm - QIdxW'(pass_same);
         entry[e].mark      <= wait_in_next;
       end else if (pass_q && (pass_sqid == entry[e].sqid) && (state[e] == A_DECODE)) begin
         entry[e].remaining <= entry[e].remaining - 1'b1;

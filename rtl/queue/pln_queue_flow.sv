@@ -63,6 +63,7 @@ module pln_queue_flow
   credit_t           credit_read;
   logic              credit_wr;
   credit_t           credit_new;
+  logic [       2:0] adm_limit_q;
   logic              claim_wrap;
 
   idx_t              c_head;
@@ -164,7 +165,13 @@ module pln_queue_flow
   end
 
   // STAGE 3: CLAIM SIZE
-  assign claim_limit = credit_sel_p3[0] ? adm_limit(c_credit, aer_out) : sat3(c_credit);
+  // The admin limit is registered to keep the AER count off the claim path.
+  // Claims of the admin SQ are at least four cycles apart, so the limit can
+  // only miss a head doorbell, which understates it, or count an AER that has
+  // just completed, whose CQE then waits on the pending list for room.
+  always_ff @(posedge clk) adm_limit_q <= adm_limit(credit[0], aer_out);
+
+  assign claim_limit = credit_sel_p3[0] ? adm_limit_q : sat3(c_credit);
   assign claim_n = !p3_op.ok ? 3'd0 : min3(
       min3(p3_op.arg[2:0], sat3({1'b0, c_avail})), min3(sat3(c_to_end), claim_limit)
   );
