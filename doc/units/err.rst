@@ -84,7 +84,9 @@ tail), and decode reports every command of an I/O SQ that leaves stage 3
 keeps a count per SQ of entries rung and not yet decoded, in flops, because
 a doorbell and a pass can change two rows and an arm reads a third in one
 cycle (65 x 12 bits in the large build). An Abort copies the count of its SQ
-at the arm, corrected by the events of that cycle.
+at the arm, less a decode pass of that cycle. A doorbell of the same cycle
+counts as later than the arm, which keeps the doorbell path off the entry
+state.
 
 Note that a command leaves the wait queue only when a channel is free, so an
 Abort of a command waiting for a channel can take as long as the transfers
@@ -112,7 +114,11 @@ nothing is reported.
 - pln_queue adds it to the admin CQ's credit. The credit of each CQ has a sign
   bit for this, because claims may spend the loan and the credit of the
   admin CQ can then drop to -4. A claim of the admin SQ is limited by the
-  credit plus ``aer_out``, clamped to 0 to 7 by ``adm_limit``.
+  credit plus ``aer_out``, clamped to 0 to 7 by ``adm_limit``. That limit is
+  registered, so it is a cycle old. Claims are at least four cycles apart,
+  so it can only miss a head doorbell, which understates it, or still count
+  an AER that has just completed, whose CQE then waits for room on the
+  pending list.
 - pln_ctx counts the contexts of outstanding requests as free for
   ``io_idle``, so a shutdown does not wait for them.
 
