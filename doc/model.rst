@@ -277,6 +277,7 @@ Not covered
   checked by the testbench's host driver.
 - Interrupt timing and coalescing. The model only stores features 08h and 09h
   and reports each CQ's vector and IEN.
+- The Error Count going from FFFF_FFFFh back to 1, which no test reaches.
 - The firmware mailbox, and where an Abort's target is at a given moment.
   A test that deletes the SQ of an armed Abort sets the target's status
   itself.
