@@ -657,7 +657,8 @@ coverage`` merges the bins over the regression (see `Coverage`_).
        separate), and opcode crossed with PI type (0 to 3)
    * - ``cg_admin_command``
      - every admin submission
-     - each admin opcode the block serves, and the rest
+     - each admin opcode the block serves (Abort and Asynchronous Event
+       Request among them), and the rest
    * - ``cg_prp``
      - every Read, Write and Compare with a PRP data buffer
      - layout (PRP1 only, PRP1 and PRP2, a list, a list chained at its

@@ -30,9 +30,11 @@ covergroup cg_admin_command with function sample (int unsigned opcode);
     bins delete_cq = {8'h04};
     bins create_cq = {8'h05};
     bins identify = {8'h06};
+    bins abort = {8'h08};
     bins set_features = {8'h09};
     bins get_features = {8'h0A};
-    bins other = {8'h03, 8'h07, 8'h08, [8'h0B : 8'hFF]};
+    bins async_event = {8'h0C};
+    bins other = {8'h03, 8'h07, 8'h0B, [8'h0D : 8'hFF]};
   }
 endgroup
 
@@ -63,6 +65,7 @@ covergroup cg_status with function sample (int unsigned status, bit io);
     bins invalid_opcode = {'h001};
     bins invalid_field = {'h002};
     bins data_transfer = {'h004};
+    bins abort_requested = {'h007};
     bins aborted_sq_deleted = {'h008};
     bins invalid_namespace = {'h00B};
     bins sequence_error = {'h00C};
@@ -71,6 +74,8 @@ covergroup cg_status with function sample (int unsigned status, bit io);
     bins cq_invalid = {'h100};
     bins invalid_qid = {'h101};
     bins invalid_qsize = {'h102};
+    bins abort_limit = {'h103};
+    bins aer_limit = {'h105};
     bins invalid_vector = {'h108};
     bins invalid_qdelete = {'h10C};
     bins not_saveable = {'h10D};
