@@ -440,7 +440,7 @@ When CC.EN goes from 1 to 0 the controller resets itself. In order:
 3. Every AXI transaction that was issued completes (a write burst that has
    started finishes, with WSTRB low on beats whose data was not ready), the
    backend raises ``be_abort_ack``, and the firmware acknowledges the reset
-   cause.
+   cause or its wait runs out (see `Reset handshake`_).
 4. Queue state, contexts, staging and pending interrupts are cleared. The
    MSI-X table keeps its contents, because it belongs to the PCI function.
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST fall.
@@ -561,8 +561,8 @@ Hardware and firmware commands
      - hardware
    * - I/O
      - any other
-     - none
-     - Invalid Command Opcode
+     - Dataset Management and the rest
+     - firmware
 
 Field checks
 ~~~~~~~~~~~~
@@ -979,6 +979,11 @@ Backend contract
 Firmware mailbox
 ----------------
 
+Firmware sees the controller through ``s_fw``. Every command that the hardware
+does not own is forwarded to it with its context as a tag, and firmware moves
+the command's data and completes it through the registers below. The host
+cannot tell a firmware completion from a hardware one.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1000,8 +1005,8 @@ Register map
    * - 0x008
      - IRQ_STATUS
      - RW1C
-     - FWD [0] forwarded command waiting, RESET [1] controller reset, XFER [2]
-       transfer done
+     - FWD [0] command forwarded, RESET [1] reset cause set, XFER [2]
+       transfer ended, DROP [3] completion or transfer dropped
    * - 0x00C
      - IRQ_ENABLE
      - RW
@@ -1009,19 +1014,20 @@ Register map
    * - 0x010
      - EPOCH
      - RO
-     - enable epoch [7:0], counts each CC.EN 0 to 1
+     - enable epoch [7:0]
    * - 0x014
      - RESET_CAUSE
-     - RO
-     - CC.EN cleared [0], shutdown [1]
+     - RW1C
+     - EN [0] CC.EN cleared, SHN [1] shutdown, TIMEOUT [2] the reset went on
+       without RESET_ACK
    * - 0x018
      - RESET_ACK
      - WO
-     - write 1 after every forwarded command was dropped
+     - ACK [0]: firmware has dropped every forwarded command
    * - 0x040
      - FWD_COUNT
      - RO
-     - forwarded commands waiting
+     - commands in the forward queue [9:0]
    * - 0x044
      - FWD_HEAD
      - RO
@@ -1029,11 +1035,11 @@ Register map
    * - 0x048
      - FWD_POP
      - WO
-     - remove the oldest forwarded command
+     - POP [0]: take the oldest command out of the queue
    * - 0x080 to 0x0BC
      - FWD_SQE
      - RO
-     - the 16 dwords of the oldest forwarded command's entry
+     - the 16 dwords of the oldest command's entry
    * - 0x0C0
      - CPL_TAG
      - RW
@@ -1045,7 +1051,7 @@ Register map
    * - 0x0C8
      - CPL_STATUS
      - WO
-     - status [14:0] (DNR, M, CRD, SCT, SC); the write completes the command
+     - SC [7:0], SCT [10:8], M [13], DNR [14]; the write completes the command
    * - 0x0D0
      - XFER_TAG
      - RW
@@ -1053,19 +1059,25 @@ Register map
    * - 0x0D4
      - XFER_OFFSET
      - RW
-     - byte offset in the command's data, a multiple of 4
+     - byte offset [16:0] in the command's data buffer, a multiple of 4
    * - 0x0D8
      - XFER_LEN
      - RW
-     - bytes, 4 to 4,096, a multiple of 4
+     - bytes [12:0], 4 to 4,096, a multiple of 4
    * - 0x0DC
      - XFER_CTRL
      - WO
-     - DIR [0] (1: to host), the write starts the transfer
+     - DIR [0] (1: region to host, 0: host to region); the write starts the
+       transfer
    * - 0x0E0
      - XFER_STATUS
      - RO
-     - BUSY [0], ERROR [1]
+     - BUSY [0], ERROR [1], REFUSED [2]
+   * - 0x0E4
+     - XFER_BUFLEN
+     - RW
+     - length [17:0] of the command's whole data buffer in bytes, 1 to
+       131,072
    * - 0x100 + 16n
      - NS n NSZE low
      - RW
@@ -1096,6 +1108,19 @@ Register map
      - RW
      - the 4 KiB mailbox region of the staging buffer
 
+Bits that are not listed read 0 and ignore writes, and so do unmapped
+offsets. Register writes take the byte enables, except where a write is an
+action (RESET_ACK, FWD_POP, CPL_STATUS, XFER_CTRL, AER_EVENT, AER_UNMASK),
+which happens for any write whose byte enables cover the named bits. A DATA
+write with fewer than four byte enables is ignored. Every access gets an
+OKAY response. Reads of FWD_SQE, DATA and ERROR_LOG, and the writes that act
+on a command, hold their response for the few cycles the mailbox needs, so
+firmware never sees a value older than its last write.
+
+``rst_n`` clears the whole mailbox. The ``s_fw`` ready outputs are low while
+``rst_n`` is low and in the first cycle after it, and the first access after
+that is accepted as normal.
+
 Namespace table
 ~~~~~~~~~~~~~~~
 
@@ -1107,19 +1132,162 @@ are in flight, and the order between such a change and those commands is free.
 Forwarded commands
 ~~~~~~~~~~~~~~~~~~
 
-Commands for firmware enter the forward queue with their tag and the epoch.
-Firmware reads the entry, moves data with the XFER registers between the
-command's PRP buffer and the mailbox region, and completes the command by
-writing CPL_TAG, CPL_DW0 and CPL_STATUS. A completion or transfer whose epoch
-is not the current one is dropped, so nothing from before a controller reset
-reaches the host.
+The commands marked firmware under `Hardware and firmware commands`_ get no
+field checks in hardware. Decode puts each one into the forward queue, sets
+IRQ_STATUS.FWD, and the command keeps its context until firmware completes
+it. An entry whose SQ is being deleted is aborted by the hardware and never
+forwarded.
 
-The forward queue, transfers, reset acknowledgement, AER injection and error
-log reads are specified here and not yet built. Until they are, every command
-that goes to the firmware completes at once with Invalid Command Opcode
-(0h/01h), including Abort, Asynchronous Event Request, Identify and Get Log
-Page, ``fw_irq`` stays low, and a controller reset does not wait for a
-firmware acknowledgement.
+The forward queue has room for every context of both pools
+(``NumIoCtx`` + ``NumAdmCtx``), and a context is in it at most once, so it can
+never be full and decode never waits on it. A command that firmware does not
+serve only holds its own context. Hardware commands keep flowing on the
+remaining contexts, and a forwarded I/O command counts against its CQ's
+credit like any other.
+
+Firmware serves the queue in this order:
+
+1. Read FWD_HEAD. VALID 0 means the queue is empty, and FWD_HEAD, FWD_SQE and
+   FWD_COUNT then read 0. EPOCH is the current enable epoch, SQID the
+   command's queue and TAG its context.
+2. Read the entry from FWD_SQE (dword k at 0x080 + 4k, as in the SQ).
+3. Write FWD_POP. The command leaves the queue and now waits for its
+   completion. A pop of an empty queue is ignored. FWD_HEAD and FWD_SQE show
+   the next command on the next read.
+4. Move data with the transfer registers, as often as needed.
+5. Write CPL_TAG, CPL_DW0 and then CPL_STATUS.
+
+Firmware may hold any number of popped commands and complete them in any
+order.
+
+Firmware completion
+~~~~~~~~~~~~~~~~~~~
+
+A CPL_STATUS write completes the command named by CPL_TAG with CPL_DW0 and
+the written status when all of these hold:
+
+- CPL_TAG.EPOCH equals EPOCH,
+- CPL_TAG.TAG is a context that was popped from the forward queue and is not
+  yet completed,
+- the controller is ready (CSTS.RDY 1) and no controller reset has started.
+
+Otherwise the write is dropped, IRQ_STATUS.DROP is set and nothing reaches the
+host. The completion goes to the host like any other: the CQE carries the SQ
+head, the phase tag and the command identifier of the entry, CRD 0, and it
+sends the CQ's interrupt. The context is freed after the CQE is written. The
+command leaves the waiting state when the write is accepted, so a second
+completion with the same tag is dropped and every forwarded command gets
+exactly one completion. A CPL_STATUS write is held while a transfer is
+running, so a command's data writes always precede its CQE.
+
+Data transfers
+~~~~~~~~~~~~~~
+
+A transfer moves XFER_LEN bytes between the mailbox region, from its byte 0,
+and the data buffer of a popped command, from byte XFER_OFFSET of that
+buffer. The buffer is the one the command's entry describes: PRP1 and PRP2
+(with a PRP list when the buffer needs more than two pages) for PSDT 00b, or
+SGL1 for PSDT 01b or 10b, with the same rules as for I/O commands (see `PRP rules`_).
+XFER_BUFLEN gives the length of the whole buffer, which decides whether PRP2
+is a page or a list pointer. Data passes unchanged, with no protection
+information. A transfer is started by a write to XFER_CTRL and is refused,
+with XFER_STATUS.REFUSED and IRQ_STATUS.DROP set and nothing moved, when:
+
+- a transfer is running (BUSY 1),
+- XFER_TAG.EPOCH is not EPOCH, or XFER_TAG.TAG is not a popped command waiting
+  for its completion,
+- XFER_LEN is not 4 to 4,096, XFER_BUFLEN is 0 or more than 131,072, or
+  XFER_OFFSET + XFER_LEN is more than XFER_BUFLEN,
+- the controller is not ready or a controller reset has started.
+
+An accepted start clears ERROR and REFUSED and sets BUSY. The transfer takes
+one DMA channel, issues its host requests like an I/O command, and ends when
+all of its data is in the region (DIR 0) or every host write has its write
+response (DIR 1). BUSY then falls and IRQ_STATUS.XFER is set. An SLVERR or
+DECERR on any of its host reads or writes, or an SGL error, sets ERROR, and
+firmware chooses the command's status (normally Data Transfer Error, 0h/04h).
+Longer data is moved by several transfers, one at a time. Firmware must not
+access DATA while BUSY is 1, because the bytes of the region under transfer
+are undefined until it ends. Firmware must keep XFER_OFFSET + XFER_LEN
+within the buffer that the command's entry describes.
+
+The region is never cleared by either reset, and it reads undefined data
+until firmware or a transfer writes it.
+
+Reset handshake
+~~~~~~~~~~~~~~~
+
+EPOCH is 0 after ``rst_n`` and counts up by one, modulo 256, each time
+CSTS.RDY rises after CC.EN goes from 0 to 1.
+
+When CC.EN is cleared while CSTS.RDY is 1, RESET_CAUSE.EN and
+IRQ_STATUS.RESET are set, and from then on completions and transfer starts
+are dropped. CSTS.RDY falls only after firmware writes RESET_ACK and a
+transfer that is running has ended, besides the other steps of `Controller
+reset`_. A running transfer issues no new host request after the reset
+starts, and ends with ERROR set once its outstanding requests have their
+responses, so it writes neither the region nor host memory after CSTS.RDY
+falls.
+
+If firmware does not acknowledge within 65,536 cycles of the reset's start,
+the reset goes on and RESET_CAUSE.TIMEOUT is set. This is safe because the
+reset empties the forward queue and ends the waiting state of every
+forwarded command, and the epoch advances before the next command can be
+forwarded. A completion or transfer that firmware issues later therefore
+names a tag that is not waiting or a stale epoch, and is dropped with
+IRQ_STATUS.DROP. A RESET_ACK while no reset is waiting is ignored.
+
+When CC.SHN is accepted (CSTS.SHST becomes 01b), RESET_CAUSE.SHN and
+IRQ_STATUS.RESET are set. No acknowledgement is needed. Forwarded commands
+are still completed by firmware, and the shutdown waits for them like for
+every other command in flight.
+
+Interrupt
+~~~~~~~~~
+
+An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. An
+event in the same cycle as the clear wins. ``fw_irq`` is registered and
+follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+
+Register values after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - After ``rst_n``
+     - After a controller reset
+   * - IRQ_STATUS
+     - 0
+     - kept, RESET set by the reset
+   * - IRQ_ENABLE
+     - 0
+     - kept
+   * - EPOCH
+     - 0
+     - kept until CSTS.RDY rises again
+   * - RESET_CAUSE
+     - 0
+     - EN set, TIMEOUT set if the acknowledgement did not come
+   * - FWD_COUNT, FWD_HEAD, FWD_SQE
+     - 0
+     - 0
+   * - CPL_TAG, CPL_DW0
+     - 0
+     - kept
+   * - XFER_TAG, XFER_OFFSET, XFER_LEN, XFER_BUFLEN
+     - 0
+     - kept
+   * - XFER_STATUS
+     - 0
+     - BUSY 0, ERROR set if a transfer was cut short, REFUSED kept
+   * - namespace table
+     - every namespace inactive, fields 0
+     - kept
+   * - DATA
+     - undefined
+     - kept
 
 Abort, asynchronous events and the error log
 --------------------------------------------
@@ -1195,6 +1363,18 @@ Requests that meet
      - Order free, as NVMe allows.
    * - Namespace table write and commands to that namespace
      - Order free.
+   * - Firmware completion (CPL_STATUS write) and CC.EN cleared
+     - A completion accepted before the reset starts is in flight like any
+       other, so its CQE is written within 8 cycles of the CC write or not at
+       all. A completion written after the reset starts is dropped with
+       IRQ_STATUS.DROP, and so is any later one.
+   * - Firmware completion and Delete I/O SQ of the command's SQ
+     - The Delete waits for the forwarded command like for every command
+       already fetched. The command completes once, with the firmware's
+       status, before the Delete completes.
+   * - Transfer start and CC.EN cleared
+     - A start written after the reset starts is refused. A running
+       transfer ends as described under `Reset handshake`_.
 
 Performance targets
 -------------------

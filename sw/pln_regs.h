@@ -108,4 +108,75 @@
 #define PLN_MB_FMT_PIT_MASK  0x3u
 #define PLN_MB_FMT_PIFIRST   (1u << 19)
 
+/* Interrupt, epoch and reset handshake. IRQ_STATUS and RESET_CAUSE are write-one-to-clear. */
+#define PLN_MB_IRQ_STATUS    0x0008u
+#define PLN_MB_IRQ_ENABLE    0x000Cu
+#define PLN_MB_EPOCH         0x0010u
+#define PLN_MB_RESET_CAUSE   0x0014u
+#define PLN_MB_RESET_ACK     0x0018u
+
+#define PLN_MB_IRQ_FWD       (1u << 0)
+#define PLN_MB_IRQ_RESET     (1u << 1)
+#define PLN_MB_IRQ_XFER      (1u << 2)
+#define PLN_MB_IRQ_DROP      (1u << 3)
+
+#define PLN_MB_CAUSE_EN      (1u << 0)
+#define PLN_MB_CAUSE_SHN     (1u << 1)
+#define PLN_MB_CAUSE_TIMEOUT (1u << 2)
+#define PLN_MB_RESET_ACK_BIT (1u << 0)
+#define PLN_MB_RESET_ACK_WAIT 65536u /* cycles before the reset goes on without RESET_ACK */
+
+/* Forward queue */
+#define PLN_MB_FWD_COUNT     0x0040u
+#define PLN_MB_FWD_HEAD      0x0044u
+#define PLN_MB_FWD_POP       0x0048u
+#define PLN_MB_FWD_SQE(k)    (0x0080u + 4u * (unsigned)(k))
+
+#define PLN_MB_HEAD_VALID       (1u << 31)
+#define PLN_MB_HEAD_EPOCH_SHIFT 16
+#define PLN_MB_HEAD_EPOCH_MASK  0xFFu
+#define PLN_MB_HEAD_SQID_SHIFT  9
+#define PLN_MB_HEAD_SQID_MASK   0x7Fu
+#define PLN_MB_HEAD_TAG_SHIFT   0
+#define PLN_MB_HEAD_TAG_MASK    0x1FFu
+
+/* CPL_TAG and XFER_TAG: EPOCH [23:16], TAG [8:0] */
+#define PLN_MB_TAG(epoch, tag) ((((unsigned)(epoch) & 0xFFu) << 16) | ((unsigned)(tag) & 0x1FFu))
+
+/* Firmware completion. The CPL_STATUS write sends the completion. */
+#define PLN_MB_CPL_TAG       0x00C0u
+#define PLN_MB_CPL_DW0       0x00C4u
+#define PLN_MB_CPL_STATUS    0x00C8u
+
+#define PLN_MB_STATUS_SC_SHIFT  0
+#define PLN_MB_STATUS_SC_MASK   0xFFu
+#define PLN_MB_STATUS_SCT_SHIFT 8
+#define PLN_MB_STATUS_SCT_MASK  0x7u
+#define PLN_MB_STATUS_M         (1u << 13)
+#define PLN_MB_STATUS_DNR       (1u << 14)
+
+/* Data transfers between the mailbox region and a forwarded command's buffer */
+#define PLN_MB_XFER_TAG      0x00D0u
+#define PLN_MB_XFER_OFFSET   0x00D4u
+#define PLN_MB_XFER_LEN      0x00D8u
+#define PLN_MB_XFER_CTRL     0x00DCu
+#define PLN_MB_XFER_STATUS   0x00E0u
+#define PLN_MB_XFER_BUFLEN   0x00E4u
+
+#define PLN_MB_XFER_TO_HOST  (1u << 0)
+#define PLN_MB_XFER_BUSY     (1u << 0)
+#define PLN_MB_XFER_ERROR    (1u << 1)
+#define PLN_MB_XFER_REFUSED  (1u << 2)
+#define PLN_MB_XFER_MAX_LEN  4096u
+#define PLN_MB_XFER_MAX_BUF  131072u
+
+/* Error unit access */
+#define PLN_MB_AER_EVENT     0x0200u
+#define PLN_MB_AER_UNMASK    0x0204u
+#define PLN_MB_ERROR_LOG(i, j) (0x0400u + 64u * (unsigned)(i) + 4u * (unsigned)(j))
+
+/* Mailbox region, 4 KiB */
+#define PLN_MB_DATA          0x1000u
+#define PLN_MB_DATA_BYTES    4096u
+
 #endif /* PLN_REGS_H */
