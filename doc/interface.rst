@@ -1109,9 +1109,9 @@ Register map
      - the 4 KiB mailbox region of the staging buffer
 
 Bits that are not listed read 0 and ignore writes, and so do unmapped
-offsets. Register writes take the byte enables, except where a write is an
-action (RESET_ACK, FWD_POP, CPL_STATUS, XFER_CTRL, AER_EVENT, AER_UNMASK),
-which happens for any write whose byte enables cover the named bits. A DATA
+offsets. Register writes take the byte enables. A write to RESET_ACK,
+FWD_POP, CPL_STATUS, XFER_CTRL, AER_EVENT or AER_UNMASK is an action, which
+takes the written data whatever the byte enables. A DATA
 write with fewer than four byte enables is ignored. Every access gets an
 OKAY response. Reads of FWD_SQE, DATA and ERROR_LOG, and the writes that act
 on a command, hold their response for the few cycles the mailbox needs, so
@@ -1196,8 +1196,9 @@ with XFER_STATUS.REFUSED and IRQ_STATUS.DROP set and nothing moved, when:
 - a transfer is running (BUSY 1),
 - XFER_TAG.EPOCH is not EPOCH, or XFER_TAG.TAG is not a popped command waiting
   for its completion,
-- XFER_LEN is not 4 to 4,096, XFER_BUFLEN is 0 or more than 131,072, or
-  XFER_OFFSET + XFER_LEN is more than XFER_BUFLEN,
+- XFER_LEN is not 4 to 4,096, XFER_LEN or XFER_OFFSET is not a multiple of
+  4, XFER_BUFLEN is 0 or more than 131,072, or XFER_OFFSET + XFER_LEN is more
+  than XFER_BUFLEN,
 - the controller is not ready or a controller reset has started.
 
 An accepted start clears ERROR and REFUSED and sets BUSY. The transfer takes
@@ -1222,9 +1223,11 @@ CSTS.RDY rises after CC.EN goes from 0 to 1.
 
 When CC.EN is cleared while CSTS.RDY is 1, RESET_CAUSE.EN and
 IRQ_STATUS.RESET are set, and from then on completions and transfer starts
-are dropped. CSTS.RDY falls only after firmware writes RESET_ACK and a
-transfer that is running has ended, besides the other steps of `Controller
-reset`_. A running transfer issues no new host request after the reset
+are dropped. If IRQ_ENABLE.RESET is 1 at that moment, CSTS.RDY falls only
+after firmware writes RESET_ACK, besides the other steps of `Controller
+reset`_. With IRQ_ENABLE.RESET 0 no firmware is taken to be listening, and
+the reset does not wait for an acknowledgement. In both cases it waits until
+a transfer that is running has ended. A running transfer issues no new host request after the reset
 starts, and ends with ERROR set once its outstanding requests have their
 responses, so it writes neither the region nor host memory after CSTS.RDY
 falls.
