@@ -61,5 +61,10 @@ rtl/pi/pln_pi.sv
 rtl/be/pln_be.sv
 rtl/cpl/pln_cpl.sv
 rtl/intr/pln_intr.sv
+rtl/mbox/pln_mbox_ns.sv
+rtl/mbox/pln_mbox_fwd.sv
+rtl/mbox/pln_mbox_cpl.sv
+rtl/mbox/pln_mbox_xfer.sv
+rtl/mbox/pln_mbox_rst.sv
 rtl/mbox/pln_mbox.sv
 rtl/pln_top.sv

@@ -155,6 +155,7 @@ module pln_top
   pln_cpl_if cpl_if ();
   pln_intr_if intr_if ();
   pln_mbox_if mbox_if ();
+  pln_err_if err_if ();
 
   // REGISTERS AND CONTROL
   pln_bar #(
@@ -408,10 +409,24 @@ module pln_top
   );
 
   // FIRMWARE MAILBOX
+  // Firmware events and error log reads are answered here until pln_err is built.
+  logic fw_log_rvalid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fw_log_rvalid <= 1'b0;
+    else fw_log_rvalid <= err_if.fw_log_rd_valid;
+  end
+
+  assign err_if.fw_ev_ready   = 1'b1;
+  assign err_if.fw_log_rvalid = fw_log_rvalid;
+  assign err_if.fw_log_rdata  = '0;
+
   pln_mbox #(
-      .NumNs (NumNs),
-      .NumIoq(NumIoq),
-      .NumVec(NumVec)
+      .NumNs    (NumNs),
+      .NumIoq   (NumIoq),
+      .NumVec   (NumVec),
+      .NumIoCtx (NumIoCtx),
+      .NumAdmCtx(NumAdmCtx)
   ) u_mbox (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -437,7 +452,8 @@ module pln_top
       .mbox_if     (mbox_if),
       .ctx_if      (ctx_if),
       .cpl_if      (cpl_if),
-      .stage_if    (stage_if)
+      .stage_if    (stage_if),
+      .err_if      (err_if)
   );
 
 endmodule

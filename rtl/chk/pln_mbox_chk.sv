@@ -1,35 +1,179 @@
-// Forwarding rules of pln_mbox.
+// Forwarding, completion, transfer and reset rules of pln_mbox.
 module pln_mbox_chk
   import pln_pkg::*;
-(
-    input logic            clk,
-    input logic            rst_n,
-    input logic            mbx_valid,
-    input logic            mbx_ready,
-    input cpl_req_t        mbx_req,
-    input logic            mb_valid,
-    input logic            mrd_valid
+#(
+    parameter int unsigned NumCtx = 264
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              init_req,
+    input logic              run,
+    input logic              halt,
+    input logic              fwd_valid,
+    input logic              fwd_ready,
+    input logic [  CtxW-1:0] fwd_ctx,
+    input logic              head_valid,
+    input logic [  CtxW-1:0] head_ctx,
+    input logic              pop,
+    input logic [      31:0] count,
+    input logic              done,
+    input logic [  CtxW-1:0] done_ctx,
+    input logic              mbx_valid,
+    input logic              mbx_ready,
+    input cpl_req_t          mbx_req,
+    input logic              mb_valid,
+    input logic              mb_ready,
+    input logic              mb_write,
+    input logic [       9:0] mb_addr,
+    input logic [      31:0] mb_wdata,
+    input logic              mrd_valid,
+    input logic              mrd_ready,
+    input logic [  CtxW-1:0] mrd_ctx,
+    input logic              xjob_valid,
+    input logic              xjob_ready,
+    input logic [  CtxW-1:0] xjob_ctx,
+    input logic              xres_valid,
+    input logic              xfer_busy,
+    input logic              fw_ev_valid,
+    input logic              fw_ev_ready,
+    input logic [      31:0] fw_ev_dw0,
+    input logic              fw_reset_ack
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  // FORWARDED COMMANDS
-  a_mbx_stable :
-  assert property (disable iff (!rst_n) mbx_valid && !mbx_ready |=> mbx_valid && $stable(mbx_req));
+  // CONTEXT STATES
+  // Each context is in at most one of: queued, held by firmware, completion sent.
+  logic [NumCtx-1:0] queued;
+  logic [NumCtx-1:0] held;
+  logic [NumCtx-1:0] sent;
+  logic              push;
+  logic              mbx_take;
+  logic              job_out;  // a job was taken and has not reported its end
 
-  // UNBUILT SERVICES
-  a_no_window :
-  assert property (disable iff (!rst_n) !mb_valid && !mrd_valid);
+  assign push     = fwd_valid && fwd_ready;
+  assign mbx_take = mbx_valid && mbx_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init_req) begin
+      queued  <= '0;
+      held    <= '0;
+      sent    <= '0;
+    end else begin
+      if (push) queued[fwd_ctx] <= 1'b1;
+      if (pop) begin
+        queued[head_ctx] <= 1'b0;
+        held[head_ctx]   <= 1'b1;
+      end
+      if (done) begin
+        held[done_ctx] <= 1'b0;
+        sent[done_ctx] <= 1'b1;
+      end
+      if (mbx_take) sent[mbx_req.ctx] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) job_out <= 1'b0;
+    else if (xjob_valid && xjob_ready) job_out <= 1'b1;
+    else if (xres_valid) job_out <= 1'b0;
+  end
+
+  // FORWARD QUEUE
+  a_push_new :
+  assert property (disable iff (!rst_n || init_req)
+      push |-> (32'(fwd_ctx) < NumCtx) && !queued[fwd_ctx] && !held[fwd_ctx] && !sent[fwd_ctx]);
+
+  a_push_room :
+  assert property (disable iff (!rst_n || init_req) push |-> count < NumCtx);
+
+  a_pop_queued :
+  assert property (disable iff (!rst_n || init_req) pop |-> head_valid && queued[head_ctx]);
+
+  a_count_matches :
+  assert property (disable iff (!rst_n || init_req) count == 32'($countones(queued)));
+
+  a_head_queued :
+  assert property (disable iff (!rst_n || init_req) head_valid |-> queued[head_ctx]);
+
+  // COMPLETIONS
+  a_done_held :
+  assert property (disable iff (!rst_n || init_req) done |-> held[done_ctx]);
+
+  a_cpl_once :
+  assert property (disable iff (!rst_n || init_req) mbx_valid |-> sent[mbx_req.ctx]);
+
+  a_mbx_stable :
+  assert property (disable iff (!rst_n || init_req)
+      mbx_valid && !mbx_ready |=> mbx_valid && $stable(mbx_req));
+
+  a_done_running :
+  assert property (disable iff (!rst_n) done |-> run && !halt && !xfer_busy);
+
+  // TRANSFERS
+  a_job_held :
+  assert property (disable iff (!rst_n) xjob_valid |-> held[xjob_ctx] && run && !halt);
+
+  a_job_stable :
+  assert property (disable iff (!rst_n)
+      xjob_valid && !xjob_ready && !halt |=> xjob_valid && $stable(xjob_ctx));
+
+  a_res_expected :
+  assert property (disable iff (!rst_n) xres_valid |-> job_out);
+
+  a_reset_waits_transfer :
+  assert property (disable iff (!rst_n) fw_reset_ack |-> !xfer_busy);
+
+  // PORTS
+  a_mb_stable :
+  assert property (disable iff (!rst_n)
+      mb_valid && !mb_ready |=> mb_valid && $stable({mb_write, mb_addr, mb_wdata}));
+
+  a_mrd_stable :
+  assert property (disable iff (!rst_n) mrd_valid && !mrd_ready |=> mrd_valid && $stable(mrd_ctx));
+
+  a_ev_stable :
+  assert property (disable iff (!rst_n)
+      fw_ev_valid && !fw_ev_ready |=> fw_ev_valid && $stable(fw_ev_dw0));
 
 endmodule
 
-bind pln_mbox pln_mbox_chk u_pln_mbox_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .mbx_valid(cpl_if.mbx_valid),
-    .mbx_ready(cpl_if.mbx_ready),
-    .mbx_req  (cpl_if.mbx_req),
-    .mb_valid (stage_if.mb_valid),
-    .mrd_valid(ctx_if.mrd_valid)
+bind pln_mbox pln_mbox_chk #(
+    .NumCtx(NumCtx)
+) u_pln_mbox_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_req    (ctrl_if.init_req),
+    .run         (ctrl_if.run),
+    .halt        (ctrl_if.halt),
+    .fwd_valid   (mbox_if.fwd_valid),
+    .fwd_ready   (mbox_if.fwd_ready),
+    .fwd_ctx     (mbox_if.fwd_ctx),
+    .head_valid  (head_valid),
+    .head_ctx    (head_ctx),
+    .pop         (pop),
+    .count       (32'(fwd_count)),
+    .done        (cpl_done),
+    .done_ctx    (cpl_tag[CtxW-1:0]),
+    .mbx_valid   (cpl_if.mbx_valid),
+    .mbx_ready   (cpl_if.mbx_ready),
+    .mbx_req     (cpl_if.mbx_req),
+    .mb_valid    (stage_if.mb_valid),
+    .mb_ready    (stage_if.mb_ready),
+    .mb_write    (stage_if.mb_write),
+    .mb_addr     (stage_if.mb_addr),
+    .mb_wdata    (stage_if.mb_wdata),
+    .mrd_valid   (ctx_if.mrd_valid),
+    .mrd_ready   (ctx_if.mrd_ready),
+    .mrd_ctx     (ctx_if.mrd_ctx),
+    .xjob_valid  (mbox_if.xjob_valid),
+    .xjob_ready  (mbox_if.xjob_ready),
+    .xjob_ctx    (mbox_if.xjob_ctx),
+    .xres_valid  (mbox_if.xres_valid),
+    .xfer_busy   (xfer_busy),
+    .fw_ev_valid (err_if.fw_ev_valid),
+    .fw_ev_ready (err_if.fw_ev_ready),
+    .fw_ev_dw0   (err_if.fw_ev_dw0),
+    .fw_reset_ack(ctrl_if.fw_reset_ack)
 );

@@ -255,7 +255,7 @@ module pln_decode
       s1_cmd.ilbrt_fail = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26] &&
           (s1_sqe.cdw14 != s1_sqe.cdw10);
     end else begin
-      s1_cmd.status = ST_INVALID_OPCODE;
+      s1_cmd.route = ROUTE_FWD;
     end
   end
 

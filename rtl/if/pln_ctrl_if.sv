@@ -117,5 +117,12 @@ interface pln_ctrl_if;
 
   modport intr(input init_req, input run, input halt, output intr_init_done, output intr_idle);
 
-  modport mbox(input init_req, input run, input halt, output fw_reset_ack);
+  modport mbox(
+      input init_req,
+      input run,
+      input halt,
+      input adm_load,
+      input shutdown,
+      output fw_reset_ack
+  );
 endinterface

@@ -1,4 +1,4 @@
-// Services of pln_mbox: the namespace table and forwarded commands.
+// Services of pln_mbox: the namespace table, forwarded commands and mailbox transfers.
 interface pln_mbox_if;
   import pln_pkg::*;
 
@@ -12,13 +12,33 @@ interface pln_mbox_if;
   logic    [ QidW-1:0] fwd_sqid;
   logic    [     15:0] fwd_cid;
 
+  // MAILBOX TRANSFERS (pln_xfer), one job at a time
+  logic                xjob_valid;
+  logic                xjob_ready;
+  logic    [ CtxW-1:0] xjob_ctx;
+  logic                xjob_to_host;  // 1: region to host memory
+  logic    [     16:0] xjob_skip;  // bytes of the data buffer passed over
+  logic    [     12:0] xjob_len;  // bytes, 4 to 4096, a multiple of 4
+  logic    [     17:0] xjob_buflen;  // bytes of the whole data buffer
+  logic                xres_valid;  // pulse: the job has ended
+  logic                xres_err;
+
   modport mbox(
       output ns_fmt,
       input fwd_valid,
       output fwd_ready,
       input fwd_ctx,
       input fwd_sqid,
-      input fwd_cid
+      input fwd_cid,
+      output xjob_valid,
+      input xjob_ready,
+      output xjob_ctx,
+      output xjob_to_host,
+      output xjob_skip,
+      output xjob_len,
+      output xjob_buflen,
+      input xres_valid,
+      input xres_err
   );
 
   modport decode(
@@ -30,5 +50,16 @@ interface pln_mbox_if;
       output fwd_cid
   );
 
-  modport xfer(input ns_fmt);
+  modport xfer(
+      input ns_fmt,
+      input xjob_valid,
+      output xjob_ready,
+      input xjob_ctx,
+      input xjob_to_host,
+      input xjob_skip,
+      input xjob_len,
+      input xjob_buflen,
+      output xres_valid,
+      output xres_err
+  );
 endinterface

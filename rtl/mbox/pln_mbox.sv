@@ -1,10 +1,13 @@
-// Firmware mailbox: AXI4-Lite register slave, namespace table and forwarded command completion.
+// Firmware mailbox: register slave, forward queue, completions, transfers and the reset handshake.
 module pln_mbox
   import pln_pkg::*;
 #(
-    parameter int unsigned NumNs  = 16,
-    parameter int unsigned NumIoq = 64,  // reported in MB_CFG
-    parameter int unsigned NumVec = 65   // reported in MB_CFG
+    parameter int unsigned NumNs     = 16,
+    parameter int unsigned NumIoq    = 64,    // reported in CFG
+    parameter int unsigned NumVec    = 65,    // reported in CFG
+    parameter int unsigned NumIoCtx  = 256,
+    parameter int unsigned NumAdmCtx = 8,
+    parameter int unsigned AckWait   = 65536  // cycles before a reset goes on without RESET_ACK
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -30,60 +33,50 @@ module pln_mbox
            pln_mbox_if.mbox         mbox_if,
            pln_ctx_if.mbox          ctx_if,
            pln_cpl_if.mbox          cpl_if,
-           pln_stage_if.mbox        stage_if
+           pln_stage_if.mbox        stage_if,
+           pln_err_if.mbox          err_if
 );
 
+  localparam int unsigned NumCtx = NumIoCtx + NumAdmCtx;
+  localparam int unsigned CountW = $clog2(NumCtx + 1);
   localparam logic [31:0] MbId = 32'h504C_4E01;
+
+  // REGISTER OFFSETS
   localparam logic [13:0] RegId = 14'h000;
   localparam logic [13:0] RegCfg = 14'h004;
-  localparam logic [5:0] NsPage = 6'h01;  // 0x100 to 0x1FF
-  localparam logic [1:0] NsSzeLow = 2'd0;
-  localparam logic [1:0] NsSzeHigh = 2'd1;
-  localparam logic [1:0] NsFmt = 2'd2;
-  localparam int unsigned NsIdxW = (NumNs > 1) ? $clog2(NumNs) : 1;
+  localparam logic [13:0] RegIrqStatus = 14'h008;
+  localparam logic [13:0] RegIrqEnable = 14'h00C;
+  localparam logic [13:0] RegEpoch = 14'h010;
+  localparam logic [13:0] RegResetCause = 14'h014;
+  localparam logic [13:0] RegResetAck = 14'h018;
+  localparam logic [13:0] RegFwdCount = 14'h040;
+  localparam logic [13:0] RegFwdHead = 14'h044;
+  localparam logic [13:0] RegFwdPop = 14'h048;
+  localparam logic [13:0] RegCplTag = 14'h0C0;
+  localparam logic [13:0] RegCplDw0 = 14'h0C4;
+  localparam logic [13:0] RegCplStatus = 14'h0C8;
+  localparam logic [13:0] RegXferTag = 14'h0D0;
+  localparam logic [13:0] RegXferOffset = 14'h0D4;
+  localparam logic [13:0] RegXferLen = 14'h0D8;
+  localparam logic [13:0] RegXferCtrl = 14'h0DC;
+  localparam logic [13:0] RegXferStatus = 14'h0E0;
+  localparam logic [13:0] RegXferBufLen = 14'h0E4;
+  localparam logic [13:0] RegAerEvent = 14'h200;
+  localparam logic [13:0] RegAerUnmask = 14'h204;
+  localparam logic [31:0] CplTagBits = 32'h00FF_01FF;
 
-  // UNBUILT SERVICES
-  // The mailbox data window, entry reads, the firmware interrupt and the
-  // controller state are for the forwarded command queue, which is not built.
-  // verilator lint_off UNUSEDSIGNAL
-  logic        mb_ready;
-  logic        mb_rvalid;
-  logic [31:0] mb_rdata;
-  logic        mrd_ready;
-  logic        mrd_rvalid;
-  sqe_t        mrd_sqe;
-  logic        run;
-  logic        halt;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign mb_ready          = stage_if.mb_ready;
-  assign mb_rvalid         = stage_if.mb_rvalid;
-  assign mb_rdata          = stage_if.mb_rdata;
-  assign mrd_ready         = ctx_if.mrd_ready;
-  assign mrd_rvalid        = ctx_if.mrd_rvalid;
-  assign mrd_sqe           = ctx_if.mrd_sqe;
-  assign run               = ctrl_if.run;
-  assign halt              = ctrl_if.halt;
-
-  assign stage_if.mb_valid = 1'b0;
-  assign stage_if.mb_write = 1'b0;
-  assign stage_if.mb_addr  = '0;
-  assign stage_if.mb_wdata = '0;
-  assign ctx_if.mrd_valid  = 1'b0;
-  assign ctx_if.mrd_ctx    = '0;
-  assign fw_irq            = 1'b0;
-
-  // AXI4-LITE SLAVE
-  logic        wr_go;
+  // REGISTER SLAVE
+  logic        wr_valid;
+  logic        wr_ready;
+  logic        wr_fire;
   logic [13:2] wr_addr;
   logic [31:0] wr_data;
   logic [ 3:0] wr_strb;
+  logic [31:0] wr_mask;
+  logic        rd_valid;
+  logic        rd_ready;
   logic [13:2] rd_addr;
   logic [31:0] rd_value;
-  // Reads have no side effect, so the read request itself is not used.
-  // verilator lint_off UNUSEDSIGNAL
-  logic        rd_go;
-  // verilator lint_on UNUSEDSIGNAL
 
   pln_axil_slave #(
       .AddrW(14)
@@ -107,135 +100,367 @@ module pln_mbox
       .s_rready (s_fw_rready),
       .s_rdata  (s_fw_rdata),
       .s_rresp  (s_fw_rresp),
-      .wr_valid (wr_go),
-      .wr_ready (1'b1),
+      .wr_valid (wr_valid),
+      .wr_ready (wr_ready),
       .wr_addr  (wr_addr),
       .wr_data  (wr_data),
       .wr_strb  (wr_strb),
-      .rd_valid (rd_go),
-      .rd_ready (1'b1),
+      .rd_valid (rd_valid),
+      .rd_ready (rd_ready),
       .rd_addr  (rd_addr),
       .rd_data  (rd_value)
   );
-
-  // NAMESPACE TABLE
-  logic [ NumNs-1:0][63:0] nsze;
-  logic [ NumNs-1:0][31:0] fmt_reg;
-  logic [      31:0]       wr_mask;
-  logic [      31:0]       fmt_old;
-  logic [      31:0]       fmt_new;
-  logic [       6:0]       ms_new;
-  logic                    fmt_ok;
-  logic                    wr_ns;
-  logic [NsIdxW-1:0]       wr_idx;
-
-  localparam logic [31:0] FmtBits = 32'h000F_7F03;
 
   always_comb begin
     for (int unsigned b = 0; b < 4; b++) wr_mask[8*b+:8] = {8{wr_strb[b]}};
   end
 
-  assign wr_ns = (wr_addr[13:8] == NsPage) && (32'(wr_addr[7:4]) < NumNs);
-  assign wr_idx = NsIdxW'(wr_addr[7:4]);
-  assign fmt_old = fmt_reg[wr_idx];
-  assign fmt_new = ((fmt_old & ~wr_mask) | (wr_data & wr_mask)) & FmtBits;
-  assign ms_new = fmt_new[14:8];
+  assign wr_fire = wr_valid && wr_ready;
 
-  // Metadata must be 0 or 8 to 64 bytes in steps of 4, and PI needs at least 8 bytes.
-  assign fmt_ok  = ((ms_new == '0) || ((ms_new >= 7'd8) && (ms_new <= 7'd64) && (ms_new[1:0] == 2'b00)))
-                 && ((fmt_new[18:17] == 2'b00) || (ms_new >= 7'd8));
+  // ADDRESS DECODE
+  function automatic logic at(input logic [13:2] addr, input logic [13:0] offset);
+    return {addr, 2'b00} == offset;
+  endfunction
+
+  logic wr_ns;
+  logic wr_data_area;
+  logic wr_full_word;
+  logic rd_ns;
+  logic rd_sqe;
+  logic rd_log;
+  logic rd_data_area;
+
+  assign wr_ns        = wr_addr[13:8] == 6'h01;
+  assign wr_data_area = wr_addr[13:12] == 2'b01;
+  assign wr_full_word = wr_strb == 4'hF;
+  assign rd_ns        = rd_addr[13:8] == 6'h01;
+  assign rd_sqe       = rd_addr[13:6] == 8'h02;
+  assign rd_log       = rd_addr[13:10] == 4'b0001;
+  assign rd_data_area = rd_addr[13:12] == 2'b01;
+
+  // RESET HANDSHAKE
+  logic [3:0] irq_enable;
+  logic [7:0] epoch;
+  logic [2:0] reset_cause;
+  logic       cause_set;
+  logic       xfer_busy;
+  logic       accept_ok;
+
+  assign accept_ok = ctrl_if.run && !ctrl_if.halt;
+
+  pln_mbox_rst #(
+      .AckWait(AckWait)
+  ) u_rst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (ctrl_if.run),
+      .adm_load    (ctrl_if.adm_load),
+      .shutdown    (ctrl_if.shutdown),
+      .listen      (irq_enable[1]),
+      .ack_write   (wr_fire && at(wr_addr, RegResetAck) && wr_data[0]),
+      .cause_clear (wr_fire && at(wr_addr, RegResetCause)),
+      .cause_bits  (wr_data[2:0] & wr_mask[2:0]),
+      .xfer_busy   (xfer_busy),
+      .epoch       (epoch),
+      .cause       (reset_cause),
+      .cause_set   (cause_set),
+      .fw_reset_ack(ctrl_if.fw_reset_ack)
+  );
+
+  // FORWARD QUEUE
+  logic                  fwd_taken;
+  logic                  head_valid;
+  logic [    CtxW-1:0]   head_ctx;
+  logic [    QidW-1:0]   head_sqid;
+  logic [  CountW-1:0]   fwd_count;
+  logic                  head_loading;
+  logic                  pop;
+  logic [  NumCtx-1:0]   held;
+  logic                  cpl_done;
+  logic                  rec_rd;
+  logic [    QidW-1:0]   rec_sqid;
+  logic [        15:0]   rec_cid;
+  logic [        31:0]   cpl_tag;
+  logic [        31:0]   cpl_dw0;
+
+  pln_mbox_fwd #(
+      .NumCtx(NumCtx)
+  ) u_fwd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (ctrl_if.init_req),
+      .fwd_valid (mbox_if.fwd_valid),
+      .fwd_ready (mbox_if.fwd_ready),
+      .fwd_ctx   (mbox_if.fwd_ctx),
+      .fwd_sqid  (mbox_if.fwd_sqid),
+      .fwd_cid   (mbox_if.fwd_cid),
+      .fwd_taken (fwd_taken),
+      .head_valid(head_valid),
+      .head_ctx  (head_ctx),
+      .head_sqid (head_sqid),
+      .count     (fwd_count),
+      .pop       (pop),
+      .held      (held),
+      .done      (cpl_done),
+      .done_ctx  (cpl_tag[CtxW-1:0]),
+      .rec_rd    (rec_rd),
+      .rec_ctx   (cpl_tag[CtxW-1:0]),
+      .rec_sqid  (rec_sqid),
+      .rec_cid   (rec_cid)
+  );
+
+  // A pop or a head read waits while the next head is still being read from the ring.
+  assign head_loading = (fwd_count != '0) && !head_valid;
+  assign pop = wr_fire && at(wr_addr, RegFwdPop) && wr_data[0] && head_valid;
+
+  // COMPLETIONS
+  logic cpl_req;
+  logic cpl_ack;
+  logic cpl_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nsze    <= '0;
-      fmt_reg <= '0;
-    end else if (wr_go && wr_ns) begin
-      case (wr_addr[3:2])
-        NsSzeLow:  nsze[wr_idx][31:0] <= (nsze[wr_idx][31:0] & ~wr_mask) | (wr_data & wr_mask);
-        NsSzeHigh: nsze[wr_idx][63:32] <= (nsze[wr_idx][63:32] & ~wr_mask) | (wr_data & wr_mask);
-        NsFmt: begin
-          if (fmt_ok) fmt_reg[wr_idx] <= fmt_new;
-        end
-        default:   ;
-      endcase
+      cpl_tag <= '0;
+      cpl_dw0 <= '0;
+    end else if (wr_fire) begin
+      if (at(wr_addr, RegCplTag)) cpl_tag <= ((cpl_tag & ~wr_mask) | (wr_data & wr_mask)) & CplTagBits;
+      if (at(wr_addr, RegCplDw0)) cpl_dw0 <= (cpl_dw0 & ~wr_mask) | (wr_data & wr_mask);
     end
   end
 
-  always_comb begin
-    mbox_if.ns_fmt = '0;
-    for (int unsigned n = 0; n < NumNs; n++) begin
-      mbox_if.ns_fmt[n] = '{
-          active: fmt_reg[n][0],
-          nsze: nsze[n],
-          lba4k: fmt_reg[n][1],
-          ms: fmt_reg[n][14:8],
-          ext: fmt_reg[n][16],
-          pit: fmt_reg[n][18:17],
-          pi_first: fmt_reg[n][19]
-      };
-    end
-  end
+  assign cpl_req = wr_valid && at(wr_addr, RegCplStatus);
 
-  // REGISTER READS
-  logic              rd_ns;
-  logic [NsIdxW-1:0] rd_idx;
-
-  assign rd_ns  = (rd_addr[13:8] == NsPage) && (32'(rd_addr[7:4]) < NumNs);
-  assign rd_idx = NsIdxW'(rd_addr[7:4]);
-
-  always_comb begin
-    rd_value = '0;
-    if (rd_addr == RegId[13:2]) begin
-      rd_value = MbId;
-    end else if (rd_addr == RegCfg[13:2]) begin
-      rd_value = {8'd0, 8'(NumVec), 8'(NumNs), 8'(NumIoq)};
-    end else if (rd_ns) begin
-      case (rd_addr[3:2])
-        NsSzeLow:  rd_value = nsze[rd_idx][31:0];
-        NsSzeHigh: rd_value = nsze[rd_idx][63:32];
-        NsFmt:     rd_value = fmt_reg[rd_idx];
-        default:   rd_value = '0;
-      endcase
-    end
-  end
-
-  // FORWARDED COMMANDS
-  // Until the firmware queue is built, every forwarded command completes at
-  // once with Invalid Command Opcode.
-  typedef struct packed {
-    logic [CtxW-1:0] ctx;
-    logic [QidW-1:0] sqid;
-    logic [15:0]     cid;
-  } fwd_t;
-
-  fwd_t fwd_in;
-  fwd_t fwd_out;
-
-  assign fwd_in = '{ctx: mbox_if.fwd_ctx, sqid: mbox_if.fwd_sqid, cid: mbox_if.fwd_cid};
-
-  pln_skid #(
-      .Width($bits(fwd_t))
-  ) u_fwd_skid (
+  pln_mbox_cpl #(
+      .NumCtx(NumCtx)
+  ) u_cpl (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (ctrl_if.init_req),
-      .in_valid (mbox_if.fwd_valid),
-      .in_ready (mbox_if.fwd_ready),
-      .in_data  (fwd_in),
-      .out_valid(cpl_if.mbx_valid),
-      .out_ready(cpl_if.mbx_ready),
-      .out_data (fwd_out)
+      .req      (cpl_req),
+      .ack      (cpl_ack),
+      .tag      (cpl_tag[CtxW-1:0]),
+      .tag_epoch(cpl_tag[23:16]),
+      .dw0      (cpl_dw0),
+      .status   ('{dnr: wr_data[14], more: wr_data[13], sct: wr_data[10:8], sc: wr_data[7:0]}),
+      .epoch    (epoch),
+      .accept_ok(accept_ok),
+      .xfer_busy(xfer_busy),
+      .held     (held),
+      .drop     (cpl_drop),
+      .done     (cpl_done),
+      .rec_rd   (rec_rd),
+      .rec_sqid (rec_sqid),
+      .rec_cid  (rec_cid),
+      .cpl_valid(cpl_if.mbx_valid),
+      .cpl_ready(cpl_if.mbx_ready),
+      .cpl_req  (cpl_if.mbx_req)
   );
 
-  assign cpl_if.mbx_req = '{
-          ctx: fwd_out.ctx,
-          sqid: fwd_out.sqid,
-          cid: fwd_out.cid,
-          status: ST_INVALID_OPCODE,
-          dw0: 32'd0
-      };
+  // TRANSFERS
+  logic [31:0] xfer_tag;
+  logic [31:0] xfer_offset;
+  logic [31:0] xfer_len;
+  logic [31:0] xfer_buflen;
+  logic [31:0] xfer_status;
+  logic        xfer_refused;
+  logic        xfer_ended;
 
-  // Forwarded commands complete at once, so nothing is left to drop until the forward queue exists.
-  assign ctrl_if.fw_reset_ack = 1'b1;
+  pln_mbox_xfer #(
+      .NumCtx(NumCtx)
+  ) u_xfer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_tag       (wr_fire && at(wr_addr, RegXferTag)),
+      .wr_offset    (wr_fire && at(wr_addr, RegXferOffset)),
+      .wr_len       (wr_fire && at(wr_addr, RegXferLen)),
+      .wr_buflen    (wr_fire && at(wr_addr, RegXferBufLen)),
+      .wr_data      (wr_data),
+      .wr_mask      (wr_mask),
+      .start        (wr_fire && at(wr_addr, RegXferCtrl)),
+      .start_to_host(wr_data[0]),
+      .tag_reg      (xfer_tag),
+      .offset_reg   (xfer_offset),
+      .len_reg      (xfer_len),
+      .buflen_reg   (xfer_buflen),
+      .status_reg   (xfer_status),
+      .epoch        (epoch),
+      .accept_ok    (accept_ok),
+      .halt         (ctrl_if.halt),
+      .held         (held),
+      .busy         (xfer_busy),
+      .refused      (xfer_refused),
+      .ended        (xfer_ended),
+      .mbox_if      (mbox_if)
+  );
+
+  // NAMESPACE TABLE
+  logic [31:0] ns_rd_data;
+
+  pln_mbox_ns #(
+      .NumNs(NumNs)
+  ) u_ns (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr     (wr_fire && wr_ns),
+      .wr_word(wr_addr[7:2]),
+      .wr_data(wr_data),
+      .wr_mask(wr_mask),
+      .rd_word(rd_addr[7:2]),
+      .rd_data(ns_rd_data),
+      .ns_fmt (mbox_if.ns_fmt)
+  );
+
+  // INTERRUPT
+  logic [3:0] irq_status;
+  logic [3:0] irq_set;
+  logic [3:0] irq_clear;
+
+  assign irq_set = {cpl_drop || xfer_refused, xfer_ended, cause_set, fwd_taken};
+  assign irq_clear = (wr_fire && at(wr_addr, RegIrqStatus)) ? wr_data[3:0] & wr_mask[3:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+      fw_irq     <= 1'b0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+      if (wr_fire && at(wr_addr, RegIrqEnable)) begin
+        irq_enable <= (irq_enable & ~wr_mask[3:0]) | (wr_data[3:0] & wr_mask[3:0]);
+      end
+      fw_irq <= |(irq_status & irq_enable);
+    end
+  end
+
+  // ERROR UNIT ACCESS
+  assign err_if.fw_ev_valid     = wr_valid && at(wr_addr, RegAerEvent);
+  assign err_if.fw_ev_dw0       = wr_data;
+  assign err_if.fw_unmask_valid = wr_fire && at(wr_addr, RegAerUnmask);
+  assign err_if.fw_unmask_type  = wr_data[2:0];
+
+  // MAILBOX REGION
+  // A read that was offered to the region keeps the port until taken, so a
+  // write that arrives meanwhile waits behind it.
+  logic wr_region;
+  logic rd_region;
+  logic rd_region_held;
+
+  typedef enum logic [1:0] {
+    R_IDLE,
+    R_WAIT,
+    R_DONE
+  } rd_state_e;
+
+  rd_state_e   rd_state;
+  logic [ 3:0] rd_word;
+  logic [31:0] rd_hold;
+  logic        rd_now;
+  logic        rd_issue;
+
+  assign wr_region = wr_valid && wr_data_area && wr_full_word && !rd_region_held;
+  assign rd_region = (rd_state == R_IDLE) && rd_valid && rd_data_area && !wr_region;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rd_region_held <= 1'b0;
+    else rd_region_held <= rd_region && !stage_if.mb_ready;
+  end
+
+  assign stage_if.mb_valid = wr_region || rd_region;
+  assign stage_if.mb_write = wr_region;
+  assign stage_if.mb_addr  = wr_region ? wr_addr[11:2] : rd_addr[11:2];
+  assign stage_if.mb_wdata = wr_data;
+
+  // WRITE READY
+  always_comb begin
+    wr_ready = 1'b1;
+    if (at(wr_addr, RegCplStatus)) wr_ready = cpl_ack;
+    else if (at(wr_addr, RegFwdPop)) wr_ready = !head_loading;
+    else if (at(wr_addr, RegAerEvent)) wr_ready = err_if.fw_ev_ready;
+    else if (wr_data_area && wr_full_word) wr_ready = wr_region && stage_if.mb_ready;
+  end
+
+  // READ SEQUENCER
+  // Entry words, region words and error log words take a few cycles. Each is
+  // requested once, held in rd_hold and then returned.
+  assign ctx_if.mrd_valid = (rd_state == R_IDLE) && rd_valid && rd_sqe && head_valid;
+  assign ctx_if.mrd_ctx = head_ctx;
+  assign err_if.fw_log_rd_valid = (rd_state == R_IDLE) && rd_valid && rd_log;
+  assign err_if.fw_log_rd_addr = rd_addr[9:2];
+
+  always_comb begin
+    rd_issue = 1'b0;
+    rd_now   = 1'b0;
+    if (rd_state == R_IDLE && rd_valid) begin
+      if (rd_sqe) begin
+        rd_issue = ctx_if.mrd_valid && ctx_if.mrd_ready;
+        rd_now   = (fwd_count == '0);
+      end else if (rd_data_area) begin
+        rd_issue = rd_region && stage_if.mb_ready;
+      end else if (rd_log) begin
+        rd_issue = 1'b1;
+      end else if (at(rd_addr, RegFwdHead)) begin
+        rd_now = !head_loading;
+      end else begin
+        rd_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_state <= R_IDLE;
+    end else begin
+      case (rd_state)
+        R_IDLE: if (rd_issue) rd_state <= R_WAIT;
+        R_WAIT: begin
+          if (ctx_if.mrd_rvalid || stage_if.mb_rvalid || err_if.fw_log_rvalid) rd_state <= R_DONE;
+        end
+        R_DONE: rd_state <= R_IDLE;
+        default: rd_state <= R_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_issue) rd_word <= rd_addr[5:2];
+    if (rd_state == R_WAIT) begin
+      if (ctx_if.mrd_rvalid) rd_hold <= ctx_if.mrd_sqe[32*rd_word+:32];
+      else if (stage_if.mb_rvalid) rd_hold <= stage_if.mb_rdata;
+      else if (err_if.fw_log_rvalid) rd_hold <= err_if.fw_log_rdata;
+    end
+  end
+
+  assign rd_ready = rd_now || (rd_state == R_DONE);
+
+  // READ DATA
+  always_comb begin
+    rd_value = '0;
+    if (rd_state == R_DONE) begin
+      rd_value = rd_hold;
+    end else if (rd_ns) begin
+      rd_value = ns_rd_data;
+    end else begin
+      case ({rd_addr, 2'b00})
+        RegId:         rd_value = MbId;
+        RegCfg:        rd_value = {8'd0, 8'(NumVec), 8'(NumNs), 8'(NumIoq)};
+        RegIrqStatus:  rd_value = {28'd0, irq_status};
+        RegIrqEnable:  rd_value = {28'd0, irq_enable};
+        RegEpoch:      rd_value = {24'd0, epoch};
+        RegResetCause: rd_value = {29'd0, reset_cause};
+        RegFwdCount:   rd_value = 32'(fwd_count);
+        RegFwdHead: begin
+          if (head_valid) rd_value = {1'b1, 7'd0, epoch, head_sqid, head_ctx};
+        end
+        RegCplTag:     rd_value = cpl_tag;
+        RegCplDw0:     rd_value = cpl_dw0;
+        RegXferTag:    rd_value = xfer_tag;
+        RegXferOffset: rd_value = xfer_offset;
+        RegXferLen:    rd_value = xfer_len;
+        RegXferStatus: rd_value = xfer_status;
+        RegXferBufLen: rd_value = xfer_buflen;
+        default:       rd_value = '0;
+      endcase
+    end
+  end
 
 endmodule

@@ -132,6 +132,11 @@ module pln_xfer
   // side is covered by dma_idle, and every return is taken without condition.
   assign ctrl_if.xfer_idle = bind_idle && (jobs_out == '0) && ((busy == '0) || ctrl_if.halt);
   assign xfer_if.chan_busy = busy;
+
+  // Mailbox jobs are not taken yet.
+  assign mbox_if.xjob_ready = 1'b0;
+  assign mbox_if.xres_valid = 1'b0;
+  assign mbox_if.xres_err   = 1'b0;
   assign xfer_if.chan_ctx  = ctx;
 
   // WAIT QUEUE AND BINDING
