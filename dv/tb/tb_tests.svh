@@ -15,6 +15,7 @@
 `include "test_config.svh"
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
+`include "test_mbox_smoke.svh"
 
 // TEST SELECTION
 initial begin
@@ -25,6 +26,7 @@ initial begin
            plusarg_int("seed", 1), NumIoq, NumIoCtx, NumVec, NumNs);
   case (test_name)
     "reg_reset": test_reg_reset();
+    "mbox_fwd": test_mbox_fwd();
     "reg_access": test_reg_access();
     "enable_disable": test_enable_disable();
     "admin_queues": test_admin_queues();
