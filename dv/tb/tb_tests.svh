@@ -27,6 +27,7 @@ initial begin
   case (test_name)
     "reg_reset": test_reg_reset();
     "mbox_fwd": test_mbox_fwd();
+    "mbox_xfer": test_mbox_xfer();
     "reg_access": test_reg_access();
     "enable_disable": test_enable_disable();
     "admin_queues": test_admin_queues();

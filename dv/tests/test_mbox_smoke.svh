@@ -112,3 +112,95 @@ task automatic test_mbox_fwd();
   if (value != 2) tb_fail($sformatf("EPOCH %0d after the second enable", value));
   final_checks();
 endtask
+
+// TRANSFERS
+// The buffer of a forwarded command is a PRP list over scattered pages. Host
+// to region data is compared with host memory, and region to host data is
+// written into the model's host memory as the expected contents.
+longint unsigned xfer_prp1;
+longint unsigned xfer_pages[$];
+int unsigned     xfer_lead;  // bytes of the buffer in the first page
+
+function automatic longint unsigned xfer_addr(int unsigned offset);
+  if (offset < xfer_lead) return xfer_prp1 + offset;
+  offset -= xfer_lead;
+  return xfer_pages[1+offset/4096] + offset % 4096;
+endfunction
+
+task automatic fw_xfer(int unsigned tag, int unsigned epoch, int unsigned offset, int unsigned len,
+                       int unsigned buflen, bit to_host, output int unsigned status);
+  int unsigned polls;
+  fw_write('h0D0, (epoch << 16) | tag);
+  fw_write('h0D4, offset);
+  fw_write('h0D8, len);
+  fw_write('h0E4, buflen);
+  fw_write('h0DC, to_host);
+  polls = 0;
+  do begin
+    fw_read('h0E0, status);
+    polls++;
+  end while (status[0] && polls < 5000);
+  if (status[0]) tb_fail("XFER_STATUS.BUSY stuck");
+endtask
+
+task automatic test_mbox_xfer();
+  sqe_t            sqe;
+  int unsigned     key;
+  int unsigned     tag;
+  int unsigned     dword0;
+  int unsigned     cdw10;
+  int unsigned     epoch;
+  int unsigned     status;
+  int unsigned     value;
+  int unsigned     buflen;
+  int unsigned     pattern [1024];
+  longint unsigned prp2;
+  int unsigned     cases   [][2] = '{'{5000, 4096}, '{0, 100}, '{3832, 8}, '{9996, 4}};
+
+  bring_up();
+  buflen = 10000;
+  build_prp(buflen, 'h104, 0, xfer_prp1, prp2);
+  xfer_pages = last_data_pages;
+  xfer_lead = 4096 - 'h104;
+
+  sqe_init(sqe, 8'hC1, 0);
+  sqe_prp(sqe, xfer_prp1, prp2);
+  submit(0, sqe, key);
+  fw_wait_count(1);
+  fw_take(tag, dword0, cdw10);
+  fw_read('h010, epoch);
+
+  // HOST TO REGION
+  foreach (cases[i]) begin
+    fw_xfer(tag, epoch, cases[i][0], cases[i][1], buflen, 0, status);
+    if (status[2:1] != 0) tb_fail($sformatf("XFER_STATUS %h after a host read", status));
+    for (int unsigned w = 0; w < cases[i][1] / 4; w++) begin
+      fw_read('h1000 + 4 * w, value);
+      if (value != host_read32(xfer_addr(cases[i][0] + 4 * w)))
+        tb_fail($sformatf("region word %0d is %h, buffer byte %0d holds %h", w, value,
+                          cases[i][0] + 4 * w, host_read32(xfer_addr(cases[i][0] + 4 * w))));
+    end
+  end
+
+  // REGION TO HOST
+  foreach (pattern[w]) begin
+    pattern[w] = host_rng.next32();
+    fw_write('h1000 + 4 * w, pattern[w]);
+  end
+  fw_xfer(tag, epoch, 3000, 2000, buflen, 1, status);
+  if (status[2:1] != 0) tb_fail($sformatf("XFER_STATUS %h after a host write", status));
+  for (int unsigned w = 0; w < 500; w++) pm_host_write32(xfer_addr(3000 + 4 * w), pattern[w]);
+  fw_xfer(tag, epoch, 9996 - 4092, 4096, buflen, 1, status);
+  for (int unsigned w = 0; w < 1024; w++) pm_host_write32(xfer_addr(9996 - 4092 + 4 * w), pattern[w]);
+
+  // REFUSED STARTS
+  fw_xfer(tag, epoch + 1, 0, 4, buflen, 1, status);
+  if (!status[2]) tb_fail("a transfer with a stale epoch was not refused");
+  fw_xfer(tag, epoch, 9000, 1004, buflen, 1, status);
+  if (!status[2]) tb_fail("a transfer past the buffer was not refused");
+  fw_xfer(tag ^ 1, epoch, 0, 4, buflen, 1, status);
+  if (!status[2]) tb_fail("a transfer for a command not held was not refused");
+
+  fw_complete(tag, FwInvalidOpcode, 0);
+  wait_idle();
+endtask

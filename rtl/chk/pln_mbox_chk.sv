@@ -36,8 +36,7 @@ module pln_mbox_chk
     input logic              xfer_busy,
     input logic              fw_ev_valid,
     input logic              fw_ev_ready,
-    input logic [      31:0] fw_ev_dw0,
-    input logic              fw_reset_ack
+    input logic [      31:0] fw_ev_dw0
 );
 
   default clocking cb @(posedge clk);
@@ -75,7 +74,7 @@ module pln_mbox_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) job_out <= 1'b0;
+    if (!rst_n || init_req) job_out <= 1'b0;
     else if (xjob_valid && xjob_ready) job_out <= 1'b1;
     else if (xres_valid) job_out <= 1'b0;
   end
@@ -120,10 +119,7 @@ module pln_mbox_chk
       xjob_valid && !xjob_ready && !halt |=> xjob_valid && $stable(xjob_ctx));
 
   a_res_expected :
-  assert property (disable iff (!rst_n) xres_valid |-> job_out);
-
-  a_reset_waits_transfer :
-  assert property (disable iff (!rst_n) fw_reset_ack |-> !xfer_busy);
+  assert property (disable iff (!rst_n || init_req) xres_valid |-> job_out);
 
   // PORTS
   a_mb_stable :
@@ -174,6 +170,5 @@ bind pln_mbox pln_mbox_chk #(
     .xfer_busy   (xfer_busy),
     .fw_ev_valid (err_if.fw_ev_valid),
     .fw_ev_ready (err_if.fw_ev_ready),
-    .fw_ev_dw0   (err_if.fw_ev_dw0),
-    .fw_reset_ack(ctrl_if.fw_reset_ack)
+    .fw_ev_dw0   (err_if.fw_ev_dw0)
 );

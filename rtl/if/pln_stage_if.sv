@@ -43,6 +43,13 @@ interface pln_stage_if;
   logic [    DataW-1:0] rd_data;
   logic                 rd_last;
 
+  // MAILBOX TRANSFER (pln_xfer)
+  // While mbx_active is high, the blocks of channel mbx_chan are written to
+  // and read from the mailbox region, from its first beat on.
+  logic                 mbx_active;
+  logic [    ChanW-1:0] mbx_chan;
+  logic                 mbx_start;  // pulse: the region cursors return to beat 0
+
   // MAILBOX WINDOW (pln_mbox), one 32-bit word of the mailbox region
   logic                 mb_valid;
   logic                 mb_ready;
@@ -80,6 +87,9 @@ interface pln_stage_if;
       input rd_ready,
       output rd_data,
       output rd_last,
+      input mbx_active,
+      input mbx_chan,
+      input mbx_start,
       input mb_valid,
       output mb_ready,
       input mb_write,
@@ -96,7 +106,10 @@ interface pln_stage_if;
       output rsv_pages,
       input blk_valid,
       input blk_chan,
-      input blk_err
+      input blk_err,
+      output mbx_active,
+      output mbx_chan,
+      output mbx_start
   );
 
   modport dma(

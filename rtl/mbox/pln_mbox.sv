@@ -160,7 +160,6 @@ module pln_mbox
       .ack_write   (wr_fire && at(wr_addr, RegResetAck) && wr_data[0]),
       .cause_clear (wr_fire && at(wr_addr, RegResetCause)),
       .cause_bits  (wr_data[2:0] & wr_mask[2:0]),
-      .xfer_busy   (xfer_busy),
       .epoch       (epoch),
       .cause       (reset_cause),
       .cause_set   (cause_set),
@@ -270,6 +269,7 @@ module pln_mbox
   ) u_xfer (
       .clk          (clk),
       .rst_n        (rst_n),
+      .clr          (ctrl_if.init_req),
       .wr_tag       (wr_fire && at(wr_addr, RegXferTag)),
       .wr_offset    (wr_fire && at(wr_addr, RegXferOffset)),
       .wr_len       (wr_fire && at(wr_addr, RegXferLen)),

@@ -11,7 +11,6 @@ module pln_mbox_rst #(
     input  logic       ack_write,
     input  logic       cause_clear,   // RESET_CAUSE write
     input  logic [2:0] cause_bits,    // bits written as 1
-    input  logic       xfer_busy,
     output logic [7:0] epoch,
     output logic [2:0] cause,         // TIMEOUT, SHN, EN
     output logic       cause_set,     // pulse
@@ -72,6 +71,8 @@ module pln_mbox_rst #(
   end
 
   assign cause_set    = run_fell || shut_rose;
-  assign fw_reset_ack = !waiting && !(run_fell && listen) && !xfer_busy;
+  // A running transfer needs no term here, because the reset also waits for
+  // the transfer engine and the host bus to be idle.
+  assign fw_reset_ack = !waiting && !(run_fell && listen);
 
 endmodule

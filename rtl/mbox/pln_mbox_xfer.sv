@@ -6,6 +6,7 @@ module pln_mbox_xfer
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              clr,
     // REGISTER WRITES
     input  logic              wr_tag,
     input  logic              wr_offset,
@@ -88,7 +89,8 @@ module pln_mbox_xfer
 
   // JOB STATE
   // A job that pln_xfer has not taken when halt rises is withdrawn, because
-  // no channel is bound during a reset. A taken job always reports its end.
+  // no channel is bound during a reset. A taken job reports its end, or is
+  // ended by init_req once the reset has drained it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy        <= 1'b0;
@@ -118,6 +120,9 @@ module pln_mbox_xfer
       if (mbox_if.xres_valid) begin
         busy  <= 1'b0;
         error <= mbox_if.xres_err;
+      end else if (clr && busy) begin
+        busy  <= 1'b0;
+        error <= 1'b1;
       end
     end
   end
@@ -132,7 +137,7 @@ module pln_mbox_xfer
     end
   end
 
-  assign ended = (job_pending && halt) || mbox_if.xres_valid;
+  assign ended = (job_pending && halt) || mbox_if.xres_valid || (clr && busy && !job_pending);
   assign status_reg = {29'd0, was_refused, error, busy};
 
   // JOB

@@ -90,7 +90,8 @@ module pln_pi
   logic  [BeatsW-1:0] pi_beat;
   logic  [BeatsW-1:0] staged_beats;
 
-  assign data_beats = job.lba4k ? BeatsW'(256) : BeatsW'(32);
+  assign data_beats = (job.mbox_beats != '0) ? BeatsW'(job.mbox_beats) :
+      job.lba4k ? BeatsW'(256) : BeatsW'(32);
   assign meta_beats = 3'((job.ms + 7'd15) >> 4);
   assign pi_off = (job.pi_first || (job.op == PI_OP_INSERT)) ? 7'd0 : job.ms - 7'd8;
   assign pi_beat = data_beats + BeatsW'(pi_off >> 4);

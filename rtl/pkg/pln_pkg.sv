@@ -427,6 +427,7 @@ package pln_pkg;
     logic [31:0]      reftag;    // expected or generated reference tag of this block
     logic [15:0]      lbat;
     logic [15:0]      lbatm;
+    logic [8:0]       mbox_beats;  // nonzero: a mailbox block of this many beats, plain pass
   } pi_job_t;
 
   typedef struct packed {

@@ -158,14 +158,31 @@ module pln_stage
     end
   end
 
-  assign dw_page = cur_page[stage_if.dw_chan];
-  assign dw_beat = cur_beat[stage_if.dw_chan];
+  // MAILBOX TRANSFER CURSOR
+  // The region is one run of pages from page DataPages on, whose low four
+  // page bits are zero, so a region beat index maps onto the page and beat
+  // fields without an adder.
+  localparam logic [PageW-1:0] MboxFirst = PageW'(DataPages);
+
+  logic       dw_region;
+  logic [7:0] mbx_wr_beat;
+
+  assign dw_region = stage_if.mbx_active && (stage_if.dw_chan == stage_if.mbx_chan);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl_if.init_req || stage_if.mbx_start) mbx_wr_beat <= '0;
+    else if (dw_fire && dw_region) mbx_wr_beat <= mbx_wr_beat + 1'b1;
+  end
+
+  assign dw_page = dw_region ? {MboxFirst[PageW-1:4], mbx_wr_beat[7:4]} :
+      cur_page[stage_if.dw_chan];
+  assign dw_beat = dw_region ? mbx_wr_beat[3:0] : cur_beat[stage_if.dw_chan];
   assign bw_page = cur_page[stage_if.bw_chan];
   assign bw_beat = cur_beat[stage_if.bw_chan];
   assign dw_next = next_row[dw_page];
   assign bw_next = next_row[bw_page];
 
-  assign stage_if.dw_ready = init_done && dw_in_ready && cur_ok[stage_if.dw_chan];
+  assign stage_if.dw_ready = init_done && dw_in_ready && (cur_ok[stage_if.dw_chan] || dw_region);
   assign stage_if.bw_ready = init_done && bw_in_ready && cur_ok[stage_if.bw_chan];
   assign dw_fire = stage_if.dw_valid && stage_if.dw_ready;
   assign bw_fire = stage_if.bw_valid && stage_if.bw_ready;
@@ -184,6 +201,7 @@ module pln_stage
   end
 
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
+    logic             dw_here;
     logic             link_here;
     logic             free_here;
     logic             skip_here;
@@ -195,16 +213,16 @@ module pln_stage
     assign link_here = link_fire && (link_chan == ChanW'(c));
     assign free_here = rd_free && (rd_free_chan == ChanW'(c));
     assign skip_here = free_here && act_discard;
-    assign adv = (dw_fire && (stage_if.dw_chan == ChanW'(c))) ||
-        (bw_fire && (stage_if.bw_chan == ChanW'(c)));
+    assign dw_here = dw_fire && !dw_region && (stage_if.dw_chan == ChanW'(c));
+    assign adv = dw_here || (bw_fire && (stage_if.bw_chan == ChanW'(c)));
 
     // A writer that advances this channel stands on its cursor, so the page
     // and beat are taken from the channel's own registers. Only the last flag
     // and the next page come through the writer ports, which settle late.
-    assign adv_end = (dw_fire && (stage_if.dw_chan == ChanW'(c)) ? stage_if.dw_last :
-        stage_if.bw_last) || (cur_beat[c] == BeatW'(PageBeats - 1));
+    assign adv_end = (dw_here ? stage_if.dw_last : stage_if.bw_last) ||
+        (cur_beat[c] == BeatW'(PageBeats - 1));
     assign at_tail = (cur_page[c] == chain_tail[c]);
-    assign adv_next = dw_fire && (stage_if.dw_chan == ChanW'(c)) ? dw_next : bw_next;
+    assign adv_next = dw_here ? dw_next : bw_next;
 
     // chain ends
     always_ff @(posedge clk) begin
@@ -384,7 +402,9 @@ module pln_stage
   logic [  ChanW-1:0] rq_chan;
   logic [  LeftW-1:0] rq_beats;
   logic               rq_discard;
+  logic               rq_region;
   logic               act;
+  logic               act_region;  // reading the mailbox region, whose pages stay
   logic [  ChanW-1:0] act_chan;
   logic [  PageW-1:0] act_page;
   logic [  BeatW-1:0] act_beat;
@@ -418,7 +438,8 @@ module pln_stage
   assign rd_start = rq_valid && (!act || (rd_step && act_last));
   assign rd_start_page = (act && (rq_chan == act_chan)) ? next_row[act_page] : chain_head[rq_chan];
 
-  assign rd_free = rd_step && (act_last || act_discard || (act_beat == BeatW'(PageBeats - 1)));
+  assign rd_free = rd_step && !act_region &&
+      (act_last || act_discard || (act_beat == BeatW'(PageBeats - 1)));
   assign rd_free_page = act_page;
   assign rd_free_chan = act_chan;
 
@@ -428,11 +449,13 @@ module pln_stage
       rq_chan    <= '0;
       rq_beats   <= '0;
       rq_discard <= 1'b0;
+      rq_region  <= 1'b0;
     end else if (rq_fire) begin
       rq_valid   <= 1'b1;
       rq_chan    <= stage_if.rd_req_chan;
       rq_beats   <= stage_if.rd_req_beats;
       rq_discard <= stage_if.rd_req_discard;
+      rq_region  <= stage_if.mbx_active && (stage_if.rd_req_chan == stage_if.mbx_chan);
     end else if (rd_start) begin
       rq_valid <= 1'b0;
     end
@@ -442,9 +465,11 @@ module pln_stage
     if (!rst_n || ctrl_if.init_req) begin
       act         <= 1'b0;
       act_discard <= 1'b0;
+      act_region  <= 1'b0;
     end else if (rd_start) begin
       act         <= 1'b1;
       act_discard <= rq_discard;
+      act_region  <= rq_region;
     end else if (rd_step && act_last) begin
       act <= 1'b0;
     end
@@ -455,12 +480,15 @@ module pln_stage
   always_ff @(posedge clk) begin
     if (rd_start) begin
       act_chan <= rq_chan;
-      act_page <= rd_start_page;
+      act_page <= rq_region ? MboxFirst : rd_start_page;
       act_beat <= '0;
       act_left <= rq_discard ? (rq_beats + LeftW'(PageBeats - 1)) >> BeatW : rq_beats;
     end else if (rd_step) begin
       act_left <= act_left - 1'b1;
-      if (act_discard || (act_beat == BeatW'(PageBeats - 1))) begin
+      if (act_region && (act_beat == BeatW'(PageBeats - 1))) begin
+        act_page <= act_page + 1'b1;
+        act_beat <= '0;
+      end else if (act_discard || (act_beat == BeatW'(PageBeats - 1))) begin
         act_page <= next_row[act_page];
         act_beat <= '0;
       end else begin

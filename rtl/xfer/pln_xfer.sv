@@ -37,6 +37,8 @@ module pln_xfer
   logic     [    AddrW-1:0]                ld_prp1;
   logic     [    AddrW-1:0]                ld_prp2;
   logic     [    AddrW-1:0]                ld_mptr;
+  logic                                    ld_mbox;
+  logic     [         16:0]                ld_skip;
   logic     [     EntW-1:0]                ld_entries;
   logic     [     LenW-1:0]                ld_prp_bytes;
   logic     [          6:0]                ld_meta_bytes;
@@ -44,6 +46,7 @@ module pln_xfer
 
   // CHANNEL STATE
   logic     [  NumChan-1:0]                busy;
+  logic     [  NumChan-1:0]                mbox;
   logic     [  NumChan-1:0][     CtxW-1:0] ctx;
   logic     [  NumChan-1:0]                write;
   logic     [  NumChan-1:0][BlkPagesW-1:0] pages;
@@ -133,10 +136,30 @@ module pln_xfer
   assign ctrl_if.xfer_idle = bind_idle && (jobs_out == '0) && ((busy == '0) || ctrl_if.halt);
   assign xfer_if.chan_busy = busy;
 
-  // Mailbox jobs are not taken yet.
-  assign mbox_if.xjob_ready = 1'b0;
-  assign mbox_if.xres_valid = 1'b0;
-  assign mbox_if.xres_err   = 1'b0;
+  // MAILBOX TRANSFER
+  // One mailbox job runs at a time. Its channel ends toward pln_mbox instead
+  // of pln_ctx, and staging places its block in the mailbox region.
+  logic [NumChan-1:0] mbox_end;
+  logic [NumChan-1:0] ctx_ev_req;
+  logic [NumChan-1:0] ctx_ev_take;
+  logic [  ChanW-1:0] mbox_chan;
+
+  assign mbox_end = xev_req & mbox;
+  assign ctx_ev_req = xev_req & ~mbox;
+  assign xev_take = ctx_ev_take | mbox_end;
+
+  always_comb begin
+    mbox_chan = '0;
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      if (mbox[c]) mbox_chan = ChanW'(c);
+    end
+  end
+
+  assign mbox_if.xres_valid = (mbox_end != '0);
+  assign mbox_if.xres_err = (xev_status[mbox_chan] != ST_SUCCESS);
+  assign stage_if.mbx_active = ((busy & mbox) != '0);
+  assign stage_if.mbx_chan = mbox_chan;
+  assign stage_if.mbx_start = ld_mbox && (load != '0);
   assign xfer_if.chan_ctx  = ctx;
 
   // WAIT QUEUE AND BINDING
@@ -150,6 +173,13 @@ module pln_xfer
       .cmd_valid    (xfer_if.cmd_valid),
       .cmd_ready    (xfer_if.cmd_ready),
       .cmd_ctx      (xfer_if.cmd_ctx),
+      .mjob_valid   (mbox_if.xjob_valid),
+      .mjob_ready   (mbox_if.xjob_ready),
+      .mjob_ctx     (mbox_if.xjob_ctx),
+      .mjob_to_host (mbox_if.xjob_to_host),
+      .mjob_skip    (mbox_if.xjob_skip),
+      .mjob_len     (mbox_if.xjob_len),
+      .mjob_buflen  (mbox_if.xjob_buflen),
       .xrd_valid    (ctx_if.xrd_valid),
       .xrd_ready    (ctx_if.xrd_ready),
       .xrd_ctx      (ctx_if.xrd_ctx),
@@ -171,6 +201,8 @@ module pln_xfer
       .ld_entries   (ld_entries),
       .ld_prp_bytes (ld_prp_bytes),
       .ld_meta_bytes(ld_meta_bytes),
+      .ld_mbox      (ld_mbox),
+      .ld_skip      (ld_skip),
       .idle         (bind_idle)
   );
 
@@ -194,6 +226,7 @@ module pln_xfer
         .meta_bytes  (ld_meta_bytes),
         .nblk        (ld_nblk),
         .stop        (list_stop[c]),
+        .start_skip  (ld_skip),
         .lrd_req     (lrd_req[c]),
         .lrd_take    (lrd_take[c]),
         .lrd_addr    (lrd_addr[c]),
@@ -231,7 +264,10 @@ module pln_xfer
         .ld_op      (ld_op),
         .ld_tags    (ld_tags),
         .ld_pages   (ld_pages),
+        .ld_mbox    (ld_mbox),
+        .ld_mbox_bytes(ld_prp_bytes),
         .busy       (busy[c]),
+        .mbox       (mbox[c]),
         .ctx        (ctx[c]),
         .write      (write[c]),
         .pages      (pages[c]),
@@ -488,10 +524,10 @@ module pln_xfer
       .xwr_last   (xwr_last),
       .wdone_valid(wdone_valid),
       .wdone_last (wdone_last),
-      .xev_req    (xev_req),
+      .xev_req    (ctx_ev_req),
       .xev_status (xev_status),
       .xev_blk    (xev_blk),
-      .xev_take   (xev_take),
+      .xev_take   (ctx_ev_take),
       .dma_if     (dma_if),
       .stage_if   (stage_if),
       .pi_if      (pi_if),

@@ -13,6 +13,14 @@ module pln_xfer_bind
     input  logic                     cmd_valid,
     output logic                     cmd_ready,
     input  logic     [     CtxW-1:0] cmd_ctx,
+    // MAILBOX JOB, bound ahead of the wait queue
+    input  logic                     mjob_valid,
+    output logic                     mjob_ready,
+    input  logic     [     CtxW-1:0] mjob_ctx,
+    input  logic                     mjob_to_host,
+    input  logic     [         16:0] mjob_skip,
+    input  logic     [         12:0] mjob_len,
+    input  logic     [         17:0] mjob_buflen,
     // ENTRY READ
     output logic                     xrd_valid,
     input  logic                     xrd_ready,
@@ -39,6 +47,8 @@ module pln_xfer_bind
     output logic     [     EntW-1:0] ld_entries,
     output logic     [     LenW-1:0] ld_prp_bytes,
     output logic     [          6:0] ld_meta_bytes,
+    output logic                     ld_mbox,
+    output logic     [         16:0] ld_skip,
     output logic                     idle
 );
 
@@ -72,6 +82,7 @@ module pln_xfer_bind
   logic        [    AddrW-1:0] dptr2;
   logic        [    AddrW-1:0] mptr;
   ns_fmt_t                     fmt;
+  logic                        mbox;  // the bind in progress is a mailbox job
 
   // DERIVED FIELDS
   logic                        pi_on;
@@ -114,11 +125,12 @@ module pln_xfer_bind
 
   assign free_any  = (busy != '1);
   assign free_one  = ~busy & (busy + 1'b1);
-  assign q_pop     = (state == B_LOAD);
-  assign load      = (state == B_LOAD) ? free_one : '0;
-  assign xrd_valid = (state == B_REQ);
-  assign xrd_ctx   = q_ctx;
-  assign idle      = (state == B_IDLE) && (!q_valid || halt);
+  assign q_pop      = (state == B_LOAD) && !mbox;
+  assign mjob_ready = (state == B_LOAD) && mbox;
+  assign load       = (state == B_LOAD) ? free_one : '0;
+  assign xrd_valid  = (state == B_REQ);
+  assign xrd_ctx    = mbox ? mjob_ctx : q_ctx;
+  assign idle       = (state == B_IDLE) && ((!q_valid && !mjob_valid) || halt);
 
   // BINDING SEQUENCE
   always_ff @(posedge clk) begin
@@ -126,7 +138,7 @@ module pln_xfer_bind
       state <= B_IDLE;
     end else begin
       unique case (state)
-        B_IDLE:   if (q_valid && free_any && !halt) state <= B_REQ;
+        B_IDLE:   if ((q_valid || mjob_valid) && free_any && !halt) state <= B_REQ;
         B_REQ:    if (xrd_ready) state <= B_WAIT;
         B_WAIT:   if (xrd_rvalid) state <= B_DERIVE;
         B_DERIVE: state <= B_SIZE;
@@ -138,6 +150,13 @@ module pln_xfer_bind
         default:  state <= B_IDLE;
       endcase
     end
+  end
+
+  // A mailbox job goes ahead of the wait queue. Its fields stay presented
+  // until the load takes it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) mbox <= 1'b0;
+    else if (state == B_IDLE) mbox <= mjob_valid;
   end
 
   // ENTRY AND FORMAT
@@ -202,6 +221,27 @@ module pln_xfer_bind
       ld_meta_bytes <= '0;
       nblocks       <= '0;
       ext_meta      <= '0;
+      ld_mbox       <= 1'b0;
+      ld_skip       <= '0;
+    end else if (state == B_DERIVE && mbox) begin
+      // A mailbox block is the byte range of the job, with no protection
+      // information and no staging reservation.
+      ld_ctx        <= mjob_ctx;
+      ld_write      <= !mjob_to_host;
+      ld_nblk       <= '0;
+      ld_fmt        <= '0;
+      ld_op         <= PI_OP_NONE;
+      ld_tags       <= '0;
+      ld_pages      <= '0;
+      ld_prp1       <= dptr1;
+      ld_prp2       <= dptr2;
+      ld_mptr       <= '0;
+      ld_prp_bytes  <= mjob_len;
+      ld_meta_bytes <= '0;
+      nblocks       <= '0;
+      ext_meta      <= '0;
+      ld_mbox       <= 1'b1;
+      ld_skip       <= mjob_skip;
     end else if (state == B_DERIVE) begin
       ld_ctx        <= q_ctx;
       ld_write      <= is_write;
@@ -220,6 +260,8 @@ module pln_xfer_bind
       ld_meta_bytes <= (fmt.ext || !host_meta) ? 7'd0 : ms_host;
       nblocks       <= (BlkW + 1)'(nlb) + 1'b1;
       ext_meta      <= fmt.ext ? ms_host[6:2] : '0;
+      ld_mbox       <= 1'b0;
+      ld_skip       <= '0;
     end
   end
 
@@ -236,7 +278,8 @@ module pln_xfer_bind
       ld_entries <= '0;
     end else begin
       if (state == B_SIZE) begin
-        data_total <= ld_fmt.lba4k ? (TotW'(nblocks) << 12) : (TotW'(nblocks) << 9);
+        if (ld_mbox) data_total <= TotW'(mjob_buflen);
+        else data_total <= ld_fmt.lba4k ? (TotW'(nblocks) << 12) : (TotW'(nblocks) << 9);
         meta_low   <= MetaProdW'(nblocks) * MetaProdW'(ext_meta[3:2]);
         meta_high  <= MetaProdW'(nblocks) * MetaProdW'(ext_meta[6:4]);
       end

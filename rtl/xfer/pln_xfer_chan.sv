@@ -22,7 +22,10 @@ module pln_xfer_chan
     input  pi_op_e                   ld_op,
     input  pi_tags_t                 ld_tags,
     input  logic     [BlkPagesW-1:0] ld_pages,
+    input  logic                     ld_mbox,
+    input  logic     [     LenW-1:0] ld_mbox_bytes,
     output logic                     busy,
+    output logic                     mbox,
     output logic     [     CtxW-1:0] ctx,
     output logic                     write,
     output logic     [BlkPagesW-1:0] pages,
@@ -88,6 +91,7 @@ module pln_xfer_chan
   logic    [      15:0] lbatm;
   logic    [      31:0] reftag;
   logic    [AheadW-1:0] ahead;
+  logic    [       8:0] mbox_beats;
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
@@ -127,22 +131,28 @@ module pln_xfer_chan
   logic                 finished;
   logic                 finished_core;
   logic                 res_fail;
+  logic                 mbox_grant;
 
   assign total = CntW'(nblk) + 1'b1;
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || !busy || halt;
 
-  assign rsv_req = busy && !halt && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
+  assign rsv_req = busy && !mbox && !halt && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
       (inflight < ahead);
+  // A mailbox block has fixed pages in the region, so it is granted as soon
+  // as its segments are queued.
+  assign mbox_grant = busy && mbox && !halt && (rsv_cnt < seg_cnt);
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
-  assign credit_req = busy && !halt && !write && (cred_cnt != rsv_cnt);
+  assign credit_req = busy && !mbox && !halt && !write && (cred_cnt != rsv_cnt);
 
   // Blocks reserved after a write failure whose reads never started are sent
   // to the pipe as discard jobs, so staging frees their pages unread.
-  assign in_stage = (stg_cnt > job_cnt);
+  // A mailbox block to the host is in the region already, and a mailbox block
+  // from the host ends in the region and has no job.
+  assign in_stage = mbox ? (!write && (rsv_cnt > job_cnt)) : (stg_cnt > job_cnt);
   assign drain = write && data_stop && !partial && (job_cnt >= iss_cnt) && (job_cnt < rsv_cnt);
-  assign nodata_now = write && list_failed && !data_stop && !nodata_sent &&
+  assign nodata_now = write && !mbox && list_failed && !data_stop && !nodata_sent &&
       (job_cnt == fail_blk) && (rsv_cnt == fail_blk) && !rsv_pend;
   assign job_req = busy && !halt && (in_stage || drain || nodata_now);
 
@@ -166,6 +176,7 @@ module pln_xfer_chan
     job.reftag   = reftag;
     job.lbat     = lbat;
     job.lbatm    = lbatm;
+    job.mbox_beats = mbox ? mbox_beats : '0;
   end
 
   // The backend drops credited blocks that it has not started when the cancel
@@ -174,12 +185,14 @@ module pln_xfer_chan
       (stg_cnt == cred_cnt);
 
   // COMPLETION
-  assign jobs_target = (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
+  assign jobs_target = (mbox && write) ? '0 :
+      (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
   assign no_more_rsv = !rsv_pend && (data_stop || list_failed || (rsv_cnt == total));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
       (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && list_quiet && !partial &&
-      (write || (cred_cnt == rsv_cnt)) && !fail_flight;
+      (write || mbox || (cred_cnt == rsv_cnt)) && !(mbox && write && (stg_cnt != rsv_cnt)) &&
+      !fail_flight;
   assign finished = finished_core && !seg_left;
   assign seg_flush = finished_core && seg_left;
 
@@ -207,6 +220,8 @@ module pln_xfer_chan
       lbatm    <= '0;
       reftag   <= '0;
       ahead    <= '0;
+      mbox     <= 1'b0;
+      mbox_beats <= '0;
     end else if (load) begin
       busy     <= 1'b1;
       ctx      <= ld_ctx;
@@ -223,6 +238,8 @@ module pln_xfer_chan
       lbatm    <= ld_tags.lbatm;
       reftag   <= ld_tags.ilbrt;
       ahead    <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
+      mbox     <= ld_mbox;
+      mbox_beats <= 9'((ld_mbox_bytes + LenW'(15)) >> 4);
     end else begin
       if (xev_take) busy <= 1'b0;
       // reference tags advance per block for types 1 and 2
@@ -255,6 +272,7 @@ module pln_xfer_chan
         rsv_pend <= 1'b0;
         rsv_cnt  <= rsv_cnt + 1'b1;
       end
+      if (mbox_grant) rsv_cnt <= rsv_cnt + 1'b1;
       if (iss_seg) begin
         partial <= !iss_last;
         if (iss_last) iss_cnt <= iss_cnt + 1'b1;
@@ -263,7 +281,7 @@ module pln_xfer_chan
       if (stg_blk) stg_cnt <= stg_cnt + 1'b1;
       if (job_take) job_cnt <= job_cnt + 1'b1;
       if (job_take && nodata_now) nodata_sent <= 1'b1;
-      inflight <= inflight + AheadW'(rsv_grant) - AheadW'(job_take && !nodata_now);
+      inflight <= inflight + AheadW'(rsv_grant || mbox_grant) - AheadW'(job_take && !nodata_now);
       xwr_blocks <= xwr_blocks + AheadW'(job_take && !write) - AheadW'(xwr_issue && xwr_last);
       xwr_out <= xwr_out + OutW'(xwr_issue) - OutW'(wdone_valid);
       if (res_valid) res_cnt <= res_cnt + 1'b1;
@@ -357,7 +375,7 @@ module pln_xfer_chan
       if (list_now) begin
         list_failed <= 1'b1;
         fail_blk    <= seg_cnt;
-        if (!write) cancel_pend <= 1'b1;
+        if (!write && !mbox) cancel_pend <= 1'b1;
       end
       if (cancel_take) cancel_pend <= 1'b0;
     end

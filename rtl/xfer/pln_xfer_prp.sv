@@ -24,6 +24,7 @@ module pln_xfer_prp
     input  logic [      6:0] meta_bytes,    // bytes of a block in the metadata buffer, 0 if none
     input  logic [ BlkW-1:0] nblk,          // blocks minus one
     input  logic             stop,          // issue no more list reads or segments
+    input  logic [     16:0] start_skip,    // data bytes passed over before the first segment
     // LIST READS
     output logic             lrd_req,
     input  logic             lrd_take,
@@ -72,6 +73,9 @@ module pln_xfer_prp
   logic [    LenW-1:0] g_room;  // bytes to the end of the data page
   logic [    LenW-1:0] m_room;  // bytes to the end of the metadata page
   logic                failed;
+  logic [        16:0] g_skip;  // bytes still to pass over
+  logic                skip_now;
+  logic                skip_page;  // the skip passes the rest of the current page
 
   // COMMAND
   logic [    EntW-1:0] c_entries;
@@ -171,7 +175,10 @@ module pln_xfer_prp
   assign part_end = g_meta ? m_end : d_end;
   assign cut = g_meta ? (m_end ? m_rem : m_room) : (d_end ? g_rem : g_room);
   assign blk_end = part_end && (g_meta || (c_meta_bytes == '0));
-  assign seg_valid = g_active && !stop && (g_meta ? !(m_inc || m_carry) : g_page_ok);
+  assign seg_valid = g_active && !stop && (g_skip == '0) &&
+      (g_meta ? !(m_inc || m_carry) : g_page_ok);
+  assign skip_now = g_active && !stop && (g_skip != '0) && g_page_ok;
+  assign skip_page = (g_skip >= 17'(g_room));
   assign emit = seg_valid && seg_ready;
   assign emit_addr = g_meta ? {m_page, m_off} : {g_page, g_off};
   assign np_take = g_active && !g_meta && !g_page_ok && np_valid;
@@ -196,6 +203,7 @@ module pln_xfer_prp
       g_room    <= '0;
       m_room    <= '0;
       seg_blk   <= 1'b0;
+      g_skip    <= '0;
     end else if (load) begin
       g_active  <= 1'b1;
       g_meta    <= 1'b0;
@@ -212,6 +220,7 @@ module pln_xfer_prp
       g_room    <= PageBytes - LenW'({prp1[11:2], 2'b00});
       m_room    <= PageBytes - LenW'({mptr[11:2], 2'b00});
       seg_blk   <= 1'b0;
+      g_skip    <= start_skip;
     end else begin
       seg_blk <= emit && blk_end;
       // The metadata page steps in two halves, a cycle each.
@@ -231,6 +240,20 @@ module pln_xfer_prp
         g_page_ok <= 1'b1;
       end
       if (fail_now) g_active <= 1'b0;
+
+      // The skip walks the data pages like a segment would, without emitting.
+      if (skip_now) begin
+        if (skip_page) begin
+          g_skip    <= g_skip - 17'(g_room);
+          g_off     <= '0;
+          g_page_ok <= 1'b0;
+        end else begin
+          g_skip <= '0;
+          g_off  <= g_off + g_skip[11:0];
+          g_room <= g_room - LenW'(g_skip);
+        end
+      end
+
       if (emit) begin
         if (g_meta) begin
           m_off  <= m_end ? m_off + m_rem[11:0] : '0;
