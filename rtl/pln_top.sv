@@ -205,7 +205,8 @@ module pln_top
       .clk     (clk),
       .rst_n   (rst_n),
       .ctrl_if (ctrl_if),
-      .queue_if(queue_if)
+      .queue_if(queue_if),
+      .err_if  (err_if)
   );
 
   pln_fetch #(
@@ -236,7 +237,8 @@ module pln_top
       .be_if    (be_if),
       .cpl_if   (cpl_if),
       .intr_if  (intr_if),
-      .mbox_if  (mbox_if)
+      .mbox_if  (mbox_if),
+      .err_if   (err_if)
   );
 
   pln_ctx #(
@@ -247,7 +249,8 @@ module pln_top
       .rst_n  (rst_n),
       .ctrl_if(ctrl_if),
       .ctx_if (ctx_if),
-      .cpl_if (cpl_if)
+      .cpl_if (cpl_if),
+      .err_if (err_if)
   );
 
   // DATA PATH
@@ -263,7 +266,8 @@ module pln_top
       .dma_if  (dma_if),
       .stage_if(stage_if),
       .pi_if   (pi_if),
-      .be_if   (be_if)
+      .be_if   (be_if),
+      .err_if  (err_if)
   );
 
   pln_dma u_dma (
@@ -366,9 +370,15 @@ module pln_top
   );
 
   // COMPLETIONS AND INTERRUPTS
-  // Abort and Asynchronous Event Request complete through pln_mbox until pln_err is built.
-  assign cpl_if.err_valid = 1'b0;
-  assign cpl_if.err_req   = '0;
+  pln_err #(
+      .NumIoq(NumIoq)
+  ) u_err (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctrl_if(ctrl_if),
+      .cpl_if (cpl_if),
+      .err_if (err_if)
+  );
 
   pln_cpl #(
       .NumIoq   (NumIoq),
@@ -382,7 +392,8 @@ module pln_top
       .queue_if(queue_if),
       .ctx_if  (ctx_if),
       .dma_if  (dma_if),
-      .intr_if (intr_if)
+      .intr_if (intr_if),
+      .err_if  (err_if)
   );
 
   pln_intr #(
@@ -409,18 +420,6 @@ module pln_top
   );
 
   // FIRMWARE MAILBOX
-  // Firmware events and error log reads are answered here until pln_err is built.
-  logic fw_log_rvalid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) fw_log_rvalid <= 1'b0;
-    else fw_log_rvalid <= err_if.fw_log_rd_valid;
-  end
-
-  assign err_if.fw_ev_ready   = 1'b1;
-  assign err_if.fw_log_rvalid = fw_log_rvalid;
-  assign err_if.fw_log_rdata  = '0;
-
   pln_mbox #(
       .NumNs    (NumNs),
       .NumIoq   (NumIoq),

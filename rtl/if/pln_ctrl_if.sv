@@ -125,4 +125,6 @@ interface pln_ctrl_if;
       input shutdown,
       output fw_reset_ack
   );
+
+  modport err(input init_req, input shutdown);
 endinterface

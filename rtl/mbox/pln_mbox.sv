@@ -63,6 +63,7 @@ module pln_mbox
   localparam logic [13:0] RegXferBufLen = 14'h0E4;
   localparam logic [13:0] RegAerEvent = 14'h200;
   localparam logic [13:0] RegAerUnmask = 14'h204;
+  localparam logic [13:0] RegErrorCount = 14'h208;
   localparam logic [31:0] CplTagBits = 32'h00FF_01FF;
 
   // REGISTER SLAVE
@@ -458,6 +459,7 @@ module pln_mbox
         RegXferLen:    rd_value = xfer_len;
         RegXferStatus: rd_value = xfer_status;
         RegXferBufLen: rd_value = xfer_buflen;
+        RegErrorCount: rd_value = err_if.log_count;
         default:       rd_value = '0;
       endcase
     end

@@ -25,10 +25,13 @@ module pln_mbox_fwd
     // HELD SET: popped and not yet completed
     output logic [     NumCtx-1:0] held,
     input  logic                   done,
+    // Tags are below NumCtx, which the completion checks before it asks.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [       CtxW-1:0] done_ctx,
     // COMPLETION RECORDS
     input  logic                   rec_rd,
     input  logic [       CtxW-1:0] rec_ctx,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [       QidW-1:0] rec_sqid,    // the cycle after rec_rd
     output logic [           15:0] rec_cid
 );
