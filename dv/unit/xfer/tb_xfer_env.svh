@@ -14,6 +14,18 @@ pln_dma_if dma_if ();
 pln_stage_if stage_if ();
 pln_pi_if pi_if ();
 pln_be_if be_if ();
+pln_err_if err_if ();
+
+// No armed aborts and no mailbox transfers in these testbenches.
+assign err_if.arm_valid = '0;
+assign err_if.arm_sqid = '0;
+assign err_if.arm_cid = '0;
+assign mbox_if.xjob_valid = 1'b0;
+assign mbox_if.xjob_ctx = '0;
+assign mbox_if.xjob_to_host = 1'b0;
+assign mbox_if.xjob_skip = '0;
+assign mbox_if.xjob_len = '0;
+assign mbox_if.xjob_buflen = '0;
 
 pln_xfer #(
     .NumIoCtx(NumIoCtx)
@@ -27,7 +39,8 @@ pln_xfer #(
     .dma_if  (dma_if),
     .stage_if(stage_if),
     .pi_if   (pi_if),
-    .be_if   (be_if)
+    .be_if   (be_if),
+    .err_if  (err_if)
 );
 
 // MODEL STATE
