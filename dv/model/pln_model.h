@@ -72,8 +72,8 @@ void pm_config(int num_ioq, int num_io_ctx, int num_vec, int num_ns);
  *   "mdts_meta"  1: count extended metadata in the MDTS check, as the NVMe
  *                Base Specification does, instead of data bytes alone.
  *   "mbox"       1: firmware commands are not answered by the model
- *                (pm_submit returns PM_NO_COMPLETION) instead of Invalid
- *                Command Opcode.
+ *                (pm_submit returns PM_NO_COMPLETION) instead of the
+ *                firmware tables.
  * Unknown names are ignored and reported on stderr. */
 void pm_feature(const char *name, int value);
 
@@ -134,6 +134,16 @@ int pm_alt_status(void);
 
 /* The block (from SLBA) that decided the last status, or -1. */
 int pm_last_fail_block(void);
+
+/* FIRMWARE
+ * Commands that the hardware forwards are answered as the testbench's
+ * firmware model serves them: Identify CNS 00h, 01h and 02h, Get Log Page
+ * for the Error Information log, Dataset Management, and Invalid Command
+ * Opcode or Invalid Field in Command for the rest. chunk is the firmware's
+ * largest transfer request in bytes (4096 by default), sgls the SGLS field
+ * of its Identify Controller data (0 by default, so SGL data pointers of
+ * firmware commands complete with Invalid Field in Command). */
+void pm_fw_config(int chunk, int sgls);
 
 /* QUEUES AND INTERRUPTS
  * Queue sizes are entries (not zero based). Unknown queues return 0. */

@@ -17,12 +17,6 @@
 #define ARBITRATION_MASK 0xffffff07u
 #define COALESCING_MASK 0x0000ffffu
 
-/* FIRMWARE COMMANDS */
-static int firmware_command(void)
-{
-  return pm.sw.mbox ? PM_NO_COMPLETION : PM_INVALID_OPCODE;
-}
-
 /* QUEUE MANAGEMENT */
 static int io_qid_ok(uint32_t qid)
 {
@@ -152,7 +146,7 @@ static int set_features(const uint32_t *sqe, uint32_t *dw0)
   uint32_t value = sqe[11];
 
   if (!hardware_feature(fid))
-    return firmware_command();
+    return pm_fw_command(1, sqe, dw0);
   if (save)
     return PM_FEAT_NOT_SAVEABLE;
 
@@ -187,7 +181,7 @@ static int get_features(const uint32_t *sqe, uint32_t *dw0)
   uint32_t select = (sqe[10] >> 8) & 7;
 
   if (!hardware_feature(fid) || select != 0)
-    return firmware_command();
+    return pm_fw_command(1, sqe, dw0);
 
   if (fid == FID_INT_VEC_CONFIG) {
     uint32_t vector = sqe[11] & 0xffff;
@@ -225,6 +219,6 @@ int pm_admin_command(const uint32_t *sqe, uint32_t *dw0)
   case OPC_ASYNC_EVENT:
     return PM_NO_COMPLETION;
   default:
-    return firmware_command();
+    return pm_fw_command(1, sqe, dw0);
   }
 }

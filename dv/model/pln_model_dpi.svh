@@ -31,6 +31,9 @@ import "DPI-C" function void pm_submit(input int sqid, input int sqe[16], output
 import "DPI-C" function int pm_alt_status();
 import "DPI-C" function int pm_last_fail_block();
 
+// FIRMWARE
+import "DPI-C" function void pm_fw_config(input int chunk, input int sgls);
+
 // QUEUES AND INTERRUPTS
 import "DPI-C" function int pm_sq_exists(input int sqid);
 import "DPI-C" function int pm_cq_exists(input int cqid);

@@ -121,6 +121,10 @@ int pm_media_error_of(int nsid, uint64_t lba);
 int pm_admin_command(const uint32_t *sqe, uint32_t *dw0);
 int pm_io_command(const uint32_t *sqe, uint32_t *dw0);
 
+/* FIRMWARE COMMANDS */
+int pm_fw_command(int admin, const uint32_t *sqe, uint32_t *dw0);
+int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr);
+
 /* PROTECTION INFORMATION */
 uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len);
 

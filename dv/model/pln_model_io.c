@@ -771,7 +771,7 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
   case OPC_WRITE_ZEROES:
     break;
   default:
-    return PM_INVALID_OPCODE;
+    return pm_fw_command(0, sqe, dw0);
   }
 
   status = check_fields(sqe, &cmd);
@@ -799,4 +799,35 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
   pm.fail_block = result.block;
   pm.alt_status = result.alt_status;
   return result.status;
+}
+
+/* FIRMWARE TRANSFERS
+ * Host address of every byte of a forwarded command's data buffer of len
+ * bytes, as PRP1 and PRP2 or SGL1 of its entry describe it. The caller frees
+ * addr. */
+int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr)
+{
+  struct io_cmd cmd;
+  struct sgl_desc desc;
+  uint8_t raw[16];
+  int status = PM_SUCCESS;
+  int i;
+
+  decode(sqe, &cmd);
+  if (!stream_alloc(&cmd.data, len)) {
+    fprintf(stderr, "pln_model: out of memory\n");
+    abort();
+  }
+  if (cmd.psdt == 0) {
+    prp_walk(&cmd, &cmd.data);
+  } else {
+    for (i = 0; i < 8; i++) {
+      raw[i] = (uint8_t)(cmd.dptr1 >> (8 * i));
+      raw[8 + i] = (uint8_t)(cmd.dptr2 >> (8 * i));
+    }
+    sgl_decode(raw, &desc);
+    status = sgl_walk(&desc, to_host, PM_SGL_DATA_LEN_INVALID, &cmd.data);
+  }
+  *addr = cmd.data.addr;
+  return status;
 }

@@ -202,6 +202,8 @@ task automatic reset_all();
   @(posedge clk);
 endtask
 
+`include "tb_firmware.svh"
+
 // NAMESPACES
 // The firmware model programs the table, and the backend and the reference
 // model get the same format.
@@ -221,6 +223,7 @@ task automatic set_namespace(int unsigned nsid, longint unsigned nsze, bit lba4k
   ns_pit[n] = pit;
   ns_pi_first[n] = pi_first;
   ns_nsze[n] = nsze;
+  fw_ns_active[n] = active;
 endtask
 
 function automatic int unsigned ns_data_bytes(int unsigned nsid);
@@ -730,31 +733,6 @@ task automatic get_feature(int unsigned fid, int unsigned cdw11, output int unsi
   sqe[10] = fid;
   sqe[11] = cdw11;
   admin(sqe, status, dw0);
-endtask
-
-// FIRMWARE
-// The firmware model answers the reset cause. Forwarded commands are not
-// served yet, so a reset only needs the acknowledgement.
-int unsigned fw_resets;
-
-task automatic firmware_loop();
-  int unsigned status;
-  int unsigned cause;
-  fw_write('h00C, 32'h2);
-  // The interrupt wakes it, and a slow poll catches a status without one.
-  forever begin
-    for (int i = 0; i < 500 && fw_irq !== 1'b1; i++) @(posedge clk);
-    fw_read('h008, status);
-    if (status[1]) begin
-      fw_read('h014, cause);
-      fw_write('h018, 1);
-      fw_write('h008, 32'h2);
-      fw_resets++;
-    end else if (status != 0) begin
-      fw_write('h008, status);
-    end
-    @(posedge clk);
-  end
 endtask
 
 // Standard start of a test: reset, namespaces, MSI-X, enable, admin reaper.
