@@ -15,6 +15,7 @@
 `include "test_config.svh"
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
+`include "test_mbox.svh"
 
 // TEST SELECTION
 initial begin
@@ -79,6 +80,21 @@ initial begin
     "ns_table": test_ns_table();
     "doorbell_invalid": test_doorbell_invalid();
     "shutdown_cancel": test_shutdown_cancel();
+    "mbox_identify": test_mbox_identify();
+    "mbox_get_log": test_mbox_get_log();
+    "mbox_dsm": test_mbox_dsm();
+    "mbox_dsm_sgl": test_mbox_dsm_sgl();
+    "mbox_xfer_split": test_mbox_xfer_split();
+    "mbox_xfer_slverr": test_mbox_xfer_slverr();
+    "mbox_out_of_order": test_mbox_out_of_order();
+    "mbox_fwd_stall": test_mbox_fwd_stall();
+    "mbox_irq": test_mbox_irq();
+    "mbox_ack_timeout": test_mbox_ack_timeout();
+    "mbox_reset_late": test_mbox_reset_late();
+    "mbox_block_reset": test_mbox_block_reset();
+    "mbox_shutdown": test_mbox_shutdown();
+    "meet_fw_cpl_reset": test_meet_fw_cpl_reset();
+    "meet_fw_cpl_delete_sq": test_meet_fw_cpl_delete_sq();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
