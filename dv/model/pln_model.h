@@ -74,6 +74,8 @@ void pm_config(int num_ioq, int num_io_ctx, int num_vec, int num_ns);
  *   "mbox"       1: firmware commands are not answered by the model
  *                (pm_submit returns PM_NO_COMPLETION) instead of the
  *                firmware tables.
+ *   "fw_reject"  1: every firmware command completes with Invalid Command
+ *                Opcode, for tests that play firmware themselves.
  * Unknown names are ignored and reported on stderr. */
 void pm_feature(const char *name, int value);
 

@@ -28,7 +28,8 @@
 static struct {
   int chunk;
   uint32_t sgls;
-} fw = {4096, 0};
+  int reject;
+} fw = {4096, 0, 0};
 
 void pm_fw_config(int chunk, int sgls)
 {
@@ -38,6 +39,14 @@ void pm_fw_config(int chunk, int sgls)
   }
   fw.chunk = chunk;
   fw.sgls = (uint32_t)sgls;
+}
+
+int pm_fw_switch(const char *name, int value)
+{
+  if (strcmp(name, "fw_reject"))
+    return 0;
+  fw.reject = value;
+  return 1;
 }
 
 /* IDENTIFY DATA */
@@ -301,6 +310,8 @@ int pm_fw_command(int admin, const uint32_t *sqe, uint32_t *dw0)
   *dw0 = 0;
   if (pm.sw.mbox)
     return PM_NO_COMPLETION;
+  if (fw.reject)
+    return PM_INVALID_OPCODE;
   if (admin) {
     switch (opcode) {
     case OPC_ADM_IDENTIFY:

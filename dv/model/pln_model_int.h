@@ -123,6 +123,7 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0);
 
 /* FIRMWARE COMMANDS */
 int pm_fw_command(int admin, const uint32_t *sqe, uint32_t *dw0);
+int pm_fw_switch(const char *name, int value);
 int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr);
 
 /* PROTECTION INFORMATION */

@@ -281,7 +281,7 @@ task automatic fw_dataset_management(fw_cmd_t command, output int unsigned statu
   end
 endtask
 
-task automatic fw_complete(fw_cmd_t command, int unsigned status, int unsigned dw0);
+task automatic fw_finish(fw_cmd_t command, int unsigned status, int unsigned dw0);
   fw_write(MbCplTag, (command.epoch << 16) | command.tag);
   fw_write(MbCplDw0, dw0);
   fw_write(MbCplStatus, status);
@@ -303,7 +303,7 @@ task automatic fw_execute(fw_cmd_t command);
     if (opcode == 'h09) fw_dataset_management(command, status);
     else status = StFwInvalidOpcode;
   end
-  fw_complete(command, status, 0);
+  fw_finish(command, status, 0);
 endtask
 
 // FORWARD QUEUE
@@ -376,7 +376,7 @@ task automatic fw_send_stale();
   while (fw_stale.size() != 0) begin
     fw_cmd_t command;
     command = fw_stale.pop_front();
-    fw_complete(command, StSuccess, 32'h5A1E);
+    fw_finish(command, StSuccess, 32'h5A1E);
     fw_stale_sent++;
   end
 endtask

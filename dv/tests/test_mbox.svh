@@ -590,10 +590,10 @@ task automatic test_mbox_irq();
   if (mbox_irq_rises == value) tb_fail("fw_irq did not rise for the end of a transfer");
   fw_write(MbIrqStatus, 'hF);
   fw_write(MbIrqEnable, 0);
-  fw_complete(command, StSuccess, 0);
+  fw_finish(command, StSuccess, 0);
   wait_cmd(key);
   fw_write(MbIrqStatus, 'hF);
-  fw_complete(command, StSuccess, 0);
+  fw_finish(command, StSuccess, 0);
   mbox_wait_status(IrqDrop, "DROP after a second completion of one command");
 
   // reset cause, masked then enabled
