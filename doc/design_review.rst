@@ -58,7 +58,7 @@ the plan added the rows marked C.
      - Reset cause to firmware with an acknowledgement before CSTS.RDY
        falls. Forwarded commands carry the enable epoch, and stale
        completions are dropped.
-     - not yet written (mailbox forwarding not built)
+     - ``mbox_reset_late``, ``meet_fw_cpl_reset``, ``mbox_ack_timeout``
    * - R6
      - The host stops reaping CQ 1. SQ 1 keeps being fetched, its finished
        commands park on the full CQ and take every I/O context, so the other

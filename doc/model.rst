@@ -36,10 +36,12 @@ don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
      - queue management, features, firmware commands
    * - ``dv/model/pln_model_io.c``
      - NVM command set, PRP and SGL walks, protection information
+   * - ``dv/model/pln_model_fw.c``
+     - the firmware model's answers to forwarded commands
    * - ``dv/model/pln_model_selftest.c``
      - stand-alone self-test
 
-The three model sources are plain C99 and are given to the simulator on its
+The model sources are plain C99 and are given to the simulator on its
 command line next to the testbench file list. The include path must hold
 ``dv/model`` for ``pln_model_dpi.svh``.
 
@@ -90,6 +92,9 @@ Functions
      - record the admin pair from AQA, ASQ and ACQ
    * - ``pm_feature_value(fid, vector)``
      - current Get Features DW0 of FID 01h, 07h, 08h or 09h
+   * - ``pm_fw_config(chunk, sgls)``
+     - largest transfer request of the firmware model in bytes, and the SGLS
+       value it reports and accepts
 
 The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
 [12:11], SCT [10:8], SC [7:0]). ``pm_submit`` returns -1 for a command that
@@ -110,8 +115,12 @@ stays outstanding (Asynchronous Event Request, and firmware commands when the
      - MDTS counts extended metadata as well, as in the NVMe Base
        Specification
    * - ``mbox``
-     - firmware commands complete with Invalid Command Opcode
+     - firmware commands are answered from the firmware tables
      - firmware commands get no completion from the model
+   * - ``fw_reject``
+     - firmware commands are answered from the firmware tables
+     - firmware commands complete with Invalid Command Opcode, for a test
+       that plays firmware itself
 
 Commands
 --------
@@ -119,7 +128,7 @@ Commands
 Admin commands follow the check order of doc/interface.rst. Create I/O CQ and
 SQ record the queue, Delete I/O SQ and CQ remove it. Set and Get Features
 handle FID 01h, 07h, 08h and 09h with SEL 000b, and everything else goes to
-the firmware, which today means Invalid Command Opcode. Abort completes
+the firmware (see `Firmware commands`_). Abort completes
 successfully with DW0 bit 0 set, because the model has always finished the
 target already.
 
@@ -205,6 +214,55 @@ marks the affected bytes as don't care.
   failed block is flagged to the backend, which may skip the compare
   (alternative PI status).
 
+Firmware commands
+-----------------
+
+Commands that the hardware forwards get the answer that the testbench's
+firmware model (``dv/tb/tb_firmware.svh``) gives. Both are written from the
+same tables, one in C and one in SystemVerilog, and neither reads anything
+from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Answer
+   * - Identify CNS 01h
+     - controller data with MDTS 5, ACL 3, AERL 3, ELPE 15, SQES 66h, CQES
+       44h, NN ``NumNs``, ONCS 000Dh, VER 1.3 and the configured SGLS
+   * - Identify CNS 00h
+     - NSZE, NCAP and NUSE, FLBAS, MC, DPC, DPS and LBA format 0 of the
+       namespace, all zero for an inactive one, Invalid Namespace or Format
+       for NSID 0 or above ``NumNs``
+   * - Identify CNS 02h
+     - active NSIDs above the command's NSID, Invalid Namespace or Format for
+       FFFF_FFFEh and FFFF_FFFFh
+   * - Identify, other CNS
+     - Invalid Field in Command
+   * - Get Log Page, LID 01h
+     - NUMD dwords from LPO of the 16 error log entries, zeros past them
+   * - Get Log Page, other LID
+     - Invalid Log Page (1h/09h)
+   * - Set and Get Features not served by hardware
+     - Invalid Field in Command
+   * - Dataset Management
+     - Invalid Namespace or Format for an inactive NSID, Invalid Field for an
+       SGL while SGLS is 0, LBA Out of Range when a range runs past NSZE,
+       otherwise success
+   * - every other opcode
+     - Invalid Command Opcode
+
+Data moves in requests of ``chunk`` bytes from the start of the buffer, and
+the firmware stops at the first request that reports an error and completes
+with Data Transfer Error. The model therefore writes the requests before a
+failing one, marks the failing one as don't care and leaves the rest as it
+was. An error window in the beat below a run makes Data Transfer Error the
+alternative status and marks that request and every later one as don't care.
+The bytes of the error log come from the error unit, so the model marks them
+as don't care and the test compares them with what firmware read from
+ERROR_LOG. ``pm_map_buffer`` in ``pln_model_io.c`` gives the firmware model
+the same PRP and SGL walk as the I/O commands.
+
 Not covered
 -----------
 
@@ -213,8 +271,11 @@ Not covered
   testbench's host driver.
 - Interrupt timing and coalescing. The model only stores features 08h and 09h
   and reports each CQ's vector and IEN.
-- The firmware mailbox, Abort of a command in flight and Asynchronous Event
-  Requests that complete.
+- The mailbox registers, the reset handshake and the epoch. The model
+  answers a forwarded command as if firmware always served it, and tests
+  that hold or drop forwarded commands take them out of the scoreboard.
+- Abort of a command in flight and Asynchronous Event Requests that
+  complete.
 - Controller registers, CSTS.CFS after fetch or CQE errors, and controller
   reset.
 

@@ -31,8 +31,9 @@ Testbench structure
    * - ``dv/tb/tb_backend.sv``
      - backend model on ``be_*``
    * - ``dv/tb/tb_host.svh``
-     - host driver, register access servers, firmware model and the final
-       checks
+     - host driver, register access servers and the final checks
+   * - ``dv/tb/tb_firmware.svh``
+     - firmware model on ``s_fw`` and ``fw_irq``
    * - ``dv/tb/tb_cover.svh``
      - covergroups and their sampling
    * - ``dv/tb/tb_tests.svh``
@@ -158,10 +159,48 @@ Firmware
 
 The firmware model programs the namespace table through ``s_fw`` (NSZE and
 FMT of each namespace). The same format goes to the backend and to the
-reference model (``pm_set_ns``). It enables the RESET interrupt, and on
-``fw_irq`` (or a slow poll of IRQ_STATUS) it reads RESET_CAUSE, writes
-RESET_ACK and clears the status bit. Forwarded commands are not served yet,
-because the mailbox completes them itself for now.
+reference model (``pm_set_ns``). One process then serves the mailbox as
+firmware would. It enables the FWD and RESET interrupts, and on ``fw_irq``
+(or a poll every 200 cycles) it clears IRQ_STATUS, answers a reset cause,
+and pops forwarded commands (FWD_HEAD, the 16 dwords of FWD_SQE, FWD_POP).
+Each command is answered from the model's own tables (see the firmware part
+of the reference model): Identify data is written to DATA and sent to the
+host, a Dataset Management range list is fetched into the region and read
+back, and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS.
+A transfer is a set of requests of at most ``fw_chunk`` bytes, each started
+by XFER_CTRL and polled on XFER_STATUS, and the first request that ends with
+ERROR or REFUSED makes the command complete with Data Transfer Error.
+
+A reset cause with EN set drops every held command and writes RESET_ACK.
+The tests change the firmware through these settings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Effect
+   * - ``fw_serve``
+     - 0 leaves every command in the forward queue
+   * - ``fw_hold``
+     - 1 pops commands and holds them until it is cleared
+   * - ``fw_batch``
+     - number of commands popped before any is served, which are then
+       served in random order
+   * - ``fw_delay_min``, ``fw_delay_max``
+     - random delay before each command is served
+   * - ``fw_chunk``, ``fw_sgls``
+     - request size and the SGLS value, set with ``fw_configure`` so that
+       the reference model agrees
+   * - ``fw_ack_mode``, ``fw_ack_delay``
+     - acknowledge at once, after a delay, or never
+   * - ``fw_keep_stale``
+     - commands held at a reset are kept, so a test can complete them late
+       with their old epoch
+
+A test that drives the mailbox itself takes the firmware's turn with
+``fw_lock``, so that no register sequence of the model is split.
+``firmware_restart`` starts the model again after ``rst_n`` with nothing
+held.
 
 Host driver
 ~~~~~~~~~~~
@@ -376,6 +415,62 @@ Tests
        once, the fetched commands complete and no other entry is fetched.
        Then the same while the backend holds the flush-all, and traffic after
        a new enable
+   * - ``mbox_identify``
+     - Identify CNS 00h for every NSID from 0 to ``NumNs`` + 1 and
+       FFFF_FFFFh, CNS 01h and 02h, CNS 02h at FFFF_FFFEh and CNS 03h, each
+       into a 4 KiB buffer at a random dword offset. MDTS, ACL, AERL, NN and
+       SGLS are also read back from host memory
+   * - ``mbox_get_log``
+     - three I/O commands fail, then the Error Information log is read
+       whole, in part at an offset and past its end, and an unserved log
+       page is asked for. The log bytes in host memory must equal what
+       firmware read from ERROR_LOG, and each failed command must have an
+       entry with its SQID, CID and status
+   * - ``mbox_dsm``
+     - Dataset Management with 1 to 256 ranges at random offsets, a range
+       past NSZE, an inactive namespace, and unknown I/O opcodes. The range
+       list that reached firmware must equal what the host wrote
+   * - ``mbox_dsm_sgl``
+     - the same through an SGL data block or a last segment of up to three
+       blocks, with SGLS 000F_0001h
+   * - ``mbox_xfer_split``
+     - Identify and Dataset Management moved in requests of 1,000 and 508
+       bytes, which end inside pages and beats
+   * - ``mbox_xfer_slverr``
+     - one 16-byte line of the buffer answers with SLVERR, on Identify to the
+       host and on Dataset Management from it, in requests of 1,024 bytes
+   * - ``mbox_out_of_order``
+     - 40 commands, most of them forwarded, which firmware takes eight at a
+       time and completes in random order after random delays. The order of
+       completion must differ from the order of submission
+   * - ``mbox_fwd_stall``
+     - firmware stops serving while a quarter of the I/O contexts and 4
+       admin contexts wait in the forward queue (FWD_COUNT must show them).
+       64 reads on the same SQ and on another must take at most 1.25 times
+       the cycles they took with nothing waiting, plus 500
+   * - ``mbox_irq``
+     - the test plays firmware: FWD, XFER, DROP and RESET set whatever the
+       enable, ``fw_irq`` follows the enabled bits, write one to clear, the
+       forwarded entry equals the host's, pops of an empty queue, refused
+       transfers (stale epoch, length 0, past the buffer), dropped
+       completions (stale epoch, tag not waiting, second completion),
+       RESET_CAUSE and EPOCH across a reset
+   * - ``mbox_ack_timeout``
+     - firmware never writes RESET_ACK. RDY must fall 65,536 cycles after
+       the reset starts and not before, with RESET_CAUSE.TIMEOUT set
+   * - ``mbox_reset_late``
+     - plan review case R5, see below
+   * - ``mbox_block_reset``
+     - ``rst_n`` alone while firmware moves data for 16 commands. The first
+       ``s_fw`` access starts in the first cycle after the release and every
+       mailbox register reads 0. No host write may start after the reset,
+       and firmware and traffic start again after the next enable
+   * - ``mbox_shutdown``
+     - CC.SHN while firmware holds five forwarded commands. SHST stays 01b
+       until firmware completes them, and RESET_CAUSE.SHN is set
+   * - ``mbox_fwd``
+     - the designer's directed test, in which the test plays firmware and
+       rejects every opcode
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -459,6 +554,19 @@ rather than passing it unexercised.
        write AW or a message AW. No fetch, host write or message starts
        more than 8 cycles after it, and no host transaction is open when
        RDY falls.
+   * - Firmware completion and CC.EN cleared
+     - ``meet_fw_cpl_reset``, ``mbox_reset_late``
+     - CPL_STATUS is started from 12 cycles before to 12 cycles after the
+       write of CC.EN 0. A completion taken after the CC write must be
+       dropped with DROP, and one taken before it must not be dropped, with
+       its CQE written within 8 cycles of the CC write or not at all. Both
+       posted and dropped completions must occur.
+   * - Firmware completion and Delete I/O SQ
+     - ``meet_fw_cpl_delete_sq``
+     - The admin doorbell of a Delete I/O SQ 1 is taken from 40 cycles before
+       to 40 cycles after the CPL_STATUS of a forwarded command of SQ 1, in
+       steps of 4. The command gets exactly one CQE, and its AW rises before
+       the AW of the Delete's CQE.
    * - Abort and the completion of its target
      - none
      - Abort goes to the firmware path, which completes it at once as an
@@ -516,6 +624,17 @@ CC.EN at once. RDY must be 1 twenty cycles later, and a new SQ must not be
 fetched before its first doorbell. ``reset_shutdown_idle`` rings a doorbell
 as soon as SHST reads 10b and again after SHN 00b, and neither may start a
 fetch.
+
+``mbox_reset_late`` is plan review case R5. Firmware holds an Identify and a
+Dataset Management when CC.EN is cleared, and acknowledges 500 to 3,000
+cycles late. No host write or message may start more than 8 cycles after the
+CC write. Firmware then starts a transfer and sends a completion for each
+held command with its old epoch, once while the controller is disabled and
+once after the next enable, when a new Identify and Dataset Management hold
+contexts (the log says how many took an old tag). Each transfer must be
+refused, each completion dropped, DROP must be set after both, the new
+commands must stay outstanding, and neither the old nor the new buffers may
+change until firmware serves the new commands.
 
 Running
 -------
@@ -792,8 +911,10 @@ that never runs in simulation is excluded.
 Not covered yet
 ---------------
 
-- SGL transfers, Abort, Asynchronous Event Request and forwarded firmware
-  commands, which the block does not build yet.
+- SGL transfers, Abort and Asynchronous Event Request, which the block does
+  not build yet.
+- The error log contents in ``mbox_get_log`` are checked only for the queue,
+  identifier and status of the failed commands.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the
