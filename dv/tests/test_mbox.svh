@@ -920,8 +920,8 @@ task automatic test_mbox_shutdown();
 endtask
 
 // FIRMWARE COMPLETION AGAINST CC.EN CLEARED
-// CPL_STATUS and the write of CC.EN 0 are started at offsets from 12 cycles
-// apart one way to 12 the other. A completion taken after the CC write must
+// CPL_STATUS is started from 12 cycles after the write of CC.EN 0 to 96
+// cycles before it, one cycle apart near the CC write. A completion taken after the CC write must
 // be dropped with DROP. One taken before it is not dropped, and its CQE is
 // written within 8 cycles of the CC write or not at all.
 longint unsigned mbox_cpl_taken;
@@ -962,7 +962,7 @@ task automatic test_meet_fw_cpl_reset();
   lost = 0;
   fw_hold = 1;
 
-  for (int offset = -12; offset <= 12; offset++) begin
+  for (int offset = -12; offset <= 96; offset += (offset < 12) ? 1 : 6) begin
     fw_cmd_t command;
     int unsigned cqes;
     int unsigned polls;
@@ -1011,6 +1011,9 @@ task automatic test_meet_fw_cpl_reset();
     fw_read(MbIrqStatus, status);
     fw_write(MbIrqStatus, 'hF);
     fw_unlock();
+    if (verbose)
+      $display("tb: offset %0d: CPL_STATUS taken at %0d, CC at %0d, %0d CQEs, IRQ_STATUS %h", offset,
+               mbox_cpl_taken, cc_taken, cq_posted[command.sqid] - cqes, status);
     if (cq_posted[command.sqid] != cqes) begin
       posted++;
       if (status[3]) tb_fail($sformatf("offset %0d: the completion was posted and dropped", offset));
