@@ -5,17 +5,26 @@ localparam int unsigned SglsSupported = 32'h000F_0001;
 // Identify into a 4 KiB buffer at a random dword offset, so most buffers
 // take two pages.
 task automatic mbox_identify(int unsigned cns, int unsigned nsid, output int unsigned key,
-                             input int unsigned offset = 'hFFFF_FFFF, input bit ring = 1);
+                             input int unsigned offset = 'hFFFF_FFFF, input bit err_line = 0);
   sqe_t sqe;
   longint unsigned prp1;
   longint unsigned prp2;
   if (offset == 'hFFFF_FFFF) offset = host_rng.range(0, 1023) * 4;
   build_prp(4096, offset, 0, prp1, prp2);
+  if (err_line) mbox_err_line(offset, 4096);
   sqe_init(sqe, pln_pkg::OPC_ADM_IDENTIFY, nsid);
   sqe_prp(sqe, prp1, prp2);
   sqe[10] = cns;
-  submit(0, sqe, key, ring);
+  submit(0, sqe, key);
 endtask
+
+// One 16-byte line inside the buffer of the last build_prp answers with an
+// error. It is placed before the model sees the command.
+function automatic void mbox_err_line(int unsigned offset, int unsigned len);
+  longint unsigned addr;
+  addr = stream_addr(offset, host_rng.range(0, len - 1));
+  err_window({addr[63:4], 4'h0}, 16, 1);
+endfunction
 
 task automatic mbox_get_log(int unsigned lid, int unsigned bytes, longint unsigned offset,
                             output int unsigned key, output longint unsigned prp1);
@@ -37,7 +46,7 @@ endtask
 // index bad_range runs past the namespace. The list is returned as bytes.
 task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned ranges,
                         output int unsigned key, output bit [7:0] list[],
-                        input int bad_range = -1, input bit sgl = 0, input bit ring = 1);
+                        input int bad_range = -1, input bit sgl = 0, input bit err_line = 0);
   sqe_t sqe;
   longint unsigned prp1;
   longint unsigned prp2;
@@ -60,6 +69,7 @@ task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned range
   for (int unsigned i = 0; i < len; i += 4) begin
     host_write32(stream_addr(offset, i), {list[i+3], list[i+2], list[i+1], list[i]});
   end
+  if (err_line) mbox_err_line(offset, len);
   sqe_init(sqe, 'h09, nsid);
   sqe[10] = ranges - 1;
   sqe[11] = 32'h4;
@@ -117,7 +127,7 @@ task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned range
   end else begin
     sqe_prp(sqe, prp1, prp2);
   end
-  submit(sqid, sqe, key, ring);
+  submit(sqid, sqe, key);
 endtask
 
 function automatic void mbox_check_received(bit [7:0] list[], string what);
@@ -354,13 +364,11 @@ task automatic test_mbox_xfer_slverr();
   for (int unsigned round = 0; round < 6; round++) begin
     int unsigned errors;
     errors = fw_xfer_errors;
-    if (round % 2 == 0) mbox_identify(1, 0, key, .ring(0));
-    else mbox_dsm(1, 1, 128, key, list, .ring(0));
-    err_window(last_data_pages[last_data_pages.size()-1] + host_rng.range(0, 255) * 16, 16, 1);
-    if (round % 2 == 0) ring_sq(0);
-    else ring_sq(1);
+    if (round % 2 == 0) mbox_identify(1, 0, key, .err_line(1));
+    else mbox_dsm(1, 1, 128, key, list, .err_line(1));
     wait_cmd(key);
-    if (fw_xfer_errors == errors) $display("tb: round %0d moved no byte of the failing line", round);
+    mbox_expect_status(key, StFwDataXfer, $sformatf("round %0d with an error line", round));
+    if (fw_xfer_errors == errors) tb_fail($sformatf("round %0d: no transfer reported ERROR", round));
   end
   wait_idle();
 endtask
