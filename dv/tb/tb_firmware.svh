@@ -135,7 +135,7 @@ endfunction
 
 // TRANSFERS
 // Requests of at most fw_chunk bytes, in order, stopping at the first error.
-task automatic fw_xfer(fw_cmd_t command, int unsigned offset, int unsigned len,
+task automatic fw_request(fw_cmd_t command, int unsigned offset, int unsigned len,
                        int unsigned buflen, bit to_host, output bit ok);
   int unsigned status;
   int unsigned polls;
@@ -163,7 +163,7 @@ task automatic fw_to_host(fw_cmd_t command, bit [7:0] bytes[], output bit ok);
     count = (bytes.size() - start < fw_chunk) ? bytes.size() - start : fw_chunk;
     for (int unsigned i = 0; i < count; i += 4)
       fw_write(MbData + i, {bytes[start+i+3], bytes[start+i+2], bytes[start+i+1], bytes[start+i]});
-    fw_xfer(command, start, count, bytes.size(), 1, ok);
+    fw_request(command, start, count, bytes.size(), 1, ok);
   end
 endtask
 
@@ -173,7 +173,7 @@ task automatic fw_from_host(fw_cmd_t command, int unsigned len, output bit ok);
   for (int unsigned start = 0; start < len && ok; start += fw_chunk) begin
     int unsigned count;
     count = (len - start < fw_chunk) ? len - start : fw_chunk;
-    fw_xfer(command, start, count, len, 0, ok);
+    fw_request(command, start, count, len, 0, ok);
     if (!ok) break;
     for (int unsigned i = 0; i < count; i += 4) begin
       int unsigned data;

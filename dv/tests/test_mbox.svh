@@ -715,7 +715,7 @@ task automatic mbox_stale_attempts(string when);
   fw_lock();
   fw_write(MbIrqStatus, IrqDrop);
   foreach (fw_stale[i]) begin
-    fw_xfer(fw_stale[i], 0, 64, 4096, (fw_stale[i].sqid == 0), ok);
+    fw_request(fw_stale[i], 0, 64, 4096, (fw_stale[i].sqid == 0), ok);
     if (ok) tb_fail($sformatf("a stale transfer for tag %0d was accepted %s", fw_stale[i].tag, when));
   end
   fw_read(MbIrqStatus, status);

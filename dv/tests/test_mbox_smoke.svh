@@ -164,6 +164,8 @@ task automatic test_mbox_xfer();
   int unsigned     cases   [][2] = '{'{5000, 4096}, '{0, 100}, '{3832, 8}, '{9996, 4}};
 
   bring_up();
+  fw_lock();
+  fw_write('h00C, 0);
   buflen = 10000;
   build_prp(buflen, 'h104, 0, xfer_prp1, prp2);
   xfer_pages = last_data_pages;
