@@ -41,6 +41,8 @@ don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
    * - ``dv/model/pln_model_err_dpi.svh``
      - the DPI-C import lines of the error part, included by
        ``pln_model_dpi.svh``
+   * - ``dv/model/pln_model_fw.c``
+     - the firmware model's answers to forwarded commands
    * - ``dv/model/pln_model_selftest.c``
      - stand-alone self-test
 
@@ -110,6 +112,9 @@ Functions
        ``pm_err_log_unmatch``, ``pm_err_log_text``
      - expected ERROR_COUNT, check of one ERROR_LOG entry, start of a new
        reading, text of the last mismatch
+   * - ``pm_fw_config(chunk, sgls)``
+     - largest transfer request of the firmware model in bytes, and the SGLS
+       value it reports and accepts
 
 The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
 [12:11], SCT [10:8], SC [7:0]). ``pm_submit`` returns -1 for a command that
@@ -130,8 +135,12 @@ armed Abort, and firmware commands when the ``mbox`` switch is set).
      - MDTS counts extended metadata as well, as in the NVMe Base
        Specification
    * - ``mbox``
-     - firmware commands complete with Invalid Command Opcode
+     - firmware commands are answered from the firmware tables
      - firmware commands get no completion from the model
+   * - ``fw_reject``
+     - firmware commands are answered from the firmware tables
+     - firmware commands complete with Invalid Command Opcode, for a test
+       that plays firmware itself
 
 Commands
 --------
@@ -139,7 +148,7 @@ Commands
 Admin commands follow the check order of doc/interface.rst. Create I/O CQ and
 SQ record the queue, Delete I/O SQ and CQ remove it. Set and Get Features
 handle FID 01h, 07h, 08h and 09h with SEL 000b, and everything else goes to
-the firmware, which today means Invalid Command Opcode. Abort and
+the firmware (see `Firmware commands`_). Abort and
 Asynchronous Event Request follow the next section.
 
 I/O commands are checked in the order of doc/interface.rst: FUSE, NSID,
@@ -268,6 +277,54 @@ both outcomes where it does.
 The testbench tells the model of an event or unmask just before it writes
 the register, so a request that the controller completes at once is already
 expected when its CQE lands.
+Firmware commands
+-----------------
+
+Commands that the hardware forwards get the answer that the testbench's
+firmware model (``dv/tb/tb_firmware.svh``) gives. Both are written from the
+same tables, one in C and one in SystemVerilog, and neither reads anything
+from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Answer
+   * - Identify CNS 01h
+     - controller data with MDTS 5, ACL 3, AERL 3, ELPE 15, SQES 66h, CQES
+       44h, NN ``NumNs``, ONCS 000Dh, VER 1.3 and the configured SGLS
+   * - Identify CNS 00h
+     - NSZE, NCAP and NUSE, FLBAS, MC, DPC, DPS and LBA format 0 of the
+       namespace, all zero for an inactive one, Invalid Namespace or Format
+       for NSID 0 or above ``NumNs``
+   * - Identify CNS 02h
+     - active NSIDs above the command's NSID, Invalid Namespace or Format for
+       FFFF_FFFEh and FFFF_FFFFh
+   * - Identify, other CNS
+     - Invalid Field in Command
+   * - Get Log Page, LID 01h
+     - NUMD dwords from LPO of the 16 error log entries, zeros past them
+   * - Get Log Page, other LID
+     - Invalid Log Page (1h/09h)
+   * - Set and Get Features not served by hardware
+     - Invalid Field in Command
+   * - Dataset Management
+     - Invalid Namespace or Format for an inactive NSID, Invalid Field for an
+       SGL while SGLS is 0, LBA Out of Range when a range runs past NSZE,
+       otherwise success
+   * - every other opcode
+     - Invalid Command Opcode
+
+Data moves in requests of ``chunk`` bytes from the start of the buffer, and
+the firmware stops at the first request that reports an error and completes
+with Data Transfer Error. The model therefore writes the requests before a
+failing one, marks the failing one as don't care and leaves the rest as it
+was. An error window in the beat below a run makes Data Transfer Error the
+alternative status and marks that request and every later one as don't care.
+The bytes of the error log come from the error unit, so the model marks them
+as don't care and the test compares them with what firmware read from
+ERROR_LOG. ``pm_map_buffer`` in ``pln_model_io.c`` gives the firmware model
+the same PRP and SGL walk as the I/O commands.
 
 Not covered
 -----------
@@ -279,6 +336,11 @@ Not covered
   and reports each CQ's vector and IEN.
 - The firmware mailbox. Where an Abort's target is at a given moment, and
   Delete I/O SQ of an armed Abort's SQ.
+- The mailbox registers, the reset handshake and the epoch. The model
+  answers a forwarded command as if firmware always served it, and tests
+  that hold or drop forwarded commands take them out of the scoreboard.
+- Abort of a command in flight and Asynchronous Event Requests that
+  complete.
 - Controller registers, CSTS.CFS after fetch or CQE errors, and controller
   reset.
 

@@ -131,6 +131,10 @@ int pm_err_abort_command(const uint32_t *sqe, uint32_t *dw0);
 int pm_err_aer_command(const uint32_t *sqe, uint32_t *dw0);
 void pm_err_controller_reset(void);
 void pm_err_reset(void);
+/* FIRMWARE COMMANDS */
+int pm_fw_command(int admin, const uint32_t *sqe, uint32_t *dw0);
+int pm_fw_switch(const char *name, int value);
+int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr);
 
 /* PROTECTION INFORMATION */
 uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len);

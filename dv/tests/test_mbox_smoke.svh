@@ -55,6 +55,12 @@ task automatic test_mbox_fwd();
   create_pair(1, 32);
   media_fill(1, 0, 64);
 
+  // This test is the firmware, so the firmware model stays out of the way,
+  // and without the reset interrupt no acknowledgement is awaited.
+  fw_lock();
+  fw_write('h00C, 0);
+  pm_feature("fw_reject", 1);
+
   // FORWARDED AND HARDWARE COMMANDS MIXED
   foreach (fw_opcodes[i]) begin
     sqe_init(sqe, fw_opcodes[i], 1);
@@ -158,6 +164,8 @@ task automatic test_mbox_xfer();
   int unsigned     cases   [][2] = '{'{5000, 4096}, '{0, 100}, '{3832, 8}, '{9996, 4}};
 
   bring_up();
+  fw_lock();
+  fw_write('h00C, 0);
   buflen = 10000;
   build_prp(buflen, 'h104, 0, xfer_prp1, prp2);
   xfer_pages = last_data_pages;
