@@ -1215,7 +1215,9 @@ DECERR on any of its host reads or writes, or an SGL error, sets ERROR, and
 firmware chooses the command's status (normally Data Transfer Error, 0h/04h).
 Longer data is moved by several transfers, one at a time. Firmware must not
 access DATA while BUSY is 1, because the bytes of the region under transfer
-are undefined until it ends. Firmware must keep XFER_OFFSET + XFER_LEN
+are undefined until it ends. A transfer to the region writes whole 16-byte
+beats, so the region bytes from XFER_LEN up to the next multiple of 16 are
+undefined after it. Firmware must keep XFER_OFFSET + XFER_LEN
 within the buffer that the command's entry describes.
 
 The region is never cleared by either reset, and it reads undefined data
@@ -1228,15 +1230,18 @@ EPOCH is 0 after ``rst_n`` and counts up by one, modulo 256, each time
 CSTS.RDY rises after CC.EN goes from 0 to 1.
 
 When CC.EN is cleared while CSTS.RDY is 1, RESET_CAUSE.EN and
-IRQ_STATUS.RESET are set, and from then on completions and transfer starts
-are dropped. If IRQ_ENABLE.RESET is 1 at that moment, CSTS.RDY falls only
-after firmware writes RESET_ACK, besides the other steps of `Controller
-reset`_. With IRQ_ENABLE.RESET 0 no firmware is taken to be listening, and
-the reset does not wait for an acknowledgement. In both cases it waits until
-a transfer that is running has ended. A running transfer issues no new host request after the reset
-starts, and ends with ERROR set once its outstanding requests have their
-responses, so it writes neither the region nor host memory after CSTS.RDY
-falls.
+IRQ_STATUS.RESET are set, and completions and transfer starts are dropped.
+For the mailbox the reset starts two cycles after the CC write is taken on
+``s_bar``: a CPL_STATUS or XFER_CTRL write taken on ``s_fw`` in the same
+cycle as the CC write or in the cycle after is still accepted, and one taken
+later is dropped. If IRQ_ENABLE.RESET is 1 when the reset starts, CSTS.RDY
+falls only after firmware writes RESET_ACK, besides the other steps of
+`Controller reset`_. With IRQ_ENABLE.RESET 0 no firmware is taken to be
+listening, and the reset does not wait for an acknowledgement. A running transfer issues no new host request after the reset
+starts. The reset waits for its outstanding requests like for those of any
+command, so the transfer writes neither the region nor host memory after
+CSTS.RDY falls. BUSY falls with ERROR set when the reset clears the
+controller state.
 
 If firmware does not acknowledge within 65,536 cycles of the reset's start,
 the reset goes on and RESET_CAUSE.TIMEOUT is set. This is safe because the
