@@ -66,7 +66,8 @@ Units
    * - ``pln_intr``
      - MSI-X table and PBA, masking, coalescing, message port
    * - ``pln_mbox``
-     - firmware slave, namespace table, forwarded commands
+     - firmware slave, namespace table, forward queue, firmware completions,
+       transfer jobs, reset handshake
    * - ``pln_err``
      - Abort, Asynchronous Event Request, error log (not yet built)
 

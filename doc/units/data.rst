@@ -99,6 +99,15 @@ holds the bank. A write reads the row, merges the word and writes the row back
 and gives no ``mb_rvalid``. The window is not cleared by ``init_req`` or by
 reset, so firmware must write a word before it reads it.
 
+A mailbox transfer uses the region through the block writers and the reader.
+While ``mbx_active`` is high, host read beats of channel ``mbx_chan`` are
+written to the region at a cursor that starts at beat 0 on ``mbx_start`` and
+counts up, and the channel's own write cursor is left alone. A block read of
+that channel starts at the first region page and steps through the region
+pages in order without returning them to the free list. The region page of a
+beat is the beat index shifted into the low page bits, which works because
+the region starts at page 112, whose low four bits are zero.
+
 Block pipe
 ----------
 

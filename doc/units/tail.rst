@@ -4,8 +4,8 @@ Tail units: pln_cpl, pln_intr, pln_mbox
 These units end every command. pln_cpl turns completion requests into CQ
 entries in host memory, releases the context and raises a CQ event. pln_intr
 keeps the MSI-X table and PBA and writes the messages. pln_mbox is the
-firmware register slave, holds the namespace table and, for now, completes
-forwarded commands with Invalid Command Opcode.
+firmware register slave. It holds the namespace table, queues the commands
+that firmware owns and completes them on firmware's word.
 
 pln_cpl
 -------
@@ -178,54 +178,122 @@ timer", while this unit treats TIME 0 as no coalescing.
 pln_mbox
 --------
 
-The firmware slave is the same ``pln_axil_slave`` as BAR0 (see the front
-units), with the same rules. AW and W are taken in any order, one write and
-one read are in flight, every response is OKAY and the ready outputs are low
-during ``rst_n`` and in the first cycle after it. pln_mbox answers every
-request in its first cycle, so B follows one cycle after both AW and W are
-held, and RVALID comes two cycles after the AR handshake.
+pln_mbox serves the firmware port. Commands that decode forwards wait in a
+queue until firmware pops them, firmware completes them through the
+completion registers, and it moves their data with transfer jobs that
+pln_xfer runs on a DMA channel. The register map and every rule that
+firmware sees are in the interface specification (Firmware mailbox). This
+section covers how the unit is built.
 
 .. list-table::
    :header-rows: 1
 
-   * - Offset
-     - Register
-     - Access
-   * - 0x000
-     - MB_ID, 504C_4E01h
-     - read only
-   * - 0x004
-     - MB_CFG: NumIoq [7:0], NumNs [15:8], NumVec [23:16]
-     - read only
-   * - 0x100 + 0x10n
-     - namespace n (NSID n+1), NSZE [31:0]
-     - read, write
-   * - 0x104 + 0x10n
-     - namespace n, NSZE [63:32]
-     - read, write
-   * - 0x108 + 0x10n
-     - namespace n, FMT: ACTIVE [0], LBA4K [1], MS [14:8], EXT [16],
-       PIT [18:17], PIFIRST [19], other bits read 0
-     - read, write
+   * - Module
+     - File
+     - Role
+   * - ``pln_mbox``
+     - ``rtl/mbox/pln_mbox.sv``
+     - register slave, decode, read sequencer, interrupt, region window,
+       error unit access
+   * - ``pln_mbox_fwd``
+     - ``rtl/mbox/pln_mbox_fwd.sv``
+     - forward queue, head register, held set, completion records
+   * - ``pln_mbox_cpl``
+     - ``rtl/mbox/pln_mbox_cpl.sv``
+     - CPL_STATUS checks and the completion slice to ``cpl_if.mbx``
+   * - ``pln_mbox_xfer``
+     - ``rtl/mbox/pln_mbox_xfer.sv``
+     - transfer registers, start checks and the job to ``pln_xfer``
+   * - ``pln_mbox_rst``
+     - ``rtl/mbox/pln_mbox_rst.sv``
+     - enable epoch, reset cause and the acknowledgement wait
+   * - ``pln_mbox_ns``
+     - ``rtl/mbox/pln_mbox_ns.sv``
+     - namespace table
 
-Unlisted offsets read 0 and ignore writes, and so do namespaces at or above
-NumNs. Writes take WSTRB. A FMT write is merged with the byte enables first,
-and the merged value is ignored when MS is not 0 or 8 to 64 in steps of 4,
-or when PIT is not 0 and MS is below 8. The table resets to all zero
-(inactive) on ``rst_n`` only, and ``mbox_if.ns_fmt`` shows it directly, with
-the entries past NumNs inactive.
+Register slave
+~~~~~~~~~~~~~~
 
-Forwarded commands pass through a register slice to ``cpl_if.mbx`` and
-complete with Invalid Command Opcode, DW0 0. ``init_req`` empties the slice.
+The slave is the same ``pln_axil_slave`` as BAR0, with one write and one
+read in flight and every response OKAY. Plain registers answer in the first
+cycle. These accesses hold the slave's ready until they are done:
 
-The forwarded command queue, the SQE window, the completion registers, the
-data window, reset cause, enable epoch, AER injection and error log reads are
-not built. ``stage_if.mb_valid``, ``ctx_if.mrd_valid`` and ``fw_irq`` are
-held low.
+- a CPL_STATUS write, until the completion is in its slice or dropped, and
+  while a transfer is busy;
+- a FWD_POP write, while the next head is being read from the ring;
+- an AER_EVENT write, until ``err_if.fw_ev_ready``;
+- a DATA write, until the staging window takes it;
+- reads of FWD_SQE, DATA and ERROR_LOG, which go through a three-state read
+  sequencer. It issues one request (``ctx_if.mrd``, ``stage_if.mb`` or
+  ``err_if.fw_log_rd``), keeps the returned word and then answers;
+- a FWD_HEAD read, while the head is being loaded.
 
-The bound checker (``pln_mbox_chk``) holds the forwarded completion stable
-until taken and checks that the unbuilt requests stay low. The bus rules are
-in ``pln_axil_slave_chk``.
+A read that was offered to the staging window keeps it until taken, so a
+DATA write that arrives meanwhile waits behind it.
+
+Forward queue
+~~~~~~~~~~~~~
+
+The queue is a ring of ``NumIoCtx`` + ``NumAdmCtx`` entries of SQ identifier
+and context in a ``pln_ram_1r1w``. A context is in the queue at most once, so
+the ring never overflows, ``fwd_ready`` is high except in the cycle of
+``init_req``, and decode never waits on it. The head entry is read into a
+register once it was written in an earlier cycle, two cycles after a pop or
+after the first push into an empty queue.
+
+A second ``pln_ram_1r1w`` holds the SQ identifier and CID of each context,
+written at the push and read for the completion. The held set is one flop per
+context, set by a pop and cleared when a completion is accepted. ``init_req``
+clears it in one cycle, so no RAM sweep is needed after a reset.
+
+Completion
+~~~~~~~~~~
+
+A CPL_STATUS write is checked in one cycle: the tag is below the context
+count and in the held set, CPL_TAG.EPOCH equals EPOCH, ``run`` is high and
+``halt`` low, and no transfer is busy. A good write clears the held bit and
+reads the record. The next cycle registers the completion request, and it
+enters a ``pln_skid`` toward ``cpl_if.mbx``. A bad write is acknowledged at
+once and sets IRQ_STATUS.DROP. ``init_req`` empties the slice and returns
+the checker to its idle state, so a completion never outlives a controller
+reset.
+
+Transfers
+~~~~~~~~~
+
+An accepted XFER_CTRL write copies tag, offset, length and buffer length into
+job registers, so later register writes do not change a running job.
+``mbox_if.xjob`` stays valid until ``pln_xfer`` takes it. When ``halt`` rises
+before that, the job is withdrawn and ends with ERROR. A taken job ends with
+``mbox_if.xres_valid``, or, when a controller reset drained it, at
+``init_req`` with ERROR. The transfer side of ``pln_xfer`` and staging is
+described in the transfer engine and data path notes.
+
+Reset handshake
+~~~~~~~~~~~~~~~
+
+EPOCH counts ``ctrl_if.adm_load``. A falling ``run`` sets RESET_CAUSE.EN and,
+when IRQ_ENABLE.RESET is set, starts the acknowledgement wait, a counter of
+``AckWait`` cycles (65,536). ``fw_reset_ack`` is low from the edge where
+``run`` falls until RESET_ACK or the end of the count, and pln_ctrl holds its
+drain until then. A rising ``ctrl_if.shutdown`` sets RESET_CAUSE.SHN. The
+acknowledgement does not wait for a running transfer, because the drain
+already waits for ``xfer_idle`` and ``dma_idle``.
+
+Assertions
+~~~~~~~~~~
+
+``pln_mbox_chk`` keeps a queued, held and completion-sent set per tag and
+checks that a push brings a context in no set and below the context count,
+that the queue count matches the queued set, that a pop takes a queued head,
+that a completion is accepted only for a held context, that every request on
+``cpl_if.mbx`` is for a context whose completion was accepted and not yet
+sent, which gives exactly one completion per forwarded context, and that a
+transfer job is offered only for a held context while the controller runs.
+It also holds the completion, the job, the staging window, the entry read
+and the event injection stable until taken. The staging checker adds that a
+transfer writes only region pages and only after a transfer start since the
+last ``init_req``, and that region reads free no page.
 
 C header
 --------

@@ -244,6 +244,42 @@ its event.
      - the block of the failing request
      - kept; the transfer continues
 
+Mailbox transfers
+-----------------
+
+Firmware moves the data of a forwarded command with a mailbox job from
+``mbox_if.xjob`` (context, direction, skip, length, buffer length). The
+binder takes a waiting job ahead of the wait queue, reads the command's entry
+through ``ctx_if.xrd`` as for I/O, and loads a free channel with one block:
+
+- ``nblk`` 0, PRP stream bytes equal to the job length, no metadata,
+  ``PI_OP_NONE`` and no staging pages;
+- the PRP entry count from the buffer length in place of the block count;
+- ``ld_skip``, the byte offset in the buffer, which the walker passes over
+  page by page before its first segment (``start_skip``). The skipped pages
+  use list entries like any other, so a skip across a chained list page
+  needs no special case;
+- ``ld_mbox``, which marks the channel for the rest of the job.
+
+A mailbox channel requests no reservation. Its block counts as granted once
+its segments are queued, because the mailbox region has fixed pages. From the
+host (direction to the region) it issues its data reads as a write block
+would, staging writes them into the region from its first beat, and the
+channel is done when the block event arrives, with no pipe job. To the host,
+it needs no credit, sends one pipe job at once with ``mbox_beats`` set to the
+length in beats, and the write issue stage sends its segments. The pipe
+streams that many beats unchanged, and staging reads them from the region
+without freeing pages.
+
+``stage_if.mbx_active`` and ``stage_if.mbx_chan`` tell staging which channel
+is in the region, and ``stage_if.mbx_start`` returns its region cursor to
+beat 0 at the load. A mailbox channel ends toward ``mbox_if.xres`` (an error
+if its first failure is not success) instead of ``ctx_if.xev``. Only one job
+runs at a time, because pln_mbox offers the next one only after the end.
+
+Under ``halt`` a mailbox channel is quiet like any other, and ``init_req``
+clears it. Its outstanding requests are covered by ``dma_idle``.
+
 Controller reset
 ----------------
 
