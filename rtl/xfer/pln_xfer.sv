@@ -152,7 +152,7 @@ module pln_xfer
   always_comb begin
     mbox_chan = '0;
     for (int unsigned c = 0; c < NumChan; c++) begin
-      if (mbox[c]) mbox_chan = ChanW'(c);
+      if (busy[c] && mbox[c]) mbox_chan = ChanW'(c);
     end
   end
 
