@@ -28,8 +28,17 @@ module pln_xfer_mbox_chk
   a_one_job :
   assert property (disable iff (!rst_n) $countones(busy & mbox) <= 1);
 
+  // Staging sees the region channel one cycle late.
+  logic [NumChan-1:0] busy_q;
+  logic [NumChan-1:0] mbox_q;
+
+  always_ff @(posedge clk) begin
+    busy_q <= busy;
+    mbox_q <= mbox;
+  end
+
   a_region_chan :
-  assert property (disable iff (!rst_n) mbx_active |-> busy[mbx_chan] && mbox[mbx_chan]);
+  assert property (disable iff (!rst_n) mbx_active |-> busy_q[mbx_chan] && mbox_q[mbx_chan]);
 
   a_take_idle :
   assert property (disable iff (!rst_n) xjob_ready |-> !job_open && ((busy & mbox) == '0));

@@ -158,8 +158,19 @@ module pln_xfer
 
   assign mbox_if.xres_valid = (mbox_end != '0);
   assign mbox_if.xres_err = (xev_status[mbox_chan] != ST_SUCCESS);
-  assign stage_if.mbx_active = ((busy & mbox) != '0);
-  assign stage_if.mbx_chan = mbox_chan;
+  // The region channel is registered, which keeps the channel encoder off
+  // staging's cursor path. Its first host beat comes many cycles after the
+  // load, and the next job binds long after the release.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      stage_if.mbx_active <= 1'b0;
+      stage_if.mbx_chan   <= '0;
+    end else begin
+      stage_if.mbx_active <= ((busy & mbox) != '0);
+      stage_if.mbx_chan   <= mbox_chan;
+    end
+  end
+
   assign stage_if.mbx_start = ld_mbox && (load != '0);
   assign xfer_if.chan_ctx  = ctx;
 
