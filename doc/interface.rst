@@ -579,7 +579,7 @@ the first that fails gives the status:
      - Invalid Field in Command (0h/02h)
    * - NSID is not 1 to ``NumNs``, or the namespace is not active
      - Invalid Namespace or Format (0h/0Bh)
-   * - PSDT is not 00b (not Write Zeroes)
+   * - PSDT is 11b (not Write Zeroes)
      - Invalid Field in Command (0h/02h)
    * - PRP1 is not dword aligned, PSDT 00b (not Write Zeroes)
      - PRP Offset Invalid (0h/13h)
@@ -598,10 +598,10 @@ the first that fails gives the status:
 Flush needs a valid and active NSID, and NSID FFFF_FFFFh is Invalid Namespace
 or Format. Every failed check completes the command at once with DNR set.
 
-FUSE is not checked on Flush. SGL transfers (PSDT 01b and 10b) are not yet
-built and complete with Invalid Field in Command, as does PSDT 11b. For a
-namespace without protection information the descriptor carries PRACT and
-PRCHK as 0.
+FUSE is not checked on Flush. Write Zeroes ignores PSDT. SGL descriptors are
+not checked at decode. Their errors are found while the data moves, as `SGL
+rules`_ describes. For a namespace without protection information the
+descriptor carries PRACT and PRCHK as 0.
 
 Features
 ~~~~~~~~
@@ -684,7 +684,7 @@ PRP rules
   entry must be page aligned, and its low 12 bits are ignored. PRP2 used as a
   list pointer, and a list entry that points to the next list page, may have a
   qword offset into their page, and their low 3 bits are ignored.
-- MPTR must be dword aligned; its low 2 bits are ignored.
+- With PSDT 00b, MPTR must be dword aligned and its low 2 bits are ignored.
 - PRP2 is unused when the transfer fits in the first page, is the second page
   when it fits in two, and otherwise points to a PRP list. A list entry whose
   position is the last of a list page (offset 4,088) points to the next list
@@ -697,13 +697,121 @@ PRP rules
 - An error response to a list read fails the first block that needs an entry
   from that read. Blocks before it complete normally.
 
+SGL rules
+~~~~~~~~~
+
+PSDT 01b and 10b describe the data buffer with an SGL, as the NVM Express
+Base Specification defines it (section Scatter Gather List). Firmware reports
+SGLS 000F_0001h in Identify Controller:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SGLS bits
+     - Value
+     - Meaning
+   * - 1:0
+     - 01b
+     - SGLs supported, data blocks of any byte address and length
+   * - 2
+     - 0
+     - no Keyed SGL Data Block
+   * - 16
+     - 1
+     - Bit Bucket descriptors
+   * - 17
+     - 1
+     - byte aligned contiguous metadata buffer (PSDT 01b)
+   * - 18
+     - 1
+     - an SGL longer than the transfer is allowed
+   * - 19
+     - 1
+     - MPTR holds one SGL descriptor (PSDT 10b)
+   * - 20
+     - 0
+     - no address used as an offset
+
+SGL1 (DW6 to DW9) is a Data Block, a Bit Bucket, a Segment or a Last Segment
+descriptor. A Segment or Last Segment descriptor points to a segment of
+descriptors in host memory, whose length is a nonzero multiple of 16 bytes.
+Segment addresses are qword aligned and their low 3 bits are ignored. A
+segment may lie anywhere in host memory and cross 4 KiB boundaries.
+
+- Only the last descriptor of a segment may be a Segment or Last Segment
+  descriptor. A segment that a Last Segment descriptor points to holds none.
+- Data blocks have any byte address and any byte length, and are used in
+  order. A data block may hold part of a logical block, several logical
+  blocks, or pieces of both. A length of 0 describes no bytes and is skipped.
+- The transfer length is (NLB + 1) times the host bytes per block, as for
+  PRP. Bytes that the SGL describes beyond it are not used.
+- A Bit Bucket is allowed in a Read only. Its bytes are read from staging and
+  pass the protection checks like any other, and are not written to host
+  memory.
+- With a separate metadata buffer and PSDT 01b, MPTR is the byte address of
+  one contiguous buffer, and the metadata of block i is at MPTR + i x ms.
+- With PSDT 10b, MPTR is the qword aligned address of one 16-byte descriptor
+  (low 3 bits ignored), which must be a Data Block of at least (NLB + 1) x
+  ms bytes. Its address then takes the place of MPTR.
+- MPTR is not used, and the descriptor is not read, when the host holds no
+  separate metadata (extended LBAs, MS 0, or PRACT 1 with 8-byte metadata).
+
+SGL errors complete the command with DNR set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor or segment
+     - Status (SCT/SC)
+   * - Keyed Data Block (4h), Transport Data Block (5h), a reserved type,
+       vendor specific (Fh), or any nonzero subtype
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - Bit Bucket in a Write or Compare
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - MPTR descriptor (PSDT 10b) that is not a Data Block
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - Segment or Last Segment descriptor that is not the last of its
+       segment, or that lies in a last segment
+     - SGL Segment Descriptor Invalid (0h/0Dh)
+   * - Segment length of 0 or not a multiple of 16
+     - SGL Segment Descriptor Invalid (0h/0Dh)
+   * - The SGL ends before the transfer length (last descriptor of a last
+       segment, or SGL1 a Data Block or Bit Bucket)
+     - Data SGL Length Invalid (0h/0Fh)
+   * - MPTR descriptor (PSDT 10b) shorter than (NLB + 1) x ms
+     - Metadata SGL Length Invalid (0h/10h)
+   * - Error response to a segment or MPTR descriptor read
+     - Data Transfer Error (0h/04h)
+
+The controller walks the SGL as the data moves, so an error is found only
+when a block needs the descriptor. The failing block is the first one that
+needs a byte from the bad descriptor, from beyond it, or from the descriptors
+of a failed read. Descriptors that the transfer does not reach are never
+checked. A failure of the MPTR descriptor fails block 0. Within one block the
+data bytes are walked before the metadata, so a data SGL error of block 0 is
+reported ahead of a metadata error. The failing block is handled like one
+whose PRP list read failed: a Write or Compare sends the blocks before it,
+sends it with ``be_wr_err`` and nothing after it, and a Read cancels its
+backend descriptor while the blocks already granted are still delivered to
+the host.
+
+Descriptors are read ahead of use, in 16-byte aligned reads of at most 64
+bytes that do not cross a 4 KiB boundary. A read never starts before the
+segment rounded down to 16 bytes or ends after the segment rounded up to 16
+bytes, so it covers at most 8 bytes beyond each end of the segment. The
+controller may read every descriptor of a segment that it reaches and may
+follow the Segment or Last Segment descriptor at its end, even when the
+transfer ends earlier. Such reads do not change the status, even when they
+fail. The MPTR descriptor is read as the 16-byte aligned beats that hold it.
+
 Block formats
 ~~~~~~~~~~~~~
 
 A namespace has 512 or 4,096 data bytes per block and 0 or 8 to 64 metadata
 bytes (a multiple of 4). With extended LBAs the metadata of each block follows
-its data in the PRP stream. With a separate buffer the metadata of block i is
-at MPTR + i x ms, in one contiguous buffer that must be dword aligned. The media
+its data in the data buffer. With a separate buffer the metadata of block i is
+at MPTR + i x ms, in one contiguous buffer (dword aligned with PSDT 00b, see
+`SGL rules`_ for PSDT 01b and 10b). The media
 format of a block is its data followed by its metadata.
 
 End-to-end protection
@@ -789,7 +897,8 @@ Status precedence
 ~~~~~~~~~~~~~~~~~
 
 A command returns one status. The first failing block in LBA order decides.
-Within one block the order is Data Transfer Error, then the media error
+Within one block the order is Data Transfer Error or an SGL error (see `SGL
+rules`_), then the media error
 (Unrecovered Read Error, Write Fault, Compare Failure), then the Guard,
 Application Tag and Reference Tag Check Errors (2h/82h, 2h/83h, 2h/84h). A
 Write or Compare block that fails its check on the way to the media is not
@@ -803,9 +912,10 @@ Host memory use
 
 - AXI IDs are {class [10:9], index [8:0]}. Class 0 is command data with the
   context as index, class 1 is an SQ fetch with the SQ identifier, class 2 a
-  PRP list read with the DMA channel, class 3 a CQE write with the CQ
-  identifier. The bridge must keep the order of responses of one ID, and may
-  return read beats of different IDs interleaved beat by beat.
+  PRP list, SGL segment or MPTR descriptor read with the DMA channel, class 3
+  a CQE write with the CQ identifier. The bridge must keep the order of
+  responses of one ID, and may return read beats of different IDs interleaved
+  beat by beat.
 - AxSIZE is 4 (16 bytes) and AxBURST is INCR. No burst crosses a 4 KiB
   boundary. A read is at most min(MRRS, 256 bytes) and a write at most MPS.
   At most 32 reads are outstanding.
@@ -813,11 +923,12 @@ Host memory use
 - Ordering is by responses. A CQE is written only after every data write of
   its command has its B response. An MSI-X message is sent only after the B
   response of the last CQE it covers.
-- An SLVERR or DECERR on a data read, a data write or a PRP list read
-  completes the command with Data Transfer Error (0h/04h). On a read command
-  whose PRP list read fails, blocks that were already granted are still
-  delivered to the host, and the backend command is cancelled. On an SQ fetch
-  or a CQE write it sets CSTS.CFS.
+- An SLVERR or DECERR on a data read, a data write, a PRP list read or an
+  SGL descriptor read that a block needs completes the command with Data
+  Transfer Error (0h/04h). On a read command whose list or descriptor read
+  fails, blocks that were already granted are still delivered to the host,
+  and the backend command is cancelled. On an SQ fetch or a CQE write it sets
+  CSTS.CFS.
 
 Completions
 -----------
