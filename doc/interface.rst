@@ -919,7 +919,10 @@ Host memory use
 - AxSIZE is 4 (16 bytes) and AxBURST is INCR. No burst crosses a 4 KiB
   boundary. A read is at most min(MRRS, 256 bytes) and a write at most MPS.
   At most 32 reads are outstanding.
-- Writes carry WSTRB for partial first and last beats.
+- AxADDR is the address of the first byte of the burst, so a burst of an SGL
+  data block may start at any byte. Reads return whole beats and the bytes
+  outside the request are dropped. Writes carry WSTRB for partial first and
+  last beats.
 - Ordering is by responses. A CQE is written only after every data write of
   its command has its B response. An MSI-X message is sent only after the B
   response of the last CQE it covers.
