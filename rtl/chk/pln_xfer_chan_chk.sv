@@ -10,6 +10,7 @@ module pln_xfer_chan_chk
     input logic               busy,
     input logic               write,
     input logic    [CntW-1:0] seg_cnt,
+    input logic    [CntW-1:0] open_cnt,
     input logic    [CntW-1:0] rsv_cnt,
     input logic    [CntW-1:0] cred_cnt,
     input logic    [CntW-1:0] stg_cnt,
@@ -22,7 +23,10 @@ module pln_xfer_chan_chk
     input pi_job_t            job,
     input logic               res_valid,
     input logic               rsv_grant,
-    input logic               rsv_pend
+    input logic               rsv_pend,
+    input logic               list_failed,
+    input logic               fail_partial,
+    input logic    [CntW-1:0] fail_blk
 );
 
   // MODEL
@@ -43,7 +47,9 @@ module pln_xfer_chan_chk
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || init); a_rsv_after_seg :
-  assert property (busy |-> rsv_cnt <= seg_cnt);
+  assert property (busy |-> rsv_cnt <= open_cnt);
+  a_open_ahead_one :
+  assert property (busy |-> (open_cnt == seg_cnt) || (open_cnt == seg_cnt + 1'b1));
   a_seg_bound :
   assert property (busy |-> seg_cnt <= total);
   a_stage_after_rsv :
@@ -65,28 +71,33 @@ module pln_xfer_chan_chk
   a_err_blk_flagged :
   assert property (job_take && err_seen && (job_cnt == err_blk) |-> job.flag && !job.nodata);
   a_flag_after_err :
-  assert property (job_take && job.flag && !job.nodata |-> err_seen && (job_cnt == err_blk));
+  assert property (job_take && job.flag && !job.nodata |-> (err_seen && (job_cnt == err_blk)) ||
+                   (list_failed && fail_partial && (job_cnt == fail_blk)));
 
 endmodule
 
 bind pln_xfer_chan pln_xfer_chan_chk u_pln_xfer_chan_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .init     (init),
-    .busy     (busy),
-    .write    (write),
-    .seg_cnt  (seg_cnt),
-    .rsv_cnt  (rsv_cnt),
-    .cred_cnt (cred_cnt),
-    .stg_cnt  (stg_cnt),
-    .job_cnt  (job_cnt),
-    .res_cnt  (res_cnt),
-    .total    (total),
-    .stg_blk  (stg_blk),
-    .stg_err  (stg_err),
-    .job_take (job_take),
-    .job      (job),
-    .res_valid(res_valid),
-    .rsv_grant(rsv_grant),
-    .rsv_pend (rsv_pend)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init        (init),
+    .busy        (busy),
+    .write       (write),
+    .seg_cnt     (seg_cnt),
+    .open_cnt    (open_cnt),
+    .rsv_cnt     (rsv_cnt),
+    .cred_cnt    (cred_cnt),
+    .stg_cnt     (stg_cnt),
+    .job_cnt     (job_cnt),
+    .res_cnt     (res_cnt),
+    .total       (total),
+    .stg_blk     (stg_blk),
+    .stg_err     (stg_err),
+    .job_take    (job_take),
+    .job         (job),
+    .res_valid   (res_valid),
+    .rsv_grant   (rsv_grant),
+    .rsv_pend    (rsv_pend),
+    .list_failed (list_failed),
+    .fail_partial(fail_partial),
+    .fail_blk    (fail_blk)
 );

@@ -94,17 +94,17 @@ module pln_xfer_chk
   assert property (xev_valid && !xev_ready |=> xev_valid && $stable(xev));
 
   // REQUEST FORMAT
+  // Data requests are byte granular, because SGL data blocks are.
   a_xrd_data_shape :
-  assert property (xrd_valid && !xrd_list |-> (xrd_addr[1:0] == 2'b00) &&
-                   (xrd_bytes[1:0] == 2'b00) && (xrd_bytes != '0) &&
+  assert property (xrd_valid && !xrd_list |-> (xrd_bytes != '0) &&
                    ({1'b0, xrd_addr[11:0]} + xrd_bytes <= LenW'(4096)));
   a_xrd_list_shape :
   assert property (xrd_valid && xrd_list |-> (xrd_addr[3:0] == 4'h0) && (xrd_bytes[3:0] == 4'h0) &&
                    (xrd_bytes != '0) && (xrd_bytes <= LenW'(64)) &&
                    ({1'b0, xrd_addr[11:0]} + xrd_bytes <= LenW'(4096)) && !xrd_blk_last);
   a_xwr_shape :
-  assert property (xwr_valid |-> (xwr_addr[1:0] == 2'b00) && (xwr_bytes[1:0] == 2'b00) &&
-                   (xwr_bytes != '0) && ({1'b0, xwr_addr[11:0]} + xwr_bytes <= LenW'(4096)));
+  assert property (xwr_valid |-> (xwr_bytes != '0) &&
+                   ({1'b0, xwr_addr[11:0]} + xwr_bytes <= LenW'(4096)));
   a_rsv_pages :
   assert property (rsv_valid |-> (rsv_pages != '0) && (rsv_pages <= BlkPagesW'(17)));
 

@@ -51,7 +51,10 @@ module pln_ctx_state
 
   // Lower rank wins when two errors name the same block.
   function automatic logic [2:0] status_rank(input logic [2:0] sct, input logic [7:0] sc);
-    if (sct == SCT_GENERIC && sc == ST_DATA_XFER_ERROR.sc) return 3'd0;
+    if (sct == SCT_GENERIC && (sc == ST_DATA_XFER_ERROR.sc || sc == ST_SGL_SEG_INVALID.sc ||
+        sc == ST_SGL_DATA_LEN_INVALID.sc || sc == ST_SGL_META_LEN_INVALID.sc ||
+        sc == ST_SGL_TYPE_INVALID.sc))
+      return 3'd0;
     if (sct == SCT_MEDIA) begin
       case (sc)
         ST_WRITE_FAULT.sc, ST_UNRECOVERED_READ.sc, ST_COMPARE_FAILURE.sc: return 3'd1;

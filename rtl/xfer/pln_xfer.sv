@@ -37,6 +37,7 @@ module pln_xfer
   logic     [    AddrW-1:0]                ld_prp1;
   logic     [    AddrW-1:0]                ld_prp2;
   logic     [    AddrW-1:0]                ld_mptr;
+  logic     [          1:0]                ld_psdt;
   logic     [     EntW-1:0]                ld_entries;
   logic     [     LenW-1:0]                ld_prp_bytes;
   logic     [          6:0]                ld_meta_bytes;
@@ -59,6 +60,7 @@ module pln_xfer
   logic     [  NumChan-1:0]                list_quiet;
   logic     [  NumChan-1:0]                list_stop;
   logic     [  NumChan-1:0]                list_fail;
+  status_t  [  NumChan-1:0]                list_status;
   logic     [  NumChan-1:0]                ring_rd_req;
   logic     [  NumChan-1:0]                ring_rd_gnt;
   logic     [  NumChan-1:0][     RowW-1:0] ring_rd_row;
@@ -66,6 +68,7 @@ module pln_xfer
   logic     [  NumChan-1:0][     RowW-1:0] ring_wr_row;
   logic     [  NumChan-1:0][          1:0] ring_wr_qw;
   logic     [    DataW-1:0]                ring_rd_data;
+  logic     [    DataW-1:0]                ring_rd_q;
   logic     [  NumChan-1:0]                emit_valid;
   logic     [  NumChan-1:0]                emit_ready;
   logic     [  NumChan-1:0][     SegW-1:0] emit_data;
@@ -78,6 +81,40 @@ module pln_xfer
   logic     [  NumChan-1:0][     LenW-1:0] seg_bytes;
   logic     [  NumChan-1:0]                seg_last;
   logic     [  NumChan-1:0]                seg_blk;
+  logic     [  NumChan-1:0]                seg_open;
+  logic     [  NumChan-1:0]                list_partial;
+
+  // WALKER SELECT
+  logic     [  NumChan-1:0]                sgl;  // the channel walks an SGL
+  logic     [  NumChan-1:0]                prp_lrd_req;
+  logic     [  NumChan-1:0][    AddrW-1:0] prp_lrd_addr;
+  logic     [  NumChan-1:0][     LenW-1:0] prp_lrd_bytes;
+  logic     [  NumChan-1:0]                prp_quiet;
+  logic     [  NumChan-1:0]                prp_fail;
+  logic     [  NumChan-1:0]                prp_ring_rd_req;
+  logic     [  NumChan-1:0][     RowW-1:0] prp_ring_rd_row;
+  logic     [  NumChan-1:0]                prp_ring_wr;
+  logic     [  NumChan-1:0][     RowW-1:0] prp_ring_wr_row;
+  logic     [  NumChan-1:0][          1:0] prp_ring_wr_qw;
+  logic     [  NumChan-1:0]                prp_seg_valid;
+  logic     [  NumChan-1:0][     SegW-1:0] prp_seg_data;
+  logic     [  NumChan-1:0]                prp_seg_blk;
+  logic     [  NumChan-1:0]                sgl_lrd_req;
+  logic     [  NumChan-1:0][    AddrW-1:0] sgl_lrd_addr;
+  logic     [  NumChan-1:0][     LenW-1:0] sgl_lrd_bytes;
+  logic     [  NumChan-1:0]                sgl_quiet;
+  logic     [  NumChan-1:0]                sgl_fail;
+  status_t  [  NumChan-1:0]                sgl_status;
+  logic     [  NumChan-1:0]                sgl_ring_rd_req;
+  logic     [  NumChan-1:0][     RowW-1:0] sgl_ring_rd_row;
+  logic     [  NumChan-1:0]                sgl_ring_wr;
+  logic     [  NumChan-1:0][     RowW-1:0] sgl_ring_wr_row;
+  logic     [  NumChan-1:0]                sgl_seg_valid;
+  logic     [  NumChan-1:0][     SegW-1:0] sgl_seg_data;
+  logic     [  NumChan-1:0]                sgl_seg_bucket;
+  logic     [  NumChan-1:0]                sgl_seg_blk;
+  logic     [  NumChan-1:0]                sgl_seg_open;
+  logic     [  NumChan-1:0]                sgl_partial;
 
   // BLOCK FLOW
   logic     [  NumChan-1:0]                rsv_req;
@@ -163,6 +200,7 @@ module pln_xfer
       .ld_prp1      (ld_prp1),
       .ld_prp2      (ld_prp2),
       .ld_mptr      (ld_mptr),
+      .ld_psdt      (ld_psdt),
       .ld_entries   (ld_entries),
       .ld_prp_bytes (ld_prp_bytes),
       .ld_meta_bytes(ld_meta_bytes),
@@ -174,13 +212,18 @@ module pln_xfer
     assign walker_clr[c]   = init || release_chan[c];
     assign release_chan[c] = xev_take[c];
 
+    always_ff @(posedge clk) begin
+      if (!rst_n || init) sgl[c] <= 1'b0;
+      else if (load[c]) sgl[c] <= (ld_psdt != 2'b00);
+    end
+
     pln_xfer_prp #(
         .RingRows(RingRows)
     ) u_prp (
         .clk         (clk),
         .rst_n       (rst_n),
         .clr         (walker_clr[c]),
-        .load        (load[c]),
+        .load        (load[c] && (ld_psdt == 2'b00)),
         .prp1        (ld_prp1),
         .prp2        (ld_prp2),
         .mptr        (ld_mptr),
@@ -189,81 +232,146 @@ module pln_xfer
         .meta_bytes  (ld_meta_bytes),
         .nblk        (ld_nblk),
         .stop        (list_stop[c]),
-        .lrd_req     (lrd_req[c]),
-        .lrd_take    (lrd_take[c]),
-        .lrd_addr    (lrd_addr[c]),
-        .lrd_bytes   (lrd_bytes[c]),
-        .lrsp_valid  (lrsp_valid[c]),
+        .lrd_req     (prp_lrd_req[c]),
+        .lrd_take    (lrd_take[c] && !sgl[c]),
+        .lrd_addr    (prp_lrd_addr[c]),
+        .lrd_bytes   (prp_lrd_bytes[c]),
+        .lrsp_valid  (lrsp_valid[c] && !sgl[c]),
         .lrsp_chain  (dma_if.lrsp_data[DataW-1:64]),
         .lrsp_err    (dma_if.lrsp_err),
-        .quiet       (list_quiet[c]),
-        .ring_rd_req (ring_rd_req[c]),
-        .ring_rd_gnt (ring_rd_gnt[c]),
-        .ring_rd_row (ring_rd_row[c]),
+        .quiet       (prp_quiet[c]),
+        .ring_rd_req (prp_ring_rd_req[c]),
+        .ring_rd_gnt (ring_rd_gnt[c] && !sgl[c]),
+        .ring_rd_row (prp_ring_rd_row[c]),
         .ring_rd_data(ring_rd_data),
-        .ring_wr     (ring_wr[c]),
-        .ring_wr_row (ring_wr_row[c]),
-        .ring_wr_qw  (ring_wr_qw[c]),
-        .seg_valid   (emit_valid[c]),
-        .seg_ready   (emit_ready[c]),
-        .seg_data    (emit_data[c]),
-        .seg_blk     (seg_blk[c]),
-        .list_fail   (list_fail[c])
+        .ring_wr     (prp_ring_wr[c]),
+        .ring_wr_row (prp_ring_wr_row[c]),
+        .ring_wr_qw  (prp_ring_wr_qw[c]),
+        .seg_valid   (prp_seg_valid[c]),
+        .seg_ready   (emit_ready[c] && !sgl[c]),
+        .seg_data    (prp_seg_data[c]),
+        .seg_blk     (prp_seg_blk[c]),
+        .list_fail   (prp_fail[c])
     );
+
+    pln_xfer_sgl #(
+        .RingRows(RingRows)
+    ) u_sgl (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clr         (walker_clr[c]),
+        .load        (load[c] && (ld_psdt != 2'b00)),
+        .sgl1        ({ld_prp2, ld_prp1}),
+        .mptr        (ld_mptr),
+        .meta_desc   (ld_psdt == 2'b10),
+        .write       (ld_write),
+        .start_skip  ('0),
+        .prp_bytes   (ld_prp_bytes),
+        .meta_bytes  (ld_meta_bytes),
+        .nblk        (ld_nblk),
+        .stop        (list_stop[c]),
+        .lrd_req     (sgl_lrd_req[c]),
+        .lrd_take    (lrd_take[c] && sgl[c]),
+        .lrd_addr    (sgl_lrd_addr[c]),
+        .lrd_bytes   (sgl_lrd_bytes[c]),
+        .lrsp_valid  (lrsp_valid[c] && sgl[c]),
+        .lrsp_data   (dma_if.lrsp_data),
+        .lrsp_err    (dma_if.lrsp_err),
+        .quiet       (sgl_quiet[c]),
+        .ring_rd_req (sgl_ring_rd_req[c]),
+        .ring_rd_gnt (ring_rd_gnt[c] && sgl[c]),
+        .ring_rd_row (sgl_ring_rd_row[c]),
+        .ring_rd_q   (ring_rd_q),
+        .ring_wr     (sgl_ring_wr[c]),
+        .ring_wr_row (sgl_ring_wr_row[c]),
+        .seg_valid   (sgl_seg_valid[c]),
+        .seg_ready   (emit_ready[c] && sgl[c]),
+        .seg_data    (sgl_seg_data[c]),
+        .seg_bucket  (sgl_seg_bucket[c]),
+        .seg_open    (sgl_seg_open[c]),
+        .seg_blk     (sgl_seg_blk[c]),
+        .list_fail   (sgl_fail[c]),
+        .fail_partial(sgl_partial[c]),
+        .fail_status (sgl_status[c])
+    );
+
+    // The walker that is not loaded stays cleared, so its outputs are low.
+    assign lrd_req[c]      = sgl[c] ? sgl_lrd_req[c] : prp_lrd_req[c];
+    assign lrd_addr[c]     = sgl[c] ? sgl_lrd_addr[c] : prp_lrd_addr[c];
+    assign lrd_bytes[c]    = sgl[c] ? sgl_lrd_bytes[c] : prp_lrd_bytes[c];
+    assign list_quiet[c]   = sgl[c] ? sgl_quiet[c] : prp_quiet[c];
+    assign list_fail[c]    = sgl[c] ? sgl_fail[c] : prp_fail[c];
+    assign list_status[c]  = sgl[c] ? sgl_status[c] : ST_DATA_XFER_ERROR;
+    assign ring_rd_req[c]  = sgl[c] ? sgl_ring_rd_req[c] : prp_ring_rd_req[c];
+    assign ring_rd_row[c]  = sgl[c] ? sgl_ring_rd_row[c] : prp_ring_rd_row[c];
+    assign ring_wr[c]      = sgl[c] ? sgl_ring_wr[c] : prp_ring_wr[c];
+    assign ring_wr_row[c]  = sgl[c] ? sgl_ring_wr_row[c] : prp_ring_wr_row[c];
+    assign ring_wr_qw[c]   = sgl[c] ? 2'b11 : prp_ring_wr_qw[c];
+    assign emit_valid[c]   = sgl[c] ? sgl_seg_valid[c] : prp_seg_valid[c];
+    assign emit_data[c]    = sgl[c] ? sgl_seg_data[c] : prp_seg_data[c];
+    assign seg_blk[c]      = sgl[c] ? sgl_seg_blk[c] : prp_seg_blk[c];
+
+    // A PRP block is reserved once all its segments are queued. An SGL block
+    // can need any number of segments, so it is reserved after its first one.
+    assign seg_open[c]     = sgl[c] ? sgl_seg_open[c] : prp_seg_blk[c];
+    assign list_partial[c] = sgl[c] && sgl_partial[c];
 
     pln_xfer_chan #(
         .Index(c)
     ) u_chan (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .init       (init),
-        .halt       (ctrl_if.halt),
-        .load       (load[c]),
-        .ld_ctx     (ld_ctx),
-        .ld_write   (ld_write),
-        .ld_nblk    (ld_nblk),
-        .ld_fmt     (ld_fmt),
-        .ld_op      (ld_op),
-        .ld_tags    (ld_tags),
-        .ld_pages   (ld_pages),
-        .busy       (busy[c]),
-        .ctx        (ctx[c]),
-        .write      (write[c]),
-        .pages      (pages[c]),
-        .seg_blk    (seg_blk[c]),
-        .list_fail  (list_fail[c]),
-        .list_quiet (list_quiet[c]),
-        .seg_left   (seg_held[c]),
-        .seg_flush  (seg_flush[c]),
-        .list_stop  (list_stop[c]),
-        .rsv_req    (rsv_req[c]),
-        .rsv_push   (rsv_push[c]),
-        .rsv_grant  (rsv_grant[c]),
-        .iss_ok     (iss_ok[c]),
-        .iss_seg    (iss_seg[c]),
-        .iss_last   (iss_last),
-        .credit_req (credit_req[c]),
-        .credit_take(credit_take[c]),
-        .stg_blk    (stg_blk[c]),
-        .stg_err    (stg_err[c]),
-        .job_req    (job_req[c]),
-        .job        (job[c]),
-        .job_take   (job_take[c]),
-        .res_valid  (res_valid[c]),
-        .res_blk    (pi_if.res.blk),
-        .res_dropped(pi_if.res.dropped),
-        .res_status (pi_if.res.status),
-        .xwr_issue  (xwr_issue[c]),
-        .xwr_last   (xwr_last),
-        .wdone_valid(wdone_valid[c]),
-        .wdone_last (wdone_last),
-        .wdone_err  (dma_if.wdone_err),
-        .cancel_req (cancel_req[c]),
-        .cancel_take(cancel_take[c]),
-        .xev_req    (xev_req[c]),
-        .xev_status (xev_status[c]),
-        .xev_blk    (xev_blk[c]),
-        .xev_take   (xev_take[c])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .init        (init),
+        .halt        (ctrl_if.halt),
+        .load        (load[c]),
+        .ld_ctx      (ld_ctx),
+        .ld_write    (ld_write),
+        .ld_nblk     (ld_nblk),
+        .ld_fmt      (ld_fmt),
+        .ld_op       (ld_op),
+        .ld_tags     (ld_tags),
+        .ld_pages    (ld_pages),
+        .busy        (busy[c]),
+        .ctx         (ctx[c]),
+        .write       (write[c]),
+        .pages       (pages[c]),
+        .seg_open    (seg_open[c]),
+        .seg_blk     (seg_blk[c]),
+        .list_fail   (list_fail[c]),
+        .list_partial(list_partial[c]),
+        .list_status (list_status[c]),
+        .list_quiet  (list_quiet[c]),
+        .seg_left    (seg_held[c]),
+        .seg_flush   (seg_flush[c]),
+        .list_stop   (list_stop[c]),
+        .rsv_req     (rsv_req[c]),
+        .rsv_push    (rsv_push[c]),
+        .rsv_grant   (rsv_grant[c]),
+        .iss_ok      (iss_ok[c]),
+        .iss_seg     (iss_seg[c]),
+        .iss_last    (iss_last),
+        .credit_req  (credit_req[c]),
+        .credit_take (credit_take[c]),
+        .stg_blk     (stg_blk[c]),
+        .stg_err     (stg_err[c]),
+        .job_req     (job_req[c]),
+        .job         (job[c]),
+        .job_take    (job_take[c]),
+        .res_valid   (res_valid[c]),
+        .res_blk     (pi_if.res.blk),
+        .res_dropped (pi_if.res.dropped),
+        .res_status  (pi_if.res.status),
+        .xwr_issue   (xwr_issue[c]),
+        .xwr_last    (xwr_last),
+        .wdone_valid (wdone_valid[c]),
+        .wdone_last  (wdone_last),
+        .wdone_err   (dma_if.wdone_err),
+        .cancel_req  (cancel_req[c]),
+        .cancel_take (cancel_take[c]),
+        .xev_req     (xev_req[c]),
+        .xev_status  (xev_status[c]),
+        .xev_blk     (xev_blk[c]),
+        .xev_take    (xev_take[c])
     );
   end
 
@@ -422,6 +530,12 @@ module pln_xfer
   assign ring_wr_en   = rst_n && (ring_wr != '0);
   assign ring_wr_addr = {dma_if.lrsp_chan, ring_wr_row[dma_if.lrsp_chan]};
   assign ring_wr_sel  = ring_wr_qw[dma_if.lrsp_chan];
+
+  // The SGL walkers take the ring data a cycle later from a register, because
+  // they decode whole descriptors from it.
+  always_ff @(posedge clk) begin
+    ring_rd_q <= ring_rd_data;
+  end
 
   pln_ram_1r1w #(
       .Depth(NumChan * RingRows),

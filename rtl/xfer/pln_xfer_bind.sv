@@ -36,6 +36,7 @@ module pln_xfer_bind
     output logic     [    AddrW-1:0] ld_prp1,
     output logic     [    AddrW-1:0] ld_prp2,
     output logic     [    AddrW-1:0] ld_mptr,
+    output logic     [          1:0] ld_psdt,
     output logic     [     EntW-1:0] ld_entries,
     output logic     [     LenW-1:0] ld_prp_bytes,
     output logic     [          6:0] ld_meta_bytes,
@@ -71,6 +72,7 @@ module pln_xfer_bind
   logic        [    AddrW-1:0] dptr1;
   logic        [    AddrW-1:0] dptr2;
   logic        [    AddrW-1:0] mptr;
+  logic        [          1:0] psdt;
   ns_fmt_t                     fmt;
 
   // DERIVED FIELDS
@@ -151,6 +153,7 @@ module pln_xfer_bind
       dptr1 <= '0;
       dptr2 <= '0;
       mptr  <= '0;
+      psdt  <= '0;
       fmt   <= '0;
     end else if (state == B_WAIT && xrd_rvalid) begin
       opc   <= xrd_sqe.opc;
@@ -161,6 +164,7 @@ module pln_xfer_bind
       dptr1 <= xrd_sqe.dptr1;
       dptr2 <= xrd_sqe.dptr2;
       mptr  <= xrd_sqe.mptr;
+      psdt  <= xrd_sqe.psdt;
       fmt   <= ns_fmt[xrd_sqe.nsid[NsW-1:0]-1'b1];
     end
   end
@@ -198,6 +202,7 @@ module pln_xfer_bind
       ld_prp1       <= '0;
       ld_prp2       <= '0;
       ld_mptr       <= '0;
+      ld_psdt       <= '0;
       ld_prp_bytes  <= '0;
       ld_meta_bytes <= '0;
       nblocks       <= '0;
@@ -216,6 +221,7 @@ module pln_xfer_bind
       ld_prp1       <= dptr1;
       ld_prp2       <= dptr2;
       ld_mptr       <= mptr;
+      ld_psdt       <= psdt;
       ld_prp_bytes  <= (fmt.ext || !host_meta) ? host_bytes : data_bytes;
       ld_meta_bytes <= (fmt.ext || !host_meta) ? 7'd0 : ms_host;
       nblocks       <= (BlkW + 1)'(nlb) + 1'b1;

@@ -27,10 +27,13 @@ module pln_xfer_chan
     output logic                     write,
     output logic     [BlkPagesW-1:0] pages,
     // WALKER
+    input  logic                     seg_open,      // a block may be reserved
     input  logic                     seg_blk,
     input  logic                     list_fail,
+    input  status_t                  list_status,   // with list_fail
+    input  logic                     list_partial,  // with list_fail: the block is completed
     input  logic                     list_quiet,
-    input  logic                     seg_left,     // the walker still holds segments
+    input  logic                     seg_left,      // the walker still holds segments
     output logic                     seg_flush,
     output logic                     list_stop,
     // RESERVATION
@@ -46,7 +49,7 @@ module pln_xfer_chan
     input  logic                     credit_take,
     // STAGING
     input  logic                     stg_blk,
-    input  logic                     stg_err,      // the block had a failed host read
+    input  logic                     stg_err,       // the block had a failed host read
     // JOBS
     output logic                     job_req,
     output pi_job_t                  job,
@@ -91,6 +94,7 @@ module pln_xfer_chan
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
+  logic    [  CntW-1:0] open_cnt;
   logic    [  CntW-1:0] rsv_cnt;
   logic    [  CntW-1:0] iss_cnt;
   logic    [  CntW-1:0] cred_cnt;
@@ -107,6 +111,7 @@ module pln_xfer_chan
   // ERRORS
   logic                 data_stop;
   logic                 list_failed;
+  logic                 fail_partial;  // the failing block is sent with its data, flagged
   logic    [  CntW-1:0] fail_blk;
   logic                 flag_valid;
   logic    [  CntW-1:0] flag_blk;
@@ -133,7 +138,7 @@ module pln_xfer_chan
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || !busy || halt;
 
-  assign rsv_req = busy && !halt && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
+  assign rsv_req = busy && !halt && !rsv_pend && !data_stop && (rsv_cnt < open_cnt) &&
       (inflight < ahead);
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
   assign credit_req = busy && !halt && !write && (cred_cnt != rsv_cnt);
@@ -142,40 +147,43 @@ module pln_xfer_chan
   // to the pipe as discard jobs, so staging frees their pages unread.
   assign in_stage = (stg_cnt > job_cnt);
   assign drain = write && data_stop && !partial && (job_cnt >= iss_cnt) && (job_cnt < rsv_cnt);
-  assign nodata_now = write && list_failed && !data_stop && !nodata_sent &&
+  assign nodata_now = write && list_failed && !fail_partial && !data_stop && !nodata_sent &&
       (job_cnt == fail_blk) && (rsv_cnt == fail_blk) && !rsv_pend;
   assign job_req = busy && !halt && (in_stage || drain || nodata_now);
 
   always_comb begin
-    job          = '0;
-    job.chan     = ChanW'(Index);
-    job.ctx      = ctx;
+    job = '0;
+    job.chan = ChanW'(Index);
+    job.ctx = ctx;
     job.to_media = write;
-    job.first    = (job_cnt == '0);
-    job.last     = (job_cnt == CntW'(nblk)) || nodata_now;
-    job.nodata   = nodata_now && !in_stage;
-    job.flag     = (nodata_now && !in_stage) || (write && flag_valid && (flag_blk == job_cnt));
-    job.discard  = drain;
-    job.blk      = job_cnt[BlkW-1:0];
-    job.lba4k    = lba4k;
-    job.ms       = ms;
-    job.pit      = pit;
+    job.first = (job_cnt == '0);
+    job.last = (job_cnt == CntW'(nblk)) || nodata_now;
+    job.nodata = nodata_now && !in_stage;
+    job.flag     = (nodata_now && !in_stage) || (write && flag_valid && (flag_blk == job_cnt)) ||
+        (write && fail_partial && (fail_blk == job_cnt));
+    job.discard = drain;
+    job.blk = job_cnt[BlkW-1:0];
+    job.lba4k = lba4k;
+    job.ms = ms;
+    job.pit = pit;
     job.pi_first = pi_first;
-    job.op       = op;
-    job.prchk    = prchk;
-    job.reftag   = reftag;
-    job.lbat     = lbat;
-    job.lbatm    = lbatm;
+    job.op = op;
+    job.prchk = prchk;
+    job.reftag = reftag;
+    job.lbat = lbat;
+    job.lbatm = lbatm;
   end
 
   // The backend drops credited blocks that it has not started when the cancel
   // arrives, so the cancel waits until every credited block is in staging.
-  assign cancel_req = busy && !halt && cancel_pend && !rsv_pend && (cred_cnt == rsv_cnt) &&
+  assign cancel_req = busy && !halt && cancel_pend && no_more_rsv && (cred_cnt == rsv_cnt) &&
       (stg_cnt == cred_cnt);
 
   // COMPLETION
-  assign jobs_target = (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
-  assign no_more_rsv = !rsv_pend && (data_stop || list_failed || (rsv_cnt == total));
+  assign jobs_target = (write && list_failed && !fail_partial && !data_stop) ? rsv_cnt + 1'b1 :
+      rsv_cnt;
+  assign no_more_rsv = !rsv_pend && (data_stop || (rsv_cnt == total) ||
+      (list_failed && (!fail_partial || (rsv_cnt > fail_blk))));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
       (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && list_quiet && !partial &&
@@ -234,6 +242,7 @@ module pln_xfer_chan
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
       seg_cnt     <= '0;
+      open_cnt    <= '0;
       rsv_cnt     <= '0;
       iss_cnt     <= '0;
       cred_cnt    <= '0;
@@ -250,6 +259,7 @@ module pln_xfer_chan
       done_q      <= 1'b0;
     end else begin
       if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
+      if (seg_open) open_cnt <= open_cnt + 1'b1;
       if (rsv_push) rsv_pend <= 1'b1;
       if (rsv_grant) begin
         rsv_pend <= 1'b0;
@@ -298,10 +308,17 @@ module pln_xfer_chan
   assign derr_now = stg_err && write && busy;
   assign list_now = list_fail && busy;
 
+  // SGL errors take the place of a data transfer error of their block.
+  function automatic logic xfer_class(input status_t status);
+    return (status == ST_DATA_XFER_ERROR) || (status == ST_SGL_SEG_INVALID) ||
+        (status == ST_SGL_DATA_LEN_INVALID) || (status == ST_SGL_META_LEN_INVALID) ||
+        (status == ST_SGL_TYPE_INVALID);
+  endfunction
+
   function automatic fail_t pick(input fail_t a, input fail_t b);
     logic b_first;
     b_first = !a.valid || (b.blk < a.blk) ||
-        ((b.blk == a.blk) && (b.status == ST_DATA_XFER_ERROR) && (a.status != ST_DATA_XFER_ERROR));
+        ((b.blk == a.blk) && xfer_class(b.status) && !xfer_class(a.status));
     return (b.valid && b_first) ? b : a;
   endfunction
 
@@ -319,7 +336,7 @@ module pln_xfer_chan
       f_pair_b <= pick(f_wdone, f_res);
       f_new <= pick(f_pair_a, f_pair_b);
       f_derr <= '{valid: derr_now, status: ST_DATA_XFER_ERROR, blk: stg_cnt[BlkW-1:0]};
-      f_list <= '{valid: list_now, status: ST_DATA_XFER_ERROR, blk: seg_cnt[BlkW-1:0]};
+      f_list <= '{valid: list_now, status: list_status, blk: seg_cnt[BlkW-1:0]};
       f_wdone <= '{
           valid: wdone_valid && wdone_err,
           status: ST_DATA_XFER_ERROR,
@@ -336,15 +353,16 @@ module pln_xfer_chan
 
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
-      err_valid   <= 1'b0;
-      err_status  <= ST_SUCCESS;
-      err_blk     <= '0;
-      data_stop   <= 1'b0;
-      list_failed <= 1'b0;
-      fail_blk    <= '0;
-      flag_valid  <= 1'b0;
-      flag_blk    <= '0;
-      cancel_pend <= 1'b0;
+      err_valid    <= 1'b0;
+      err_status   <= ST_SUCCESS;
+      err_blk      <= '0;
+      data_stop    <= 1'b0;
+      list_failed  <= 1'b0;
+      fail_partial <= 1'b0;
+      fail_blk     <= '0;
+      flag_valid   <= 1'b0;
+      flag_blk     <= '0;
+      cancel_pend  <= 1'b0;
     end else begin
       err_valid  <= f_next.valid;
       err_status <= f_next.status;
@@ -355,8 +373,9 @@ module pln_xfer_chan
         flag_blk   <= stg_cnt;
       end
       if (list_now) begin
-        list_failed <= 1'b1;
-        fail_blk    <= seg_cnt;
+        list_failed  <= 1'b1;
+        fail_partial <= list_partial;
+        fail_blk     <= seg_cnt;
         if (!write) cancel_pend <= 1'b1;
       end
       if (cancel_take) cancel_pend <= 1'b0;

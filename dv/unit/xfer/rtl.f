@@ -29,6 +29,7 @@ rtl/xfer/pln_xfer.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_prp.sv
+rtl/xfer/pln_xfer_sgl.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/chk/pln_fifo_chk.sv
 rtl/chk/pln_ram_1r1w_chk.sv
