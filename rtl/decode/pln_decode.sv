@@ -148,7 +148,7 @@ module pln_decode
   assign io_wz = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_WRITE_ZEROES);
   assign io_flush = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_FLUSH);
   assign fuse_fail = (s1_sqe.fuse != 2'b00);
-  assign psdt_fail = (s1_sqe.psdt != 2'b00);
+  assign psdt_fail = (s1_sqe.psdt == 2'b11);
   assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
 
   always_comb begin
@@ -248,7 +248,7 @@ module pln_decode
       if (!io_flush && fuse_fail) s1_cmd.status = ST_INVALID_FIELD;
       else if (!ns_ok) s1_cmd.status = ST_INVALID_NAMESPACE;
       else if (io_rw && psdt_fail) s1_cmd.status = ST_INVALID_FIELD;
-      else if (io_rw && prp_fail) s1_cmd.status = ST_PRP_OFFSET_INVALID;
+      else if (io_rw && (s1_sqe.psdt == 2'b00) && prp_fail) s1_cmd.status = ST_PRP_OFFSET_INVALID;
       else s1_cmd.early_fail = 1'b0;
       s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
           (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
