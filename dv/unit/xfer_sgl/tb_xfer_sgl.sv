@@ -1,0 +1,458 @@
+// Unit testbench of SGL walking in pln_xfer, on the models of the xfer testbench.
+module tb_xfer_sgl;
+  import pln_pkg::*;
+
+  localparam int unsigned NumIoCtx = 64;
+  localparam int unsigned ResLat = 12;
+  localparam int unsigned StagePages = 112;
+  localparam longint unsigned PageBase = 64'h0000_0002_0000_0000;
+
+  int unsigned ListLat = 40;
+  int unsigned DataLat = 60;
+  int unsigned BeLat = 50;
+  int unsigned WdoneLat = 30;
+
+  `include "tb_xfer_env.svh"
+
+  // DESCRIPTOR TYPES
+  localparam int TData = 0;
+  localparam int TBucket = 1;
+  localparam int TSegment = 2;
+  localparam int TLast = 3;
+  localparam int TKeyed = 4;
+
+  // EXPECTED RESULTS
+  status_t         want_status [NumIoCtx];
+  int unsigned     want_blk    [NumIoCtx];
+  bit              want_cancel [NumIoCtx];
+  int              want_flag   [NumIoCtx];
+  longint unsigned bad_beats   [$];
+
+  // NAMESPACES
+  initial begin
+    mbox_if.ns_fmt = '0;
+    mbox_if.ns_fmt[0] = ns_format(1'b0, 7'd0, 1'b0, 2'd0);
+    mbox_if.ns_fmt[1] = ns_format(1'b1, 7'd0, 1'b0, 2'd0);
+    mbox_if.ns_fmt[2] = ns_format(1'b0, 7'd8, 1'b0, 2'd1);
+    mbox_if.ns_fmt[3] = ns_format(1'b1, 7'd16, 1'b1, 2'd1);
+    mbox_if.ns_fmt[4] = ns_format(1'b0, 7'd16, 1'b0, 2'd0);
+  end
+
+  function automatic logic [127:0] desc(input int t, input longint unsigned addr,
+                                        input longint unsigned len, input int sub = 0);
+    return {t[3:0], sub[3:0], 24'h0, len[31:0], addr[63:0]};
+  endfunction
+
+  // Segments are placed at qword addresses in host memory.
+  function automatic void put_desc(input longint unsigned addr, input logic [127:0] d);
+    hmem[addr]     = d[63:0];
+    hmem[addr+8] = d[127:64];
+  endfunction
+
+  function automatic longint unsigned put_seg(input longint unsigned addr,
+                                              input logic [127:0] list[$]);
+    foreach (list[i]) put_desc(addr + 16 * i, list[i]);
+    return addr;
+  endfunction
+
+  function automatic bit beat_bad(input longint unsigned addr);
+    foreach (bad_beats[i]) if (bad_beats[i] == (addr & ~64'hF)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [127:0] read_desc(input longint unsigned addr, output bit err);
+    err = beat_bad(addr) || beat_bad(addr + 15);
+    return {
+      hmem.exists(addr + 8) ? hmem[addr+8] : 64'hDEAD_BEEF_DEAD_BEEF,
+      hmem.exists(addr) ? hmem[addr] : 64'hDEAD_BEEF_DEAD_BEEF
+    };
+  endfunction
+
+  // REFERENCE WALK
+  // A plain reading of the SGL rules: descriptors are taken one at a time as
+  // bytes are needed, and the first problem met fails the block being built.
+  longint unsigned w_seg_addr;
+  int unsigned     w_seg_left;
+  bit              w_sgl1;
+  bit              w_last_seg;
+  logic    [127:0] w_sgl1_desc;
+  longint unsigned w_addr;
+  longint unsigned w_rem;
+
+  function automatic status_t next_data(input bit write);
+    forever begin
+      logic [127:0] d;
+      bit err;
+      bit pos_last;
+      int t;
+      int sub;
+      longint unsigned len;
+      longint unsigned addr;
+      if (w_sgl1) begin
+        d = w_sgl1_desc;
+        err = 1'b0;
+        w_sgl1 = 1'b0;
+        pos_last = 1'b1;
+      end else if (w_seg_left == 0) begin
+        return ST_SGL_DATA_LEN_INVALID;
+      end else begin
+        d = read_desc(w_seg_addr, err);
+        w_seg_addr += 16;
+        w_seg_left--;
+        pos_last = (w_seg_left == 0);
+      end
+      t = d[127:124];
+      sub = d[123:120];
+      len = d[95:64];
+      addr = d[63:0];
+      if (err) return ST_DATA_XFER_ERROR;
+      if (sub != 0) return ST_SGL_TYPE_INVALID;
+      if (t == TData || (t == TBucket && !write)) begin
+        if (len != 0) begin
+          w_addr = addr;
+          w_rem  = len;
+          return ST_SUCCESS;
+        end
+      end else if (t == TSegment || t == TLast) begin
+        if (!pos_last || w_last_seg || len == 0 || (len % 16) != 0) return ST_SGL_SEG_INVALID;
+        w_seg_addr = addr & ~64'h7;
+        w_seg_left = len / 16;
+        w_last_seg = (t == TLast);
+      end else begin
+        return ST_SGL_TYPE_INVALID;
+      end
+    end
+  endfunction
+
+  // Build a command with SGL1 and its expected segments and result.
+  task automatic sgl_cmd(input int unsigned ctx, input bit write, input int unsigned ns,
+                         input int unsigned nblk, input logic [127:0] sgl1, input int psdt = 1,
+                         input longint unsigned mptr = 0);
+    sqe_t s;
+    ns_fmt_t f;
+    int unsigned data;
+    int unsigned ms_host;
+    int unsigned prp_bpb;
+    int unsigned meta_bpb;
+    status_t st;
+    longint unsigned meta_addr;
+    bit failed;
+
+    f = mbox_if.ns_fmt[ns];
+    data = f.lba4k ? 4096 : 512;
+    ms_host = f.ms;
+    prp_bpb = (f.ext || ms_host == 0) ? data + ms_host : data;
+    meta_bpb = (f.ext || ms_host == 0) ? 0 : ms_host;
+
+    s = '0;
+    s.opc = write ? OPC_NVM_WRITE : OPC_NVM_READ;
+    s.psdt = 2'(psdt);
+    s.nsid = ns + 1;
+    s.cdw12 = nblk - 1;
+    s.cdw12[28:26] = 3'b111;
+    s.cdw14 = 32'h2000 + ctx * 32'h100;
+    s.cdw15 = 32'hFFFF_0000 | ctx;
+    s.dptr1 = sgl1[63:0];
+    s.dptr2 = sgl1[127:64];
+    s.mptr = mptr;
+    sqes[ctx] = s;
+
+    // metadata buffer
+    meta_addr = mptr;
+    st = ST_SUCCESS;
+    if (meta_bpb != 0 && psdt == 2) begin
+      logic [127:0] md;
+      bit err;
+      md = read_desc(mptr & ~64'h7, err);
+      meta_addr = md[63:0];
+      if (err) st = ST_DATA_XFER_ERROR;
+      else if (md[127:120] != 8'h00) st = ST_SGL_TYPE_INVALID;
+      else if (md[95:64] < nblk * meta_bpb) st = ST_SGL_META_LEN_INVALID;
+    end
+
+    w_sgl1 = 1'b1;
+    w_sgl1_desc = sgl1;
+    w_seg_left = 0;
+    w_last_seg = 1'b0;
+    w_rem = 0;
+    failed = 1'b0;
+    want_status[ctx] = ST_SUCCESS;
+    want_blk[ctx] = 0;
+    want_flag[ctx] = -1;
+    for (int unsigned b = 0; b < nblk && !failed; b++) begin
+      automatic int unsigned left = prp_bpb;
+      automatic seg_t pend[$];
+      while (left != 0) begin
+        automatic int unsigned room;
+        automatic int unsigned cut;
+        seg_t sg;
+        if (w_rem == 0) begin
+          automatic status_t ds = next_data(write);
+          if (ds != ST_SUCCESS) begin
+            want_status[ctx] = ds;
+            want_blk[ctx] = b;
+            failed = 1'b1;
+            break;
+          end
+        end
+        room = 4096 - int'(w_addr % 4096);
+        cut = (left < room) ? left : room;
+        if (w_rem < cut) cut = int'(w_rem);
+        sg.addr = w_addr;
+        sg.bytes = cut;
+        sg.last = (cut == left) && (meta_bpb == 0);
+        pend.push_back(sg);
+        w_addr += cut;
+        w_rem -= cut;
+        left -= cut;
+      end
+      if (!failed && b == 0 && st != ST_SUCCESS) begin
+        want_status[ctx] = st;
+        want_blk[ctx] = 0;
+        failed = 1'b1;
+        left = 0;
+      end
+      // A block that fails after some of its segments is completed with
+      // pieces at the address of its last segment, and a write flags it.
+      if (failed && pend.size() != 0) begin
+        automatic seg_t last = pend[$];
+        left += meta_bpb;
+        while (left != 0) begin
+          seg_t sg;
+          sg.addr = last.addr;
+          sg.bytes = (left < last.bytes) ? left : last.bytes;
+          sg.last = (sg.bytes == left);
+          pend.push_back(sg);
+          left -= sg.bytes;
+        end
+        if (write) want_flag[ctx] = b;
+      end
+      foreach (pend[i]) expect_seg[ctx].push_back(pend[i]);
+      if (failed) break;
+      if (meta_bpb != 0) push_range(ctx, meta_addr + b * meta_bpb, meta_bpb, 1'b1);
+    end
+    want_cancel[ctx] = failed && !write;
+    clear_cmd(ctx);
+  endtask
+
+  // Split a host range at 4 KiB boundaries.
+  function automatic void push_range(input int unsigned ctx, input longint unsigned addr,
+                                     input int unsigned bytes, input bit last);
+    while (bytes != 0) begin
+      automatic int unsigned room = 4096 - int'(addr % 4096);
+      automatic int unsigned cut = (bytes < room) ? bytes : room;
+      seg_t s;
+      s.addr  = addr;
+      s.bytes = cut;
+      s.last  = last && (cut == bytes);
+      expect_seg[ctx].push_back(s);
+      addr += cut;
+      bytes -= cut;
+    end
+  endfunction
+
+  // Many data blocks of random length that cover at least the given bytes,
+  // with zero lengths, odd addresses and page crossings.
+  function automatic void random_blocks(input longint unsigned bytes, input int unsigned max_len,
+                                        inout logic [127:0] list[$]);
+    longint unsigned have = 0;
+    while (have < bytes) begin
+      automatic longint unsigned len = 1 + $urandom % max_len;
+      automatic longint unsigned addr = alloc_page() + $urandom % 4096;
+      if ($urandom % 8 == 0) len = 0;
+      list.push_back(desc(TData, addr, len));
+      have += len;
+    end
+  endfunction
+
+  // A chain of segments of random sizes holding the given data descriptors.
+  function automatic logic [127:0] chain(input logic [127:0] list[$], input int unsigned max_per);
+    logic [127:0] first;
+    logic [127:0] prev_ptr;
+    longint unsigned prev_at;
+    bit have_prev;
+    have_prev = 1'b0;
+    while (list.size() != 0) begin
+      automatic int unsigned n = 1 + $urandom % max_per;
+      automatic logic [127:0] seg[$];
+      automatic longint unsigned at = alloc_page() + (($urandom % 512) * 8);
+      automatic bit last;
+      if (n > list.size()) n = list.size();
+      for (int unsigned i = 0; i < n; i++) seg.push_back(list.pop_front());
+      last = (list.size() == 0);
+      if (!have_prev) first = desc(last ? TLast : TSegment, at, 16 * (n + (last ? 0 : 1)));
+      else begin
+        put_desc(prev_at, desc(last ? TLast : TSegment, at, 16 * (n + (last ? 0 : 1))));
+      end
+      void'(put_seg(at, seg));
+      prev_at = at + 16 * n;
+      have_prev = 1'b1;
+    end
+    return first;
+  endfunction
+
+  function automatic void check_cmd(input int unsigned i);
+    if (!ev_seen[i]) begin
+      $error("ctx %0d: no xfer event", i);
+      errors++;
+      return;
+    end
+    if (ev_status[i] != want_status[i] || ev_blk[i] != want_blk[i]) begin
+      $error("ctx %0d: status %h blk %0d, expected %h blk %0d", i, ev_status[i], ev_blk[i],
+             want_status[i], want_blk[i]);
+      errors++;
+    end
+    if (flag_blk[i] != want_flag[i]) begin
+      $error("ctx %0d: flagged block %0d, expected %0d", i, flag_blk[i], want_flag[i]);
+      errors++;
+    end
+    if (want_cancel[i] != cancel_seen[i]) begin
+      $error("ctx %0d: cancel %0d, expected %0d", i, cancel_seen[i], want_cancel[i]);
+      errors++;
+    end
+    check_segs(i, 1'b0);
+  endfunction
+
+  // SCENARIO
+  initial begin
+    automatic logic [127:0] l[$];
+    automatic longint unsigned a;
+    automatic longint unsigned b;
+    automatic int unsigned n;
+    start_unit();
+
+    // one data block, byte aligned, crossing a page
+    sgl_cmd(0, 1'b1, 1, 1, desc(TData, alloc_page() + 'h123, 4096));
+    sgl_cmd(1, 1'b0, 1, 2, desc(TData, alloc_page(), 8192));
+
+    // sixteen 256-byte data blocks per 4 KiB block, odd and even segment address
+    l.delete();
+    for (int i = 0; i < 32; i++) l.push_back(desc(TData, alloc_page() + 'h100 * (i % 8), 256));
+    a = put_seg(alloc_page() + 'h28, l);
+    sgl_cmd(2, 1'b1, 1, 2, desc(TLast, a, 16 * 32));
+    l.delete();
+    for (int i = 0; i < 32; i++) l.push_back(desc(TData, alloc_page() + 'h10 * i, 256));
+    a = put_seg(alloc_page() + 'hF80, l);
+    sgl_cmd(3, 1'b0, 1, 2, desc(TLast, a, 16 * 32));
+
+    // chained segments with a zero length data block and a page crossing
+    b = alloc_page() + 'h18;
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 1, 100));
+    l.push_back(desc(TData, alloc_page() + 2, 0));
+    l.push_back(desc(TData, alloc_page() + 7, 300));
+    l.push_back(desc(TSegment, b, 48));
+    a = put_seg(alloc_page() + 'h8, l);
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 3, 500));
+    l.push_back(desc(TData, alloc_page() + 4090, 1148));
+    l.push_back(desc(TLast, alloc_page(), 16));
+    void'(put_seg(b, l));
+    sgl_cmd(4, 1'b0, 0, 4, desc(TSegment, a, 64));
+    sgl_cmd(5, 1'b1, 0, 4, desc(TSegment, a, 64));
+
+    // separate metadata, PSDT 01b with a byte aligned buffer across a page
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 5, 1000));
+    l.push_back(desc(TData, alloc_page() + 9, 2072));
+    a = put_seg(alloc_page() + 'hFF8, l);
+    sgl_cmd(6, 1'b1, 2, 6, desc(TLast, a, 32), 1, alloc_page() + 'hFF5);
+    sgl_cmd(7, 1'b0, 2, 6, desc(TLast, a, 32), 1, alloc_page() + 'h3);
+
+    // PSDT 10b, descriptor across a page and in one beat
+    a = alloc_page() + 'hFF8;
+    put_desc(a, desc(TData, alloc_page() + 'hFC1, 80));
+    sgl_cmd(8, 1'b0, 4, 5, desc(TData, alloc_page() + 'h11, 2560), 2, a);
+    a = alloc_page() + 'h40;
+    put_desc(a, desc(TData, alloc_page() + 'h7, 200));
+    sgl_cmd(9, 1'b1, 4, 5, desc(TData, alloc_page() + 'h13, 2560), 2, a);
+
+    // descriptor errors
+    l.delete();
+    l.push_back(desc(TData, alloc_page(), 1024));
+    l.push_back(desc(TKeyed, alloc_page(), 1024));
+    a = put_seg(alloc_page(), l);
+    sgl_cmd(10, 1'b1, 0, 4, desc(TLast, a, 32));
+    sgl_cmd(11, 1'b1, 0, 4, desc(TBucket, 0, 2048));
+    l.delete();
+    l.push_back(desc(TData, alloc_page(), 700));
+    l.push_back(desc(TSegment, alloc_page(), 32));
+    l.push_back(desc(TData, alloc_page(), 4096));
+    a = put_seg(alloc_page() + 8, l);
+    sgl_cmd(12, 1'b0, 0, 4, desc(TSegment, a, 48));
+    l.delete();
+    l.push_back(desc(TData, alloc_page(), 512));
+    l.push_back(desc(TLast, alloc_page(), 32));
+    a = put_seg(alloc_page() + 8, l);
+    sgl_cmd(13, 1'b0, 0, 4, desc(TLast, a, 32));
+    l.delete();
+    l.push_back(desc(TData, alloc_page(), 1536));
+    l.push_back(desc(TLast, alloc_page(), 24));
+    a = put_seg(alloc_page(), l);
+    sgl_cmd(14, 1'b1, 0, 4, desc(TSegment, a, 32));
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 1, 1000));
+    l.push_back(desc(TData, alloc_page() + 2, 1000));
+    a = put_seg(alloc_page(), l);
+    sgl_cmd(15, 1'b0, 0, 4, desc(TLast, a, 32));
+    sgl_cmd(16, 1'b1, 0, 4, desc(TLast, a, 32));
+    sgl_cmd(17, 1'b1, 0, 3, desc(TData, alloc_page(), 1000, 1));
+
+    // a lost beat in the middle of a segment
+    l.delete();
+    for (int i = 0; i < 12; i++) l.push_back(desc(TData, alloc_page() + 'h40, 256));
+    a = put_seg(alloc_page() + 'h8, l);
+    bad_beats.push_back(a + 'h58 & ~64'hF);
+    bad_list.push_back(a + 'h58 & ~64'hF);
+    sgl_cmd(18, 1'b0, 0, 6, desc(TLast, a, 16 * 12));
+    sgl_cmd(19, 1'b1, 0, 6, desc(TLast, a, 16 * 12));
+
+    // MPTR descriptor errors
+    a = alloc_page() + 'h8;
+    put_desc(a, desc(TSegment, alloc_page(), 80));
+    sgl_cmd(20, 1'b0, 4, 5, desc(TData, alloc_page(), 2560), 2, a);
+    a = alloc_page() + 'h10;
+    put_desc(a, desc(TData, alloc_page(), 79));
+    sgl_cmd(21, 1'b1, 4, 5, desc(TData, alloc_page(), 2560), 2, a);
+    a = alloc_page() + 'h20;
+    put_desc(a, desc(TData, alloc_page(), 200));
+    bad_beats.push_back(a);
+    bad_list.push_back(a);
+    sgl_cmd(22, 1'b0, 4, 5, desc(TData, alloc_page(), 2560), 2, a);
+    // a data SGL error in block 0 wins over the metadata error
+    a = alloc_page() + 'h30;
+    put_desc(a, desc(TData, alloc_page(), 1));
+    sgl_cmd(23, 1'b0, 4, 5, desc(TData, alloc_page(), 100), 2, a);
+
+    // an SGL longer than the transfer, with bad descriptors and a lost beat past its end
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 3, 3000));
+    l.push_back(desc(TKeyed, 0, 0));
+    l.push_back(desc(TData, 0, 0, 5));
+    l.push_back(desc(TSegment, 0, 3));
+    a = put_seg(alloc_page() + 'h8, l);
+    bad_beats.push_back(a + 'h38 & ~64'hF);
+    bad_list.push_back(a + 'h38 & ~64'hF);
+    sgl_cmd(24, 1'b1, 0, 4, desc(TSegment, a, 64));
+    sgl_cmd(25, 1'b0, 0, 4, desc(TSegment, a, 64));
+
+    // random data blocks in random chains, with and without separate metadata
+    for (int unsigned c = 26; c < 40; c++) begin
+      automatic int unsigned ns = c % 5;
+      automatic int unsigned nb = 1 + $urandom % 8;
+      automatic int unsigned blk_bytes = (ns == 1 || ns == 3) ? 4096 + ((ns == 3) ? 16 : 0) : 512;
+      l.delete();
+      random_blocks(nb * blk_bytes, (c % 2) ? 300 : 5000, l);
+      a = alloc_page() + 'h8 * ($urandom % 512);
+      put_desc(a, desc(TData, alloc_page() + $urandom % 4096, 16 * nb + $urandom % 8));
+      sgl_cmd(c, c[0], ns, nb, chain(l, 1 + $urandom % 12), 1 + c[1], a);
+    end
+
+    for (int unsigned i = 0; i < 40; i++) go(i);
+    wait_events(40, 400000, "timeout");
+    for (int unsigned i = 0; i < 40; i++) check_cmd(i);
+    check_idle();
+    report("tb_xfer_sgl");
+  end
+
+endmodule
