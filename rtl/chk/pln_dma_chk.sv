@@ -67,7 +67,7 @@ module pln_dma_chk
     input logic              wr_need_next,
     input logic              wr_desc_valid,
     input logic              wr_desc_pop,
-    input logic [DataW+17:0] wr_desc,        // the head descriptor
+    input logic [DataW+18:0] wr_desc,        // the head descriptor
     input logic [       2:0] wr_aw_credit,
     input logic [       7:0] wr_beat,
     input logic              wr_first,

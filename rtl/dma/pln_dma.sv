@@ -223,6 +223,7 @@ module pln_dma
       .xwr_ctx      (dma_if.xwr_ctx),
       .xwr_chan     (dma_if.xwr_chan),
       .xwr_blk_last (dma_if.xwr_blk_last),
+      .xwr_drop     (dma_if.xwr_drop),
       .hw_valid     (dma_if.hw_valid),
       .hw_ready     (dma_if.hw_ready),
       .hw_data      (dma_if.hw_data),

@@ -15,6 +15,7 @@ module pln_dma_wr
     input  logic [   CtxW-1:0] xwr_ctx,
     input  logic [  ChanW-1:0] xwr_chan,
     input  logic               xwr_blk_last,
+    input  logic               xwr_drop,
     // HOST STREAM
     input  logic               hw_valid,
     output logic               hw_ready,
@@ -53,7 +54,7 @@ module pln_dma_wr
   localparam int unsigned PageNumW = AddrW - 12;
   localparam int unsigned PosW = 13;
   localparam int unsigned AwW = AxiIdW + AddrW + 8;
-  localparam int unsigned DescW = 1 + DataW + 4 + 4 + 8 + 1;
+  localparam int unsigned DescW = 1 + 1 + DataW + 4 + 4 + 8 + 1;
   localparam int unsigned DescDepth = 4;
   localparam int unsigned WW = DataW + StrbW + 1;
   localparam int unsigned Groups = StrbW / 4;
@@ -66,6 +67,7 @@ module pln_dma_wr
   logic [    CtxW-1:0] ctx;
   logic [   ChanW-1:0] chan;
   logic                blk_last;
+  logic                drop;  // no AW, W beats or B, the stream bytes are dropped
   logic [         5:0] bursts;
   logic [    PosW-1:0] mps_mask;
   logic [      PosW:0] boundary;
@@ -92,7 +94,7 @@ module pln_dma_wr
   // XWR INTAKE
   assign load = xwr_valid && xwr_ready;
   assign xwr_ready = (!busy || (issue_data && chunk_last)) && chan_space[xwr_chan] && !halt && !init;
-  assign acc_valid = load;
+  assign acc_valid = load && !xwr_drop;
   assign acc_chan = xwr_chan;
   assign acc_ctx = xwr_ctx;
 
@@ -135,6 +137,7 @@ module pln_dma_wr
       ctx      <= xwr_ctx;
       chan     <= xwr_chan;
       blk_last <= xwr_blk_last;
+      drop     <= xwr_drop;
       bursts   <= '0;
     end else if (issue_data) begin
       pos    <= chunk_end;
@@ -142,7 +145,7 @@ module pln_dma_wr
     end
   end
 
-  assign push_valid = issue_data && chunk_last;
+  assign push_valid = issue_data && chunk_last && !drop;
   assign push_chan = chan;
   assign push_bursts = bursts + 1'b1;
 
@@ -172,10 +175,10 @@ module pln_dma_wr
   always_comb begin
     if (arb_idx) begin
       aw_in   = {AXI_CLS_CQE, AxiIdxW'(cwr_cqid), cwr_addr, 8'd0};
-      desc_in = {1'b1, cwr_cqe, 4'd0, 4'd0, 8'd0, 1'b0};
+      desc_in = {1'b0, 1'b1, cwr_cqe, 4'd0, 4'd0, 8'd0, 1'b0};
     end else begin
-      aw_in   = {AXI_CLS_DATA, ctx, page, pos[11:0], data_len};
-      desc_in = {1'b0, DataW'(0), pos[3:0], chunk_end[3:0], data_len, blk_last && chunk_last};
+      aw_in = {AXI_CLS_DATA, ctx, page, pos[11:0], data_len};
+      desc_in = {drop, 1'b0, DataW'(0), pos[3:0], chunk_end[3:0], data_len, blk_last && chunk_last};
     end
   end
 
@@ -185,7 +188,7 @@ module pln_dma_wr
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (init),
-      .in_valid (issue),
+      .in_valid (issue && !(issue_data && drop)),
       .in_ready (aw_in_ready),
       .in_data  (aw_in),
       .out_valid(aw_valid),
@@ -202,6 +205,7 @@ module pln_dma_wr
   logic             desc_valid;
   logic             desc_pop;
   logic [DescW-1:0] desc_out;
+  logic             d_drop;
   logic             d_cqe;
   logic [DataW-1:0] d_data;
   // The first lane is taken from the FIFO as the head loads.
@@ -249,7 +253,7 @@ module pln_dma_wr
     if (!desc_valid || desc_pop) desc_out <= queue_out;
   end
 
-  assign {d_cqe, d_data, d_lo, d_hend, d_len, d_blk_end} = desc_out;
+  assign {d_drop, d_cqe, d_data, d_lo, d_hend, d_len, d_blk_end} = desc_out;
 
   // AW CREDIT
   // A burst's W beats start only after its AW handshake.
@@ -290,6 +294,7 @@ module pln_dma_wr
   logic             fire_dummy;
   logic             fire;
   logic             w_in_ready;
+  logic             w_room;  // the beat can leave: W has room or the beat is dropped
   logic             blk_end;
   logic             pop_next;
   logic             cur_done;
@@ -302,16 +307,17 @@ module pln_dma_wr
   assign blk_end = last && d_blk_end;
 
   assign data_ok = d_cqe || (cur_valid && (!need_next || hw_valid));
-  assign may_start = desc_valid && (!first || (aw_credit != '0));
+  assign may_start = desc_valid && (!first || d_drop || (aw_credit != '0));
+  assign w_room = w_in_ready || d_drop;
 
   // Under halt a started burst is completed with empty strobes when the
   // pipe has nothing to give, so that the write channel drains. After the
   // first such beat the stream position is lost, so every later data beat
   // until init is sent empty as well.
-  assign fire_data = may_start && data_ok && (d_cqe || !broken) && w_in_ready;
-  assign fire_dummy = may_start && !d_cqe && (broken || (!data_ok && halt)) && w_in_ready;
+  assign fire_data = may_start && data_ok && (d_cqe || !broken) && w_room;
+  assign fire_dummy = may_start && !d_cqe && (broken || (!data_ok && halt)) && w_room;
   assign fire = fire_data || fire_dummy;
-  assign w_start = fire && first;
+  assign w_start = fire && first && !d_drop;
   assign desc_pop = fire && last;
 
   always_ff @(posedge clk) begin
@@ -430,7 +436,7 @@ module pln_dma_wr
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (init),
-      .in_valid (fire),
+      .in_valid (fire && !d_drop),
       .in_ready (w_in_ready),
       .in_data  (w_in),
       .out_valid(w_valid),

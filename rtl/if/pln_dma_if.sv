@@ -25,8 +25,8 @@ interface pln_dma_if;
   logic             xrd_valid;
   logic             xrd_ready;
   logic             xrd_list;  // 1: list read, ID index is the channel
-  logic [AddrW-1:0] xrd_addr;  // dword aligned for data, 16-byte aligned for lists
-  logic [ LenW-1:0] xrd_bytes;  // multiple of 4, no 4 KiB crossing
+  logic [AddrW-1:0] xrd_addr;  // any byte for data, 16-byte aligned for lists
+  logic [ LenW-1:0] xrd_bytes;  // no 4 KiB crossing
   logic [ CtxW-1:0] xrd_ctx;  // ID index of data reads
   logic [ChanW-1:0] xrd_chan;
   logic             xrd_blk_last;  // data: the request ends a block
@@ -42,11 +42,12 @@ interface pln_dma_if;
   // stream restarts at byte lane 0 after a request with blk_last.
   logic             xwr_valid;
   logic             xwr_ready;
-  logic [AddrW-1:0] xwr_addr;  // dword aligned
-  logic [ LenW-1:0] xwr_bytes;  // multiple of 4, no 4 KiB crossing
+  logic [AddrW-1:0] xwr_addr;  // any byte
+  logic [ LenW-1:0] xwr_bytes;  // no 4 KiB crossing
   logic [ CtxW-1:0] xwr_ctx;
   logic [ChanW-1:0] xwr_chan;
   logic             xwr_blk_last;
+  logic             xwr_drop;  // the bytes are taken from the stream and not written
   logic             hw_valid;  // host stream from the block pipe
   logic             hw_ready;
   logic [DataW-1:0] hw_data;
@@ -98,6 +99,7 @@ interface pln_dma_if;
       input xwr_ctx,
       input xwr_chan,
       input xwr_blk_last,
+      input xwr_drop,
       input hw_valid,
       output hw_ready,
       input hw_data,
@@ -151,6 +153,7 @@ interface pln_dma_if;
       output xwr_ctx,
       output xwr_chan,
       output xwr_blk_last,
+      output xwr_drop,
       input wdone_valid,
       input wdone_chan,
       input wdone_err

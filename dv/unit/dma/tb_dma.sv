@@ -662,6 +662,7 @@ module tb_dma;
         dma_if.xwr_ctx      <= chan_ctx[xwr_q[0].chan];
         dma_if.xwr_chan     <= xwr_q[0].chan;
         dma_if.xwr_blk_last <= xwr_q[0].blk_last;
+        dma_if.xwr_drop     <= 1'b0;
       end
       if (dma_if.hw_valid && dma_if.hw_ready) begin
         void'(hw_q.pop_front());
