@@ -21,6 +21,7 @@ module pln_xfer
   localparam int unsigned RowW = $clog2(RingRows);
   localparam int unsigned SegDepth = 8;  // segments per channel, a power of two
   localparam int unsigned SegW = AddrW + LenW + 1;
+  localparam int unsigned QueW = SegW + 1;  // queued segment with its drop flag
   localparam int unsigned JobsW = 4;  // jobs sent to the pipe without a result
 
   logic                                    init;
@@ -73,7 +74,10 @@ module pln_xfer
   logic     [  NumChan-1:0]                emit_ready;
   logic     [  NumChan-1:0][     SegW-1:0] emit_data;
   logic     [  NumChan-1:0]                seg_held;
-  logic     [  NumChan-1:0][     SegW-1:0] seg_data;
+  logic     [  NumChan-1:0][     QueW-1:0] seg_data;
+  logic     [  NumChan-1:0]                seg_drop;
+  logic     [  NumChan-1:0]                emit_drop;
+  logic     [  NumChan-1:0]                wr_quiet;
   logic     [  NumChan-1:0]                seg_valid;
   logic     [  NumChan-1:0]                seg_pop;
   logic     [  NumChan-1:0]                seg_flush;
@@ -135,6 +139,7 @@ module pln_xfer
   logic     [  NumChan-1:0]                res_valid;
   logic     [  NumChan-1:0]                xwr_issue;
   logic                                    xwr_last;
+  logic                                    xwr_drop;
   logic     [  NumChan-1:0]                wdone_valid;
   logic                                    wdone_last;
   logic     [  NumChan-1:0]                xev_req;
@@ -309,6 +314,7 @@ module pln_xfer
     assign ring_wr_qw[c]   = sgl[c] ? 2'b11 : prp_ring_wr_qw[c];
     assign emit_valid[c]   = sgl[c] ? sgl_seg_valid[c] : prp_seg_valid[c];
     assign emit_data[c]    = sgl[c] ? sgl_seg_data[c] : prp_seg_data[c];
+    assign emit_drop[c]    = sgl[c] && sgl_seg_bucket[c];
     assign seg_blk[c]      = sgl[c] ? sgl_seg_blk[c] : prp_seg_blk[c];
 
     // A PRP block is reserved once all its segments are queued. An SGL block
@@ -363,6 +369,8 @@ module pln_xfer
         .res_status  (pi_if.res.status),
         .xwr_issue   (xwr_issue[c]),
         .xwr_last    (xwr_last),
+        .xwr_drop    (xwr_drop),
+        .wr_quiet    (wr_quiet[c]),
         .wdone_valid (wdone_valid[c]),
         .wdone_last  (wdone_last),
         .wdone_err   (dma_if.wdone_err),
@@ -397,13 +405,13 @@ module pln_xfer
   logic [ChanW-1:0] seg_rd_chan;
   logic seg_wr_any;
   logic seg_rd_any;
-  logic [SegW-1:0] seg_rd_data;
+  logic [QueW-1:0] seg_rd_data;
 
   // WRITE STAGE
   logic wq_valid;
   logic [ChanW-1:0] wq_chan;
   logic [SegPtrW-1:0] wq_row;
-  logic [SegW-1:0] wq_data;
+  logic [QueW-1:0] wq_data;
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
@@ -454,13 +462,13 @@ module pln_xfer
     if (seg_wr_any) begin
       wq_chan <= seg_wr_chan;
       wq_row  <= seg_wr_ptr[seg_wr_chan];
-      wq_data <= emit_data[seg_wr_chan];
+      wq_data <= {emit_drop[seg_wr_chan], emit_data[seg_wr_chan]};
     end
   end
 
   pln_ram_1r1w #(
       .Depth(NumChan * SegDepth),
-      .Width(SegW)
+      .Width(QueW)
   ) u_seg_ram (
       .clk    (clk),
       .rd_en  (rst_n && seg_rd_any),
@@ -496,7 +504,7 @@ module pln_xfer
       if (seg_fetch[c]) seg_data[c] <= seg_rd_data;
     end
 
-    assign {seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
+    assign {seg_drop[c], seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
   end
 
   // SHARED PRP RING
@@ -580,6 +588,8 @@ module pln_xfer
       .seg_addr   (seg_addr),
       .seg_bytes  (seg_bytes),
       .seg_last   (seg_last),
+      .seg_drop   (seg_drop),
+      .wr_quiet   (wr_quiet),
       .iss_ok     (iss_ok),
       .iss_seg    (iss_seg),
       .iss_last   (iss_last),
@@ -595,6 +605,7 @@ module pln_xfer
       .res_valid  (res_valid),
       .xwr_issue  (xwr_issue),
       .xwr_last   (xwr_last),
+      .xwr_drop   (xwr_drop),
       .wdone_valid(wdone_valid),
       .wdone_last (wdone_last),
       .xev_req    (xev_req),

@@ -61,6 +61,8 @@ module pln_xfer_chan
     // HOST WRITES
     input  logic                     xwr_issue,
     input  logic                     xwr_last,
+    input  logic                     xwr_drop,      // the request has no wdone
+    output logic                     wr_quiet,      // every host write has its wdone
     input  logic                     wdone_valid,
     input  logic                     wdone_last,
     input  logic                     wdone_err,
@@ -195,6 +197,8 @@ module pln_xfer_chan
   assign xev_status = err_valid ? err_status : ST_SUCCESS;
   assign xev_blk = err_valid ? err_blk : '0;
 
+  assign wr_quiet = (xwr_out == '0);
+
   assign res_fail = res_valid && !res_dropped && (res_status != ST_SUCCESS);
 
   // COMMAND REGISTERS
@@ -275,9 +279,11 @@ module pln_xfer_chan
       if (job_take && nodata_now) nodata_sent <= 1'b1;
       inflight <= inflight + AheadW'(rsv_grant) - AheadW'(job_take && !nodata_now);
       xwr_blocks <= xwr_blocks + AheadW'(job_take && !write) - AheadW'(xwr_issue && xwr_last);
-      xwr_out <= xwr_out + OutW'(xwr_issue) - OutW'(wdone_valid);
+      xwr_out <= xwr_out + OutW'(xwr_issue && !xwr_drop) - OutW'(wdone_valid);
       if (res_valid) res_cnt <= res_cnt + 1'b1;
-      if (wdone_valid && wdone_last) wd_blk <= wd_blk + 1'b1;
+      if ((wdone_valid && wdone_last) || (xwr_issue && xwr_drop && xwr_last)) begin
+        wd_blk <= wd_blk + 1'b1;
+      end
       done_q <= finished && !xev_take;
     end
   end

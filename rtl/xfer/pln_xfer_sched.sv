@@ -28,6 +28,8 @@ module pln_xfer_sched
     input  logic             [NumChan-1:0][    AddrW-1:0] seg_addr,
     input  logic             [NumChan-1:0][     LenW-1:0] seg_bytes,
     input  logic             [NumChan-1:0]                seg_last,
+    input  logic             [NumChan-1:0]                seg_drop,
+    input  logic             [NumChan-1:0]                wr_quiet,
     // DATA READ ISSUE
     input  logic             [NumChan-1:0]                iss_ok,
     output logic             [NumChan-1:0]                iss_seg,
@@ -47,6 +49,7 @@ module pln_xfer_sched
     // HOST WRITES
     output logic             [NumChan-1:0]                xwr_issue,
     output logic                                          xwr_last,
+    output logic                                          xwr_drop,
     output logic             [NumChan-1:0]                wdone_valid,
     output logic                                          wdone_last,
     // DATA PART DONE
@@ -66,7 +69,7 @@ module pln_xfer_sched
 
   localparam int unsigned RsvW = ChanW + BlkPagesW;
   localparam int unsigned XrdW = 1 + AddrW + LenW + CtxW + ChanW + 1;
-  localparam int unsigned XwrW = AddrW + LenW + CtxW + ChanW + 1;
+  localparam int unsigned XwrW = AddrW + LenW + CtxW + ChanW + 2;
   localparam int unsigned EvW = $bits(ctx_ev_t);
   localparam int unsigned JobW = $bits(pi_job_t);
 
@@ -360,10 +363,13 @@ module pln_xfer_sched
   logic               xwr_go;
   logic [   XwrW-1:0] xwr_out;
 
+  // A dropped segment gets no wdone, so it waits until every earlier write of
+  // its channel is done and counts as done when it is issued.
   assign xwr_go = ord_valid && !halt && seg_valid[ord_chan] && xwr_in_ready &&
-      trk_in_ready[ord_chan];
+      trk_in_ready[ord_chan] && (!seg_drop[ord_chan] || wr_quiet[ord_chan]);
   assign ord_pop = xwr_go && seg_last[ord_chan];
   assign xwr_last = seg_last[ord_chan];
+  assign xwr_drop = seg_drop[ord_chan];
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
@@ -382,15 +388,20 @@ module pln_xfer_sched
       .in_valid(xwr_go),
       .in_ready(xwr_in_ready),
       .in_data({
-        seg_addr[ord_chan], seg_bytes[ord_chan], ctx[ord_chan], ord_chan, seg_last[ord_chan]
+        seg_addr[ord_chan],
+        seg_bytes[ord_chan],
+        ctx[ord_chan],
+        ord_chan,
+        seg_last[ord_chan],
+        seg_drop[ord_chan]
       }),
       .out_valid(dma_if.xwr_valid),
       .out_ready(dma_if.xwr_ready),
       .out_data(xwr_out)
   );
 
-  assign {dma_if.xwr_addr, dma_if.xwr_bytes, dma_if.xwr_ctx, dma_if.xwr_chan, dma_if.xwr_blk_last} =
-      xwr_out;
+  assign {dma_if.xwr_addr, dma_if.xwr_bytes, dma_if.xwr_ctx, dma_if.xwr_chan, dma_if.xwr_blk_last,
+          dma_if.xwr_drop} = xwr_out;
 
   // WRITE DONE TRACKING
   // The block of a failed write is found by counting block ends among the
@@ -403,7 +414,7 @@ module pln_xfer_sched
         .clk      (clk),
         .rst_n    (rst_n),
         .clr      (init),
-        .in_valid (xwr_issue[c]),
+        .in_valid (xwr_issue[c] && !xwr_drop),
         .in_ready (trk_in_ready[c]),
         .in_data  (xwr_last),
         // The FIFO's unused outputs are left open.

@@ -35,6 +35,7 @@ typedef struct {
   longint unsigned addr;
   int unsigned     bytes;
   bit              last;
+  bit              drop;
 } seg_t;
 
 typedef struct {
@@ -253,13 +254,15 @@ always @(posedge clk) begin
     s.addr  = dma_if.xwr_addr;
     s.bytes = dma_if.xwr_bytes;
     s.last  = dma_if.xwr_blk_last;
+    s.drop  = dma_if.xwr_drop;
     got_seg[dma_if.xwr_ctx].push_back(s);
     ev.due  = now + WdoneLat;
     ev.chan = dma_if.xwr_chan;
     ev.err  = 1'b0;
     foreach (bad_wdone[i]) if (bad_wdone[i] == dma_if.xwr_addr) ev.err = 1'b1;
     if (wdone_q.size() != 0 && wdone_q[$].due > ev.due) ev.due = wdone_q[$].due;
-    wdone_q.push_back(ev);
+    // A dropped request writes nothing and has no wdone.
+    if (!dma_if.xwr_drop) wdone_q.push_back(ev);
   end
 end
 

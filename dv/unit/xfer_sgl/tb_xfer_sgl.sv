@@ -22,11 +22,11 @@ module tb_xfer_sgl;
   localparam int TKeyed = 4;
 
   // EXPECTED RESULTS
-  status_t         want_status [NumIoCtx];
-  int unsigned     want_blk    [NumIoCtx];
-  bit              want_cancel [NumIoCtx];
-  int              want_flag   [NumIoCtx];
-  longint unsigned bad_beats   [$];
+  status_t         want_status[NumIoCtx];
+  int unsigned     want_blk   [NumIoCtx];
+  bit              want_cancel[NumIoCtx];
+  int              want_flag  [NumIoCtx];
+  longint unsigned bad_beats  [       $];
 
   // NAMESPACES
   initial begin
@@ -45,7 +45,7 @@ module tb_xfer_sgl;
 
   // Segments are placed at qword addresses in host memory.
   function automatic void put_desc(input longint unsigned addr, input logic [127:0] d);
-    hmem[addr]     = d[63:0];
+    hmem[addr]   = d[63:0];
     hmem[addr+8] = d[127:64];
   endfunction
 
@@ -71,13 +71,14 @@ module tb_xfer_sgl;
   // REFERENCE WALK
   // A plain reading of the SGL rules: descriptors are taken one at a time as
   // bytes are needed, and the first problem met fails the block being built.
-  longint unsigned w_seg_addr;
-  int unsigned     w_seg_left;
-  bit              w_sgl1;
-  bit              w_last_seg;
-  logic    [127:0] w_sgl1_desc;
-  longint unsigned w_addr;
-  longint unsigned w_rem;
+  longint unsigned         w_seg_addr;
+  int unsigned             w_seg_left;
+  bit                      w_sgl1;
+  bit                      w_last_seg;
+  logic            [127:0] w_sgl1_desc;
+  longint unsigned         w_addr;
+  longint unsigned         w_rem;
+  bit                      w_drop;
 
   function automatic status_t next_data(input bit write);
     forever begin
@@ -111,6 +112,7 @@ module tb_xfer_sgl;
         if (len != 0) begin
           w_addr = addr;
           w_rem  = len;
+          w_drop = (t == TBucket);
           return ST_SUCCESS;
         end
       end else if (t == TSegment || t == TLast) begin
@@ -196,11 +198,12 @@ module tb_xfer_sgl;
           end
         end
         room = 4096 - int'(w_addr % 4096);
-        cut = (left < room) ? left : room;
+        cut  = (left < room) ? left : room;
         if (w_rem < cut) cut = int'(w_rem);
-        sg.addr = w_addr;
+        sg.addr  = w_addr;
         sg.bytes = cut;
-        sg.last = (cut == left) && (meta_bpb == 0);
+        sg.last  = (cut == left) && (meta_bpb == 0);
+        sg.drop  = w_drop;
         pend.push_back(sg);
         w_addr += cut;
         w_rem -= cut;
@@ -219,9 +222,10 @@ module tb_xfer_sgl;
         left += meta_bpb;
         while (left != 0) begin
           seg_t sg;
-          sg.addr = last.addr;
+          sg.addr  = last.addr;
           sg.bytes = (left < last.bytes) ? left : last.bytes;
-          sg.last = (sg.bytes == left);
+          sg.last  = (sg.bytes == left);
+          sg.drop  = last.drop;
           pend.push_back(sg);
           left -= sg.bytes;
         end
@@ -285,7 +289,7 @@ module tb_xfer_sgl;
         put_desc(prev_at, desc(last ? TLast : TSegment, at, 16 * (n + (last ? 0 : 1))));
       end
       void'(put_seg(at, seg));
-      prev_at = at + 16 * n;
+      prev_at   = at + 16 * n;
       have_prev = 1'b1;
     end
     return first;
@@ -448,9 +452,27 @@ module tb_xfer_sgl;
       sgl_cmd(c, c[0], ns, nb, chain(l, 1 + $urandom % 12), 1 + c[1], a);
     end
 
-    for (int unsigned i = 0; i < 40; i++) go(i);
-    wait_events(40, 400000, "timeout");
-    for (int unsigned i = 0; i < 40; i++) check_cmd(i);
+    // Bit Buckets in reads: inside a block, at a block end, over whole blocks
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 1, 100));
+    l.push_back(desc(TBucket, 0, 200));
+    l.push_back(desc(TData, alloc_page() + 2, 212));
+    l.push_back(desc(TBucket, 0, 1536));
+    l.push_back(desc(TData, alloc_page() + 3, 512));
+    l.push_back(desc(TBucket, 'h7F0, 300));
+    a = put_seg(alloc_page() + 'h8, l);
+    sgl_cmd(40, 1'b0, 0, 6, desc(TLast, a, 16 * 6));
+    l.delete();
+    l.push_back(desc(TBucket, 0, 4096));
+    l.push_back(desc(TData, alloc_page() + 'h10, 8192));
+    a = put_seg(alloc_page() + 'h10, l);
+    sgl_cmd(41, 1'b0, 1, 3, desc(TLast, a, 32));
+    sgl_cmd(42, 1'b0, 2, 4, desc(TLast, a, 32), 1, alloc_page() + 'h7);
+    sgl_cmd(43, 1'b0, 0, 2, desc(TBucket, 0, 1024));
+
+    for (int unsigned i = 0; i < 44; i++) go(i);
+    wait_events(44, 400000, "timeout");
+    for (int unsigned i = 0; i < 44; i++) check_cmd(i);
     check_idle();
     report("tb_xfer_sgl");
   end
