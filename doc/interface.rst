@@ -740,6 +740,8 @@ segment may lie anywhere in host memory and cross 4 KiB boundaries.
 
 - Only the last descriptor of a segment may be a Segment or Last Segment
   descriptor. A segment that a Last Segment descriptor points to holds none.
+  A segment whose last descriptor is a Data Block or Bit Bucket ends the SGL,
+  even when it was pointed to by a Segment descriptor.
 - Data blocks have any byte address and any byte length, and are used in
   order. A data block may hold part of a logical block, several logical
   blocks, or pieces of both. A length of 0 describes no bytes and is skipped.
@@ -794,6 +796,13 @@ whose PRP list read failed: a Write or Compare sends the blocks before it,
 sends it with ``be_wr_err`` and nothing after it, and a Read cancels its
 backend descriptor while the blocks already granted are still delivered to
 the host.
+
+A block can fail after part of its bytes have been moved, because a logical
+block may need any number of descriptors. The rest of such a block is still
+moved, to or from the host range of the last piece moved for that block (a
+Read writes those bytes again, a Write or Compare reads them again, and a
+piece in a Bit Bucket is dropped again). No other host address is used, and
+the contents of the command's buffers are undefined after the failure.
 
 Descriptors are read ahead of use, in 16-byte aligned reads of at most 64
 bytes that do not cross a 4 KiB boundary. A read never starts before the
