@@ -65,6 +65,7 @@ module pln_xfer_sgl
   logic    [    LenW-1:0] c_prp_bytes;
   logic    [         6:0] c_meta_bytes;
   logic    [    BlkW-1:0] c_nblk;
+  logic    [      BlkW:0] c_blocks;
   logic                   c_write;
   logic    [        23:0] c_meta_total;
 
@@ -74,6 +75,8 @@ module pln_xfer_sgl
   logic    [PageNumW-1:0] f_page;
   logic    [        11:4] f_beat;
   logic    [  BeatsW-1:0] f_left;
+  logic                   f_small;  // f_left is below 4
+  logic    [  BeatsW-1:0] f_left_next;
   logic                   f_inc;
   logic                   f_carry;
   logic                   lr_valid;
@@ -152,7 +155,16 @@ module pln_xfer_sgl
   logic    [    LenW-1:0] g_rem;
   logic    [   SkipW-1:0] s_left;
   logic                   skipping;
+  logic                   s_hold;  // s_need and s_last follow a skip step
+  logic    [    LenW-1:0] s_need;  // skip bytes of the next step, at most a page
+  logic                   s_last;  // the next step ends the skip
   logic    [    LenW-1:0] need;
+  logic                   need_fits;
+  logic                   lo_in_need;
+  logic                   lo_in_room;
+  logic                   lo_is_room;
+  logic                   need_is_room;
+  logic                   lo_is_need;
   logic    [    LenW-1:0] part;
   logic                   d_last_piece;
   logic    [    LenW-1:0] cut;
@@ -205,15 +217,17 @@ module pln_xfer_sgl
       c_prp_bytes  <= '0;
       c_meta_bytes <= '0;
       c_nblk       <= '0;
+      c_blocks     <= '0;
       c_write      <= 1'b0;
       c_meta_total <= '0;
     end else if (load) begin
       c_prp_bytes  <= prp_bytes;
       c_meta_bytes <= meta_bytes;
       c_nblk       <= nblk;
+      c_blocks     <= (BlkW + 1)'(nblk) + 1'b1;
       c_write      <= write;
     end else begin
-      c_meta_total <= 24'(c_nblk + 1'b1) * 24'(c_meta_bytes);
+      c_meta_total <= 24'(c_blocks) * 24'(c_meta_bytes);
     end
   end
 
@@ -226,8 +240,21 @@ module pln_xfer_sgl
   always_comb begin
     p_beats = 3'd4;
     if (p_span < 9'd4) p_beats = p_span[2:0];
-    if (f_left < BeatsW'(p_beats)) p_beats = f_left[2:0];
+    if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
     if (!f_meta && ((RowW + 1)'(p_beats) > free_rows)) p_beats = free_rows[2:0];
+  end
+
+  // The segment's beat count is wide, so the four possible decrements are
+  // formed beside the read size and only selected by it.
+  assign f_small = (f_left[BeatsW-1:2] == '0);
+
+  always_comb begin
+    unique case (p_beats)
+      3'd1: f_left_next = f_left - BeatsW'(1);
+      3'd2: f_left_next = f_left - BeatsW'(2);
+      3'd3: f_left_next = f_left - BeatsW'(3);
+      default: f_left_next = f_left - BeatsW'(4);
+    endcase
   end
 
   assign plan = f_active && !f_inc && !f_carry && !lr_valid && !stop && !failed && g_active &&
@@ -265,9 +292,9 @@ module pln_xfer_sgl
         lr_addr  <= {f_page, f_beat, 4'b0000};
         lr_beats <= p_beats;
         f_beat   <= f_beat + 8'(p_beats);
-        f_left   <= f_left - BeatsW'(p_beats);
-        if ((p_span == 9'(p_beats)) && (f_left != BeatsW'(p_beats))) f_inc <= 1'b1;
-        if (f_left == BeatsW'(p_beats)) f_active <= 1'b0;
+        f_left   <= f_left_next;
+        if ((p_span == 9'(p_beats)) && (f_left_next != '0)) f_inc <= 1'b1;
+        if (f_left_next == '0) f_active <= 1'b0;
       end
       if (lrd_req && lrd_take) lr_valid <= 1'b0;
 
@@ -421,14 +448,21 @@ module pln_xfer_sgl
   // at the page end and at the descriptor end. Descriptor lengths keep their
   // low 13 bits apart, so only narrow subtracts follow the compares, and a
   // borrow into the high bits holds the generator for a cycle.
-  assign skipping = (s_left != '0);
-  assign need = !skipping ? g_rem : ((s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]));
-  assign part = (need <= d_room) ? need : d_room;
-  assign d_last_piece = d_small && (d_lo <= part);
+  // All compares work on flops side by side, and the cut and its end flags
+  // are selected from them.
+  assign need = skipping ? s_need : g_rem;
+  assign need_fits = (need <= d_room);
+  assign lo_in_need = (d_lo <= need);
+  assign lo_in_room = (d_lo <= d_room);
+  assign lo_is_room = (d_lo == d_room);
+  assign need_is_room = (need == d_room);
+  assign lo_is_need = (d_lo == need);
+  assign part = need_fits ? need : d_room;
+  assign d_last_piece = d_small && (need_fits ? lo_in_need : lo_in_room);
   assign cut = d_last_piece ? d_lo : part;
-  assign d_page_end = (cut == d_room);
-  assign part_end = (cut == need);
-  assign d_hold = d_inc || d_carry || d_borrow;
+  assign d_page_end = d_last_piece ? lo_is_room : (!need_fits || need_is_room);
+  assign part_end = d_last_piece ? lo_is_need : need_fits;
+  assign d_hold = d_inc || d_carry || d_borrow || s_hold;
   assign d_go = g_active && !failed && !stop && !g_meta && !sgl1_pend && d_valid && !d_hold;
   assign d_take = d_go && (skipping || seg_ready);
 
@@ -470,6 +504,10 @@ module pln_xfer_sgl
       g_blk       <= '0;
       g_rem       <= '0;
       s_left      <= '0;
+      skipping    <= 1'b0;
+      s_hold      <= 1'b0;
+      s_need      <= '0;
+      s_last      <= 1'b0;
       d_valid     <= 1'b0;
       d_bucket    <= 1'b0;
       d_page      <= '0;
@@ -499,6 +537,8 @@ module pln_xfer_sgl
       g_blk      <= '0;
       g_rem      <= prp_bytes;
       s_left     <= start_skip;
+      skipping   <= (start_skip != '0);
+      s_hold     <= 1'b1;
       d_valid    <= 1'b0;
       d_borrow   <= 1'b0;
       d_inc      <= 1'b0;
@@ -552,6 +592,13 @@ module pln_xfer_sgl
         d_page[PageNumW-1:PageHalfW] <= d_page[PageNumW-1:PageHalfW] + 1'b1;
         d_carry                      <= 1'b0;
       end
+      // skip step, a cycle after the skip count moved
+      if (s_hold) begin
+        s_hold <= 1'b0;
+        s_need <= (s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]);
+        s_last <= (s_left <= SkipW'(4096));
+      end
+
       if (d_borrow) begin
         d_hi     <= d_hi - 1'b1;
         d_small  <= (d_hi == 19'd1);
@@ -568,6 +615,8 @@ module pln_xfer_sgl
         if (d_last_piece) d_valid <= 1'b0;
         if (skipping) begin
           s_left <= s_left - SkipW'(cut);
+          s_hold <= 1'b1;
+          if (part_end && s_last) skipping <= 1'b0;
         end else begin
           g_rem <= part_end ? c_prp_bytes : g_rem - cut;
           if (part_end && (c_meta_bytes != '0)) g_meta <= 1'b1;

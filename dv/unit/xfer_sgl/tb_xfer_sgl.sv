@@ -129,7 +129,7 @@ module tb_xfer_sgl;
   // Build a command with SGL1 and its expected segments and result.
   task automatic sgl_cmd(input int unsigned ctx, input bit write, input int unsigned ns,
                          input int unsigned nblk, input logic [127:0] sgl1, input int psdt = 1,
-                         input longint unsigned mptr = 0);
+                         input longint unsigned mptr = 0, input int unsigned skip = 0);
     sqe_t s;
     ns_fmt_t f;
     int unsigned data;
@@ -181,6 +181,21 @@ module tb_xfer_sgl;
     want_status[ctx] = ST_SUCCESS;
     want_blk[ctx] = 0;
     want_flag[ctx] = -1;
+    while (skip != 0 && !failed) begin
+      automatic int unsigned cut;
+      if (w_rem == 0) begin
+        automatic status_t ds = next_data(write);
+        if (ds != ST_SUCCESS) begin
+          want_status[ctx] = ds;
+          failed = 1'b1;
+          break;
+        end
+      end
+      cut = (w_rem < skip) ? int'(w_rem) : skip;
+      w_addr += cut;
+      w_rem -= cut;
+      skip -= cut;
+    end
     for (int unsigned b = 0; b < nblk && !failed; b++) begin
       automatic int unsigned left = prp_bpb;
       automatic seg_t pend[$];
@@ -473,6 +488,23 @@ module tb_xfer_sgl;
     for (int unsigned i = 0; i < 44; i++) go(i);
     wait_events(44, 400000, "timeout");
     for (int unsigned i = 0; i < 44; i++) check_cmd(i);
+
+    // A start skip, as a mailbox transfer gives it, on channel 0 with the
+    // unit otherwise idle. The I/O binder always gives 0.
+    for (int unsigned c = 44; c < 48; c++) begin
+      automatic int unsigned skips[4] = '{100, 5000, 70000, 9000};
+      automatic int unsigned nb = (c == 47) ? 4 : 2;
+      l.delete();
+      random_blocks(skips[c-44] + nb * 512 + ((c == 47) ? 0 : 1), 3000, l);
+      if (c == 47) l.push_back(desc(TKeyed, 0, 0));
+      sgl_cmd(c, c[0], 0, nb, chain(l, 1 + $urandom % 6), 1, 0, skips[c-44]);
+      force u_dut.g_chan[0].u_sgl.start_skip = 17'(skips[c-44]);
+      go(c);
+      wait (ev_seen[c]);
+      repeat (20) @(posedge clk);
+      release u_dut.g_chan[0].u_sgl.start_skip;
+      check_cmd(c);
+    end
     check_idle();
     report("tb_xfer_sgl");
   end
