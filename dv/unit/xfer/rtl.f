@@ -39,3 +39,4 @@ rtl/chk/pln_skid_chk.sv
 rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_prp_chk.sv
+rtl/chk/pln_xfer_sgl_chk.sv
