@@ -132,6 +132,12 @@ bytes, which may start and end mid-beat. At the end of a request with
 ``blk_last`` the unused lanes of the block's last stream beat are dropped and
 the stream restarts at lane 0.
 
+A request with ``xwr_drop`` (the bytes of an SGL Bit Bucket) is split the
+same way, but its bursts issue no AW and push a descriptor marked as dropped.
+The W stage consumes the stream bytes of such a burst one beat a cycle
+without a W beat or an AW credit. The request takes no B tracking entry and
+gives no ``wdone``.
+
 The first and last flags of the coming beat and its first and last lanes are
 registered beside the beat counter. They are loaded from the FIFO head when
 a burst's descriptor enters the head register and advanced at each beat.

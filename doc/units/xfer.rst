@@ -3,7 +3,7 @@ Transfer engine: wait queue, DMA channels and block scheduler
 
 ``pln_xfer`` moves the data of every I/O Read, Write and Compare. Dispatched
 contexts wait in order until one of eight DMA channels is free. A bound channel
-walks the command's PRP entries into host segments, reserves staging a block at
+walks the command's PRP entries or SGL descriptors into host segments, reserves staging a block at
 a time, starts the host reads (write direction) or backend credits (read
 direction), and hands each block that is whole in staging to the block pipe as
 a job. When every block has been through the pipe and every host write has
@@ -24,6 +24,10 @@ completed, the channel reports the data part to ``pln_ctx`` and is free again.
    * - ``pln_xfer_prp``
      - ``rtl/xfer/pln_xfer_prp.sv``
      - PRP walker of one channel: list prefetch and segment generation
+   * - ``pln_xfer_sgl``
+     - ``rtl/xfer/pln_xfer_sgl.sv``
+     - SGL walker of one channel: segment prefetch, descriptor checks and
+       segment generation
    * - ``pln_xfer_chan``
      - ``rtl/xfer/pln_xfer_chan.sv``
      - block counters, error state and completion of one channel
@@ -88,6 +92,10 @@ blocks x PRP stream bytes per block, the command uses ceil(T / 4096) pages.
 One page uses PRP1 only, two pages use PRP2 as the second page, and more pages
 make PRP2 a list pointer.
 
+Each channel holds both walkers. PSDT selects one of them at the load, and
+the other stays cleared, so the channel's list reads, ring accesses and
+segments are taken from the selected walker by a multiplexer per channel.
+
 PRP walker
 ----------
 
@@ -119,6 +127,50 @@ The entry count that steers the sorting is compared only against the
 constants 0, 1 and 2, and both possible decrements are formed beside the
 compares, so the sorting and the count update fit one cycle.
 
+SGL walker
+----------
+
+The SGL walker cuts the host byte stream of each block at 4 KiB pages and at
+the ends of data blocks, in the same segment format as the PRP walker plus a
+drop flag for Bit Bucket bytes. It keeps one current data descriptor (page
+number, page offset and a 32-bit length kept as 13 low and 19 high bits) and
+forms the next cut from compares that all work on flops. A borrow into the
+high length bits or a page step holds the generator for one or two cycles.
+
+- SGL1 is decoded the cycle after the load, like a descriptor read from a
+  one-entry segment that is not a last segment.
+- A Segment or Last Segment descriptor loads the prefetch planner with the
+  next segment. The planner reads its beats into the channel's ring rows in
+  16-byte aligned reads of up to four beats that stop at the page end and the
+  segment end. Ring rows are taken when a read is planned, as for PRP.
+- Beats are stored as they arrive. A segment that starts on an odd qword
+  places each descriptor across two beats, so the walker holds the high
+  qword of every row it reads and joins it to the low qword of the next.
+- The ring is read only when the generator needs the next descriptor for
+  data bytes. The read data passes a register in ``pln_xfer`` before the
+  decode, so the first segment of a descriptor can leave three cycles after
+  its ring read is granted.
+- With PSDT 10b and a separate metadata buffer, the MPTR descriptor is the
+  first read after the load (one or two beats, which do not use the ring).
+  Its type and length are checked against (NLB + 1) x metadata bytes, whose
+  product is formed in a cycle of its own after the load.
+- ``start_skip`` passes over that many bytes of the buffer before block 0,
+  in steps of at most a page that emit no segment.
+
+A logical block can need any number of SGL pieces, more than the eight-entry
+segment queue holds. An SGL block is therefore reserved once its first
+segment is queued (``seg_open``), while a PRP block still waits for its last
+one. A write block issues its reads and a read block waits for its host
+writes segment by segment as the walker delivers them.
+
+Errors are charged when the generator needs the bytes, so the failing block
+is the one being cut. When that block has no segment queued yet, the failure
+is handled like a lost PRP list page. When it already has segments, the
+walker completes the block with filler segments at the address and length of
+its last segment, so that staging and the pipe see a whole block. The channel
+then flags a write block and stops reservations after it, and a read block is
+delivered and followed by the backend cancel.
+
 Shared storage
 --------------
 
@@ -133,12 +185,12 @@ file macros. The pointers and counts stay in flops per channel.
      - Rows x bits
      - Write port
      - Read port
-   * - PRP ring
+   * - PRP and SGL ring
      - 64 x 128
      - list beats (one channel a cycle), a mask per qword
      - round robin over walkers that need a page, data a cycle later
    * - Segment queues
-     - 64 x 78
+     - 64 x 79
      - round robin over generators with a segment and room, written a cycle
        later from a register
      - round robin over channels whose head register is empty
@@ -159,8 +211,9 @@ Every channel keeps counters of its blocks: segmented, reserved, issued
 (write) or credited (read), whole in staging, sent as jobs, and results. The
 rules between them are:
 
-- a block is reserved only after all its segments are queued, so a block never
-  lacks host addresses once it holds staging;
+- a PRP block is reserved only after all its segments are queued, so it never
+  lacks host addresses once it holds staging. An SGL block is reserved after
+  its first segment (see `SGL walker`_);
 - a channel has one reservation request pending at most, and at most 2
   (4 KiB format) or 8 (512-byte format) blocks reserved and not yet sent as
   jobs;
@@ -234,6 +287,13 @@ its event.
      - ``be_if.cancel`` once every earlier block is credited and whole in
        staging, because the backend drops credited blocks that it has not
        started; those blocks complete normally
+   * - SGL error before the block's first segment
+     - the block being cut
+     - as for a list read error, with the SGL status
+   * - SGL error after the block's first segment
+     - the block being cut
+     - the walker fills the block; a write sends it with ``flag`` = 1 and
+       nothing after it, a read delivers it and then cancels
    * - ``pi_if.res`` failure (write)
      - ``res.blk``
      - as for ``blk_err``, without the flag
@@ -291,6 +351,12 @@ Rules for verification
   them, and the pipe sends nothing for them.
 - A channel allows 16 host writes without ``wdone``; the write issue stage
   waits beyond that.
+- A Bit Bucket segment goes to ``pln_dma`` with ``xwr_drop`` set, which takes
+  its bytes from the host stream without a burst and sends no ``wdone``. The
+  write issue stage therefore sends it only once every earlier host write of
+  the channel has its ``wdone``, and counts it as done at once.
+- The SGL error statuses take the place of a data transfer error of their
+  block when failures are merged.
 - Under ``halt`` no request toward ``pln_dma``, staging, the pipe or the
   backend becomes valid. The bound checker asserts it, and it allows the
   requests held in slices to fall one cycle after the registered
@@ -318,6 +384,17 @@ drop backend credits. The testbench checks that no request is raised under
 same commands complete correctly after ``init_req``. ``+perf`` runs the
 throughput case above. It builds with the simulator and with Verilator
 (``--binary --timing --assert``).
+
+``dv/unit/xfer_sgl/tb_xfer_sgl.sv`` runs SGL commands on the same models. It
+builds descriptors and segment chains in host memory and predicts the
+segments, the status and failing block, the flagged block and the cancel of
+every command from its own plain walk of the SGL rules. The cases cover data
+blocks that cross pages and blocks, sixteen 256-byte data blocks per 4 KiB
+block in odd and even segments, zero lengths, chained segments, PSDT 01b and
+10b metadata (with the MPTR descriptor across a page), each descriptor error,
+a lost beat inside and beyond the used part of a segment, an SGL longer than
+the transfer, Bit Buckets in reads, random chains, and a start skip forced on
+channel 0.
 
 ``dv/unit/xfer_fair/tb_xfer_fair.sv`` checks the share of host reads. Eight
 writes and eight reads of 24 blocks of 512 bytes with separate metadata run
