@@ -124,4 +124,25 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0);
 /* PROTECTION INFORMATION */
 uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len);
 
+/* SGL WALK
+ * The walkers fill one host address per stream byte, PM_BIT_BUCKET for a byte
+ * that is not moved. A fault sets exact_pos to the first stream byte that
+ * must fail with exact_status, and maybe_pos to the first byte that may fail
+ * because the controller reads descriptors in whole groups. */
+#define PM_BIT_BUCKET ((uint64_t)-1)
+#define PM_SGL_NO_LOSS ((size_t)-1)
+
+struct pm_sgl_loss {
+  size_t exact_pos;
+  int exact_status;
+  size_t maybe_pos;
+  int maybe_status;
+};
+
+void pm_sgl_loss_init(struct pm_sgl_loss *loss);
+void pm_sgl_map_data(uint64_t dptr1, uint64_t dptr2, int to_host, uint64_t *addr, size_t len,
+                     struct pm_sgl_loss *loss);
+void pm_sgl_map_meta(int psdt, uint64_t mptr, int to_host, uint64_t *addr, size_t len,
+                     struct pm_sgl_loss *loss);
+
 #endif

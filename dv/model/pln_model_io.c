@@ -14,25 +14,22 @@
 #define PRCHK_APPTAG 2
 #define PRCHK_REFTAG 1
 
-#define NO_LOSS ((size_t)-1)
-#define BIT_BUCKET ((uint64_t)-1)
+#define NO_LOSS PM_SGL_NO_LOSS
+#define BIT_BUCKET PM_BIT_BUCKET
 #define LIST_GROUP_BYTES 64
-#define SGL_MAX_SEGMENTS 4096
-
-#define SGL_DATA_BLOCK 0x0
-#define SGL_BIT_BUCKET 0x1
-#define SGL_SEGMENT 0x2
-#define SGL_LAST_SEGMENT 0x3
 
 /* A command's host buffer as one address per byte, in stream order. The
  * stream loses its addresses from loss_exact on when a list read that the
  * command needs fails, and may lose them from loss_group on when the
- * controller reads list entries in 64-byte groups. */
+ * controller reads list entries in 64-byte groups. An SGL fault loses them
+ * with its own status. */
 struct host_stream {
   uint64_t *addr;
   size_t len;
   size_t loss_exact;
   size_t loss_group;
+  int exact_status;
+  int group_status;
 };
 
 struct io_cmd {
@@ -148,6 +145,8 @@ static int stream_alloc(struct host_stream *stream, size_t len)
   stream->len = len;
   stream->loss_exact = NO_LOSS;
   stream->loss_group = NO_LOSS;
+  stream->exact_status = PM_DATA_XFER_ERROR;
+  stream->group_status = PM_DATA_XFER_ERROR;
   stream->addr = len ? malloc(len * sizeof(uint64_t)) : NULL;
   return len == 0 || stream->addr != NULL;
 }
@@ -223,118 +222,31 @@ static void prp_walk(const struct io_cmd *cmd, struct host_stream *stream)
 }
 
 /* SGL WALK */
-struct sgl_desc {
-  uint64_t addr;
-  uint32_t len;
-  int type;
-  int subtype;
-};
-
-static void sgl_decode(const uint8_t *raw, struct sgl_desc *desc)
+static void stream_sgl_loss(struct host_stream *stream, const struct pm_sgl_loss *loss)
 {
-  int i;
-
-  desc->addr = 0;
-  for (i = 7; i >= 0; i--)
-    desc->addr = (desc->addr << 8) | raw[i];
-  desc->len = (uint32_t)raw[8] | ((uint32_t)raw[9] << 8) | ((uint32_t)raw[10] << 16) |
-              ((uint32_t)raw[11] << 24);
-  desc->type = raw[15] >> 4;
-  desc->subtype = raw[15] & 0xf;
-}
-
-static void sgl_read(uint64_t addr, struct sgl_desc *desc)
-{
-  uint8_t raw[16];
-  int i;
-
-  for (i = 0; i < 16; i++)
-    raw[i] = pm_host_get(addr + (uint64_t)i);
-  sgl_decode(raw, desc);
-}
-
-static int sgl_segment_type(int type)
-{
-  return type == SGL_SEGMENT || type == SGL_LAST_SEGMENT;
-}
-
-static int sgl_data(const struct sgl_desc *desc, int to_host, int length_status,
-                    struct host_stream *stream, size_t *pos)
-{
-  if (desc->subtype != 0)
-    return PM_SGL_TYPE_INVALID;
-  if (desc->type != SGL_DATA_BLOCK && !(desc->type == SGL_BIT_BUCKET && to_host))
-    return PM_SGL_TYPE_INVALID;
-  if (desc->len > stream->len - *pos)
-    return length_status;
-  stream_fill(stream, pos, desc->type == SGL_DATA_BLOCK ? desc->addr : BIT_BUCKET, desc->len);
-  return PM_SUCCESS;
-}
-
-static int sgl_walk(const struct sgl_desc *first, int to_host, int length_status,
-                    struct host_stream *stream)
-{
-  struct sgl_desc desc = *first;
-  size_t pos = 0;
-  int segments = 0;
-  int status;
-
-  while (sgl_segment_type(desc.type)) {
-    uint32_t count = desc.len / 16;
-    int last = desc.type == SGL_LAST_SEGMENT;
-    uint64_t base = desc.addr;
-    uint32_t i;
-
-    if (desc.subtype != 0)
-      return PM_SGL_TYPE_INVALID;
-    if (count == 0 || desc.len % 16 != 0 || ++segments > SGL_MAX_SEGMENTS)
-      return PM_SGL_SEG_INVALID;
-
-    stream_list_read(stream, base, desc.len, pos);
-    for (i = 0; i < count; i++) {
-      sgl_read(base + 16u * i, &desc);
-      if (sgl_segment_type(desc.type)) {
-        if (last || i != count - 1)
-          return PM_SGL_SEG_INVALID;
-        break;
-      }
-      status = sgl_data(&desc, to_host, length_status, stream, &pos);
-      if (status != PM_SUCCESS)
-        return status;
-    }
-    if (!sgl_segment_type(desc.type))
-      return pos == stream->len ? PM_SUCCESS : length_status;
+  if (loss->exact_pos < stream->loss_exact) {
+    stream->loss_exact = loss->exact_pos;
+    stream->exact_status = loss->exact_status;
   }
-
-  status = sgl_data(&desc, to_host, length_status, stream, &pos);
-  if (status != PM_SUCCESS)
-    return status;
-  return pos == stream->len ? PM_SUCCESS : length_status;
+  if (loss->maybe_pos < stream->loss_group) {
+    stream->loss_group = loss->maybe_pos;
+    stream->group_status = loss->maybe_status;
+  }
 }
 
 static int map_sgl(struct io_cmd *cmd, int to_host)
 {
-  struct sgl_desc desc;
-  uint8_t raw[16];
-  int i;
-  int status;
+  struct pm_sgl_loss loss;
 
-  for (i = 0; i < 8; i++) {
-    raw[i] = (uint8_t)(cmd->dptr1 >> (8 * i));
-    raw[8 + i] = (uint8_t)(cmd->dptr2 >> (8 * i));
+  pm_sgl_loss_init(&loss);
+  pm_sgl_map_data(cmd->dptr1, cmd->dptr2, to_host, cmd->data.addr, cmd->data.len, &loss);
+  stream_sgl_loss(&cmd->data, &loss);
+  if (cmd->meta.len != 0) {
+    pm_sgl_loss_init(&loss);
+    pm_sgl_map_meta(cmd->psdt, cmd->mptr, to_host, cmd->meta.addr, cmd->meta.len, &loss);
+    stream_sgl_loss(&cmd->meta, &loss);
   }
-  sgl_decode(raw, &desc);
-  status = sgl_walk(&desc, to_host, PM_SGL_DATA_LEN_INVALID, &cmd->data);
-  if (status != PM_SUCCESS || cmd->meta.len == 0)
-    return status;
-
-  if (cmd->psdt == 1) {
-    stream_contiguous(&cmd->meta, cmd->mptr);
-    return PM_SUCCESS;
-  }
-  stream_list_read(&cmd->meta, cmd->mptr, 16, 0);
-  sgl_read(cmd->mptr, &desc);
-  return sgl_walk(&desc, to_host, PM_SGL_META_LEN_INVALID, &cmd->meta);
+  return PM_SUCCESS;
 }
 
 /* Build the host streams of a data command. Returns a status found in the
@@ -372,14 +284,19 @@ static struct block_span block_span(const struct io_cmd *cmd, int index)
   return span;
 }
 
+/* The status a block gets from a lost part of its host span, or
+ * PM_SUCCESS. The data stream decides before the metadata stream. */
 static int span_lost(const struct io_cmd *cmd, int index, int group)
 {
   struct block_span span = block_span(cmd, index);
   size_t data_loss = group ? cmd->data.loss_group : cmd->data.loss_exact;
   size_t meta_loss = group ? cmd->meta.loss_group : cmd->meta.loss_exact;
 
-  return (data_loss != NO_LOSS && data_loss < span.data_pos + (size_t)cmd->host_data) ||
-         (meta_loss != NO_LOSS && meta_loss < span.meta_pos + (size_t)cmd->host_meta);
+  if (data_loss != NO_LOSS && data_loss < span.data_pos + (size_t)cmd->host_data)
+    return group ? cmd->data.group_status : cmd->data.exact_status;
+  if (meta_loss != NO_LOSS && meta_loss < span.meta_pos + (size_t)cmd->host_meta)
+    return group ? cmd->meta.group_status : cmd->meta.exact_status;
+  return PM_SUCCESS;
 }
 
 /* Window hits of a block's host bytes. Every contiguous run [a, b) of them
@@ -537,12 +454,17 @@ static int uncertain_block(const struct io_cmd *cmd)
   return cmd->nblk;
 }
 
-static void allow_transfer_error(struct io_result *result, int index)
+static void allow_status(struct io_result *result, int index, int status)
 {
-  if (result->status == PM_DATA_XFER_ERROR)
+  if (result->status == status)
     return;
   if (!result_failed(result) || index <= result->block)
-    result->alt_status = PM_DATA_XFER_ERROR;
+    result->alt_status = status;
+}
+
+static void allow_transfer_error(struct io_result *result, int index)
+{
+  allow_status(result, index, PM_DATA_XFER_ERROR);
 }
 
 /* READ */
@@ -551,6 +473,7 @@ static void do_read(struct io_cmd *cmd, struct io_result *result)
   uint8_t block[PM_MAX_BLOCK_BYTES];
   int list_failed = 0;
   int list_maybe = 0;
+  int lost_status = PM_DATA_XFER_ERROR;
   int index;
 
   for (index = 0; index < cmd->nblk; index++) {
@@ -561,15 +484,21 @@ static void do_read(struct io_cmd *cmd, struct io_result *result)
     int status;
 
     pm_media_get(cmd->nsid, lba, block, cmd->media_bytes);
-    if (lost || window == WINDOW_HIT)
+    if (lost)
+      status = lost;
+    else if (window == WINDOW_HIT)
       status = PM_DATA_XFER_ERROR;
     else if (unrecovered)
       status = PM_UNRECOVERED_READ;
     else
       status = pi_check(cmd, block, index);
     result_fail(result, index, status);
-    list_failed |= lost;
-    list_maybe |= span_lost(cmd, index, 1);
+    if (lost && !list_failed && !list_maybe)
+      lost_status = lost;
+    else if (!list_failed && !list_maybe && span_lost(cmd, index, 1))
+      lost_status = span_lost(cmd, index, 1);
+    list_failed |= lost != PM_SUCCESS;
+    list_maybe |= span_lost(cmd, index, 1) != PM_SUCCESS;
     if (window == WINDOW_MAYBE)
       allow_transfer_error(result, index);
 
@@ -577,11 +506,12 @@ static void do_read(struct io_cmd *cmd, struct io_result *result)
       media_to_host(cmd, index, block, window != WINDOW_NONE || unrecovered);
   }
 
-  /* A failed list read cancels the backend command while earlier blocks may
-     still be in flight, so neither their delivery nor their status is fixed. */
+  /* A failed list read or SGL cancels the backend command while earlier
+     blocks may still be in flight, so neither their delivery nor their status
+     is fixed. */
   if (list_failed || list_maybe) {
     mark_all_host(cmd);
-    allow_transfer_error(result, 0);
+    allow_status(result, 0, lost_status);
   }
 }
 
@@ -609,7 +539,9 @@ static void do_write(struct io_cmd *cmd, struct io_result *result, int compare)
     if (!cmd->pract)
       pi_status = pi_check(cmd, block, index);
 
-    if (span_lost(cmd, index, 0) || span_window(cmd, index) == WINDOW_HIT) {
+    if (span_lost(cmd, index, 0)) {
+      status = span_lost(cmd, index, 0);
+    } else if (span_window(cmd, index) == WINDOW_HIT) {
       status = PM_DATA_XFER_ERROR;
     } else if (compare) {
       pm_media_get(cmd->nsid, lba, media, cmd->media_bytes);

@@ -820,13 +820,141 @@ static void test_sgl(void)
   pm_host_write32(LIST_BUF2 + 0x108, 16);
   expect("sgl segment in last segment", io(sqe), 0x400d);
 
+  /* An SGL longer than the transfer leaves the rest unused. */
   sqe_rw(sqe, 0x01, 1, 0, 2, DATA_BUF, 0);
   sqe[0] |= 1 << 14;
   sqe[8] = 2000;
-  expect("sgl long", io(sqe), 0x400f);
+  expect("sgl long", io(sqe), 0);
   sqe[9] = 0x40 << 24;
   sqe[8] = 1024;
   expect("sgl keyed", io(sqe), 0x4011);
+  expect("sgl keyed block", pm_last_fail_block(), 0);
+  sqe[9] = 0x01 << 24;
+  expect("sgl subtype", io(sqe), 0x4011);
+  pm_feature("sgl", 0);
+}
+
+/* A write whose SGL turns bad at block 2 puts blocks 0 and 1 on the media. A
+ * read that loses its SGL leaves the described bytes undefined and touches no
+ * other byte. */
+static void sgl_desc(long long addr, long long data, int len, int type)
+{
+  host_write64(addr, data);
+  pm_host_write32(addr + 8, len);
+  pm_host_write32(addr + 12, type << 24);
+}
+
+static void test_sgl_faults(void)
+{
+  int sqe[16];
+  int i;
+
+  setup();
+  pm_set_ns(1, 1000, 0, 0, 0, 0, 0, 1);
+  pm_feature("sgl", 1);
+  host_fill(DATA_BUF, 4096, 21);
+
+  /* four 300-byte pieces, then a reserved type */
+  for (i = 0; i < 4; i++)
+    sgl_desc(LIST_BUF + 16 * i, DATA_BUF + 1 + 301 * i, 300, 0x00);
+  sgl_desc(LIST_BUF + 64, DATA_BUF + 2000, 1000, 0x60);
+  sqe_rw(sqe, 0x01, 1, 10, 4, LIST_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 80;
+  sqe[9] = 0x30 << 24;
+  expect("sgl reserved type", io(sqe), 0x4011);
+  expect("sgl reserved type block", pm_last_fail_block(), 2);
+  expect("sgl block 0 written", pm_media_written(1, 10), 1);
+  expect("sgl block 1 written", pm_media_written(1, 11), 1);
+  expect("sgl block 2 kept", pm_media_written(1, 12), 0);
+  expect("sgl block 1 bytes", pm_media_read32(1, 11, 88), pm_host_read32(DATA_BUF + 1 + 301 * 2));
+
+  /* the SGL ends 10 bytes short */
+  sgl_desc(LIST_BUF + 64, DATA_BUF + 2000, 838, 0x00);
+  expect("sgl too short", io(sqe), 0x400f);
+  expect("sgl too short block", pm_last_fail_block(), 3);
+
+  /* a segment descriptor that is not last */
+  sgl_desc(LIST_BUF + 16, LIST_BUF2, 32, 0x20);
+  expect("sgl segment not last", io(sqe), 0x400d);
+  expect("sgl segment not last block", pm_last_fail_block(), 0);
+
+  /* a segment length that is no multiple of 16 */
+  sgl_desc(LIST_BUF + 16, DATA_BUF + 302, 300, 0x00);
+  sgl_desc(LIST_BUF + 48, LIST_BUF2, 24, 0x30);
+  sqe[8] = 64;
+  sqe[9] = 0x20 << 24;
+  expect("sgl segment length", io(sqe), 0x400d);
+  expect("sgl segment length block", pm_last_fail_block(), 1);
+
+  /* an error response on the second segment */
+  sgl_desc(LIST_BUF + 48, LIST_BUF2, 32, 0x30);
+  sgl_desc(LIST_BUF2, DATA_BUF + 1000, 900, 0x00);
+  sgl_desc(LIST_BUF2 + 16, DATA_BUF + 3000, 400, 0x00);
+  expect("sgl chain ok", io(sqe), 0);
+  pm_host_err_window(LIST_BUF2 + 16, 4, 1);
+  expect("sgl segment read error", io(sqe), 0x0004);
+  expect("sgl segment read error block", pm_last_fail_block(), 3);
+
+  /* the same on a read: described bytes undefined, the rest untouched */
+  host_fill(READ_BUF, 4096, 5);
+  host_fill(READ_BUF + 0x1000, 4096, 6);
+  sgl_desc(LIST_BUF, READ_BUF + 1, 300, 0x00);
+  sgl_desc(LIST_BUF + 16, READ_BUF + 400, 300, 0x00);
+  sgl_desc(LIST_BUF + 32, 0, 300, 0x10);
+  sgl_desc(LIST_BUF2, READ_BUF + 0x1000, 900, 0x00);
+  sqe_rw(sqe, 0x02, 1, 10, 4, LIST_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 64;
+  sqe[9] = 0x20 << 24;
+  expect("sgl read error", io(sqe), 0x0004);
+  expect("sgl read error block", pm_last_fail_block(), 3);
+  expect("sgl read described", pm_host_dontcare(READ_BUF + 401), 1);
+  expect("sgl read bucket kept", pm_host_dontcare(READ_BUF + 800), 0);
+  expect("sgl read past piece", pm_host_dontcare(READ_BUF + 301), 0);
+  expect("sgl read lost piece", pm_host_dontcare(READ_BUF + 0x1000 + 900), 0);
+  pm_host_err_window(LIST_BUF2 + 16, 4, 0);
+  pm_host_clear_dontcare();
+
+  /* a read with buckets delivers the rest */
+  expect("sgl read bucket", io(sqe), 0);
+  expect("sgl read bucket data", pm_host_read32(READ_BUF + 400), pm_media_read32(1, 10, 300));
+  expect("sgl read bucket skipped", pm_host_read8(READ_BUF + 800), (5 + 7 * 800 + 3) & 0xff);
+  pm_feature("sgl", 0);
+}
+
+/* Separate metadata through MPTR, both PSDTs. */
+static void test_sgl_meta(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 0, 16, 0, 0, 0, 1);
+  pm_feature("sgl", 1);
+  host_fill(DATA_BUF, 4096, 33);
+  host_fill(META_BUF, 256, 44);
+
+  sqe_rw(sqe, 0x01, 1, 20, 3, DATA_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 1536;
+  sqe[4] = (int)(META_BUF + 3);
+  expect("sgl meta contiguous", io(sqe), 0);
+  expect("sgl meta byte offset", pm_media_read32(1, 21, 512), pm_host_read32(META_BUF + 3 + 16));
+
+  sgl_desc(LIST_BUF, META_BUF + 5, 48, 0x00);
+  sqe[0] = (sqe[0] & ~(3 << 14)) | (2 << 14);
+  sqe[4] = (int)LIST_BUF;
+  expect("sgl meta descriptor", io(sqe), 0);
+  expect("sgl meta descriptor data", pm_media_read32(1, 22, 512), pm_host_read32(META_BUF + 5 + 32));
+  sgl_desc(LIST_BUF, META_BUF + 5, 47, 0x00);
+  expect("sgl meta short", io(sqe), 0x4010);
+  expect("sgl meta short block", pm_last_fail_block(), 0);
+  sgl_desc(LIST_BUF, LIST_BUF2, 48, 0x30);
+  expect("sgl meta segment", io(sqe), 0x4011);
+  sgl_desc(LIST_BUF, META_BUF, 48, 0x10);
+  expect("sgl meta bucket", io(sqe), 0x4011);
+  sgl_desc(LIST_BUF, META_BUF + 5, 480, 0x00);
+  expect("sgl meta long", io(sqe), 0);
   pm_feature("sgl", 0);
 }
 
@@ -844,6 +972,8 @@ int main(void)
   test_media_errors();
   test_transfer_errors();
   test_sgl();
+  test_sgl_faults();
+  test_sgl_meta();
 
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
