@@ -439,6 +439,7 @@ module tb #(
   end
 
   `include "tb_host.svh"
+  `include "tb_sgl.svh"
   `include "tb_cover.svh"
   `include "tb_tests.svh"
 

@@ -72,6 +72,7 @@ module tb_axi_mem #(
   int unsigned ready_percent = 80;  // AR, AW, W ready
   int unsigned valid_percent = 85;  // R and B offered when available
   int unsigned reads_per_id_max = 64;
+  bit          err_decode = 0;  // error windows answer DECERR instead of SLVERR
 
   // STORAGE
   bit [127:0] mem[longint unsigned];  // 16-byte lines, key is addr >> 4
@@ -270,7 +271,8 @@ module tb_axi_mem #(
           rdata <= head.error ? '0 : (mem.exists(
               (head.addr >> 4) + head.sent
           ) ? mem[(head.addr>>4)+head.sent] : '0);
-          rresp <= head.error ? pln_pkg::AXI_RESP_SLVERR : pln_pkg::AXI_RESP_OKAY;
+          rresp <= head.error ? (err_decode ? pln_pkg::AXI_RESP_DECERR : pln_pkg::AXI_RESP_SLVERR) :
+              pln_pkg::AXI_RESP_OKAY;
           rlast <= (head.sent + 1 == head.beats);
         end else begin
           rvalid <= 1'b0;
@@ -429,7 +431,8 @@ module tb_axi_mem #(
         if (pick >= 0 && rng.chance(valid_percent)) begin
           bvalid <= 1'b1;
           bid <= resps[pick].id[IdW-1:0];
-          bresp <= resps[pick].error ? pln_pkg::AXI_RESP_SLVERR : pln_pkg::AXI_RESP_OKAY;
+          bresp <= resps[pick].error ? (err_decode ? pln_pkg::AXI_RESP_DECERR : pln_pkg::AXI_RESP_SLVERR) :
+              pln_pkg::AXI_RESP_OKAY;
           resps.delete(pick);
           b_busy = 1;
         end else begin

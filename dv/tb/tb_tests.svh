@@ -15,6 +15,7 @@
 `include "test_config.svh"
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
+`include "test_sgl.svh"
 
 // TEST SELECTION
 initial begin
@@ -79,6 +80,16 @@ initial begin
     "ns_table": test_ns_table();
     "doorbell_invalid": test_doorbell_invalid();
     "shutdown_cancel": test_shutdown_cancel();
+    "sgl_types": test_sgl_types();
+    "sgl_chain_pages": test_sgl_chain_pages();
+    "sgl_bucket": test_sgl_bucket();
+    "sgl_meta": test_sgl_meta();
+    "sgl_err_read": test_sgl_errors(0);
+    "sgl_err_write": test_sgl_errors(1);
+    "sgl_random": test_sgl_random();
+    "sgl_r3": test_sgl_r3();
+    "perf_sgl_read": test_perf_sgl(0);
+    "perf_sgl_write": test_perf_sgl(1);
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
