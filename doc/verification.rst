@@ -79,7 +79,8 @@ byte that the host driver writes also goes to the reference model through
   ``m_axi_flush_ack`` is raised after a random delay, or held for as long as
   a test asks.
 
-Protocol checks on every burst: AxSIZE 4, INCR, dword-aligned address, no
+Protocol checks on every burst: AxSIZE 4, INCR, dword-aligned address (any byte
+for command data, 16-byte aligned for list and descriptor reads), no
 4 KiB crossing, reads of at most min(MRRS, 256) bytes and writes of at most
 MPS bytes (counted from the start address to the end of the last beat),
 WLAST on exactly the last beat, no strobes below the start address of the

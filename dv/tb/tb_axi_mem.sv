@@ -183,7 +183,11 @@ module tb_axi_mem #(
     bytes = last - first + 1;
     if (size != 4) fail($sformatf("%s id %0h size %0d, expected 4", kind, id, size));
     if (burst != 1) fail($sformatf("%s id %0h burst %0d, expected INCR", kind, id, burst));
-    if (addr[1:0] != 0) fail($sformatf("%s id %0h address %h not dword aligned", kind, id, addr));
+    // command data may start at any byte, for SGL data blocks
+    if (addr[1:0] != 0 && (id >> (IdW - 2)) != 0)
+      fail($sformatf("%s id %0h address %h not dword aligned", kind, id, addr));
+    if (kind == "AR" && (id >> (IdW - 2)) == 2 && addr[3:0] != 0)
+      fail($sformatf("AR id %0h address %h: a list or descriptor read not 16-byte aligned", id, addr));
     if (first[63:12] != last[63:12])
       fail($sformatf("%s id %0h address %h len %0d crosses 4 KiB", kind, id, addr, len));
     if (bytes > limit)
