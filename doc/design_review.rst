@@ -41,7 +41,7 @@ the plan added the rows marked C.
      - high
      - A read block starts once its first host segment is known. The pipe
        stalls on a walker refill, and list reads never wait on the pipe.
-     - not yet written (SGL not built)
+     - ``sgl_r3``
    * - R4
      - The host keeps an AER outstanding and writes CC.SHN. The drain waits
        for the AER forever, and SHST never reaches 10b. An armed Abort

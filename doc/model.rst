@@ -35,7 +35,9 @@ don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
    * - ``dv/model/pln_model_admin.c``
      - queue management, features, firmware commands
    * - ``dv/model/pln_model_io.c``
-     - NVM command set, PRP and SGL walks, protection information
+     - NVM command set, PRP walk, protection information
+   * - ``dv/model/pln_model_sgl.c``
+     - SGL walks of the data buffer and of MPTR
    * - ``dv/model/pln_model_selftest.c``
      - stand-alone self-test
 
@@ -136,9 +138,55 @@ for the separate metadata buffer. PRP1 keeps its offset. PRP2 as a page
 pointer and every list entry lose their low 12 bits. PRP2 as a list pointer
 keeps its offset, as the NVMe Base Specification allows, so a list may start
 inside a page. A list entry at offset 4,088 chains to the next list page when
-more than one page is still needed. With ``sgl`` set, data
-blocks, bit buckets (reads only), segments and last segments are walked, and
-the total length must equal the transfer.
+more than one page is still needed.
+
+SGL walks
+~~~~~~~~~
+
+With ``sgl`` set, PSDT 01b and 10b are walked by ``pln_model_sgl.c`` into the
+same one-address-per-byte streams. Bytes of a bit bucket get no address, so
+a read moves them through the checks and writes nothing to the host.
+
+- SGL1 comes from DW6 to DW9. Segment and Last Segment descriptors lose the
+  low 3 bits of their address. Data blocks keep every bit of theirs.
+- The walk stops as soon as the transfer is described. Descriptors after
+  that point, and the unused end of a longer data block, are never looked at.
+- PSDT 01b takes MPTR as the byte address of the metadata buffer. PSDT 10b
+  reads one descriptor at MPTR with the low 3 bits cleared, which must be a
+  Data Block of at least (NLB + 1) x ms bytes, and takes its address.
+
+An SGL error does not end the command at once. The walk records the stream
+position at which the bad descriptor was needed, and the bytes from there on
+get no address. The block holding that position fails with the SGL status,
+in the same way as a block whose PRP list read failed. A fault of the MPTR
+descriptor fails block 0. Within a block a data SGL fault decides ahead of a
+metadata fault, as doc/interface.rst orders them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault met by the walk
+     - Status
+   * - a type other than Data Block, Bit Bucket, Segment and Last Segment,
+       a nonzero subtype, a Bit Bucket in a Write or Compare
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - a segment descriptor that is not the last of its segment or lies in
+       a last segment, a segment length of 0 or not a multiple of 16
+     - SGL Segment Descriptor Invalid (0h/0Dh)
+   * - the SGL ends before the transfer
+     - Data SGL Length Invalid (0h/0Fh)
+   * - the MPTR descriptor is not a Data Block, or is too short
+     - SGL Descriptor Type Invalid (0h/11h), Metadata SGL Length Invalid
+       (0h/10h)
+   * - an error window on the 16-byte beats that hold a needed descriptor
+     - Data Transfer Error (0h/04h)
+
+Descriptors are read in 16-byte aligned reads of up to 64 bytes, so an error
+window within 48 bytes of a needed descriptor's beats, inside the segment
+rounded out to beats and inside the same 4 KiB page, may fail that
+descriptor too. The model then allows Data Transfer Error from that block on
+as the second status, as for PRP list groups. Reads of descriptors that the
+transfer never needs do not count.
 
 The host format of a block is data then metadata, with the metadata either in
 the data stream (extended) or at MPTR + i x ms. With PRACT 1, PI and 8 bytes
@@ -188,7 +236,9 @@ Fault, Compare Failure), then the guard, application tag and reference tag.
 - A Read delivers every block. A block with an Unrecovered Read Error or a
   failed host write is don't care in host memory, and the other blocks hold
   their media data. A failed list read leaves the whole host buffer don't care,
-  because blocks already granted may or may not have been delivered.
+  because blocks already granted may or may not have been delivered. After
+  an SGL fault the bytes past the fault position have no address and must
+  stay untouched.
 
 Some outcomes depend on timing or on burst shapes that the specification
 leaves free. The model then returns the status it predicts from LBA order and

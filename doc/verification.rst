@@ -186,6 +186,18 @@ deletes I/O queues, and submits commands:
   list to run into a second list page through its last entry. Every page of
   a buffer or list is filled with random bytes and checked whole, so a stray
   write anywhere in it is found.
+- SGL commands (``dv/tb/tb_sgl.svh``) are built from a plan: the data blocks
+  and bit buckets in transfer order and the number of them in each segment.
+  Data blocks are packed into runs of random pages at random byte gaps, so
+  they start at any byte and cross pages, and every page of a run is checked
+  whole. Segments go to qword addresses, across a 4 KiB boundary when a test
+  asks. Every segment but the last ends in a descriptor that points to the
+  next, of type Last Segment when the next one is the last. The random plan mixes pieces of 1 byte to 9,000
+  bytes with data blocks of length 0, bit buckets on reads, a last data
+  block longer than the transfer, random segment breaks and bad descriptors
+  after the end of the transfer, which the controller must never use. A
+  test breaks a built SGL by rewriting one descriptor or placing an error
+  window on it.
 
 Checks
 ------
@@ -383,9 +395,59 @@ Tests
      - 4 KiB commands, 32 in flight over 4 queues, 300 cycles of host
        latency; the PI variants strip Type 1 PI on reads and check and pass
        it on writes
+   * - ``sgl_types``
+     - SGL1 as a data block, one last segment of many data blocks, segments
+       chained to a last segment, a last segment of one descriptor alone and
+       at the end of a chain, data blocks of length 0, bit buckets and an SGL
+       longer than the transfer, on 512 and 4,096-byte blocks, with Write,
+       Read and a Compare that matches
+   * - ``sgl_chain_pages``
+     - chains of 2 to 9 descriptors a segment, every segment across a 4 KiB
+       boundary, a segment of 256 descriptors and one data block a segment
+   * - ``sgl_bucket``
+     - bit buckets at the start, middle and end of a read, several inside
+       one block and one covering the whole read, and a Type 1 read whose
+       block with a bad guard lies wholly in a bucket, which must still fail
+       with Guard Check Error
+   * - ``sgl_meta``
+     - PSDT 01b and 10b with separate metadata (16 bytes, no PI), extended
+       Type 1, separate Type 2 on 4,096-byte blocks, separate Type 3 with 16
+       bytes and separate Type 1 with PI first, each written with host PI or
+       PRACT 1, read back with checks, and compared
+   * - ``sgl_err_read``, ``sgl_err_write``
+     - one 8-block command over four segments for every SGL error: Keyed,
+       Transport, reserved and vendor types, nonzero subtypes of a data block
+       and of a segment descriptor, a segment descriptor that is not last, a
+       segment descriptor in a last segment, segment lengths of 0 and not a
+       multiple of 16, an SGL too short, a bit bucket in a Write and in a
+       Compare, a bad MPTR descriptor type, a short MPTR descriptor, SLVERR
+       and DECERR on a segment read, SLVERR on the MPTR descriptor, SGL1 of a
+       bad type, a Keyed data block of length 0, and an error response and a
+       bad type on the last descriptor of the last segment. Faults in the
+       third segment fail a block in the middle, so the blocks before it
+       must reach the media or the host. A clean command follows
+   * - ``sgl_random``
+     - 100 random SGL and PRP Reads, Writes and Compares over 4 queues and
+       four namespaces (512 and 4,096 bytes, separate metadata, extended
+       Type 1 with PRACT), random plans with both PSDTs, random page
+       crossing, host latency of 10 to 400 cycles and backpressure
+       everywhere
+   * - ``sgl_r3``
+     - plan review case R3, see below
+   * - ``perf_sgl_read``, ``perf_sgl_write``
+     - ``perf_read`` and ``perf_write`` with SGL1 a data block of 4 KiB
 
 The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` still
 select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.
+
+``sgl_r3`` streams 4 KiB PRP reads on three queues and puts a 4 KiB read
+described by sixteen 256-byte data blocks in one last segment on the fourth,
+32 commands in flight at 300 cycles of host latency. Every R3 read must
+complete, the whole mix must keep 85% of 16 bytes a cycle, and no streaming
+queue with commands outstanding may go more than 4,000 cycles without a
+completion. A queue with 8 commands in flight completes one about every
+1,000 cycles at the full rate, so 4,000 cycles allows a stall of a few
+blocks and no more.
 
 The bound of ``stage_starvation`` assumes that staging pages are granted in
 the order they were requested. A 4,104-byte block then waits at most for the
