@@ -432,6 +432,13 @@ Tests
        Type 1 with PRACT), random plans with both PSDTs, random page
        crossing, host latency of 10 to 400 cycles and backpressure
        everywhere
+   * - ``sgl_err_random``
+     - 80 Reads and Writes over 4 queues, 40% of them with a random SGL fault
+       of the list above, on 512 and 4,096-byte blocks and separate
+       metadata, with host latency, backpressure and SLVERR or DECERR by seed
+   * - ``sgl_tiny``
+     - logical blocks cut into data blocks of 1 to 16 bytes, with bit buckets
+       on the reads, plain and with extended Type 1 metadata
    * - ``sgl_r3``
      - plan review case R3, see below
    * - ``perf_sgl_read``, ``perf_sgl_write``

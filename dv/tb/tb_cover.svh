@@ -175,4 +175,5 @@ function automatic void cover_report();
   $display("cover: wrap %0.1f%%", cover_wrap.get_inst_coverage());
   $display("cover: msix_event %0.1f%%", cover_msix.get_inst_coverage());
   $display("cover: msix_unmask %0.1f%%", cover_unmask.get_inst_coverage());
+  $display("cover: sgl %0.1f%%", cover_sgl_cg.get_inst_coverage());
 endfunction

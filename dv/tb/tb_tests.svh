@@ -87,6 +87,8 @@ initial begin
     "sgl_err_read": test_sgl_errors(0);
     "sgl_err_write": test_sgl_errors(1);
     "sgl_random": test_sgl_random();
+    "sgl_err_random": test_sgl_err_random();
+    "sgl_tiny": test_sgl_tiny();
     "sgl_r3": test_sgl_r3();
     "perf_sgl_read": test_perf_sgl(0);
     "perf_sgl_write": test_perf_sgl(1);

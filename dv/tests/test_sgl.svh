@@ -252,11 +252,12 @@ localparam int unsigned SglErrMetaSlverr = 19;
 localparam int unsigned SglErrLastTail = 20;
 localparam int unsigned SglErrCount = 21;
 
-// One command of 8 blocks over four segments, broken as kind says. Pieces
-// are 200 to 700 bytes, so a fault in the third segment fails a block in
-// the middle.
+// One command over four or more segments, broken as kind says. It has 8 to
+// 20 pieces, so a fault in the third segment fails a block in the middle.
+// Without wait_done the command is left running with its error window on.
 task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int unsigned nsid,
-                                 longint unsigned slba);
+                                 longint unsigned slba, int unsigned sqid = 1,
+                                 int unsigned blocks = 8, bit wait_done = 1);
   int unsigned     key;
   int unsigned     bytes;
   int unsigned     victim;
@@ -264,11 +265,11 @@ task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int uns
   longint unsigned mptr;
   longint unsigned window;
   sgl_desc_t       desc;
-  bytes = 8 * ns_host_bytes(nsid);
+  bytes = blocks * ns_host_bytes(nsid);
   if (kind == SglErrFirst) begin
     sgl_plan_single(bytes);
   end else begin
-    sgl_plan_even(bytes, host_rng.range(200, 500), 1);
+    sgl_plan_even(bytes, host_rng.range(bytes / 20 + 1, bytes / 8), 1);
     sgl_split(sgl_pieces.size() / 4);
   end
   void'(sgl_build());
@@ -339,25 +340,27 @@ task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int uns
 
   mptr = 0;
   if (needs_mptr(nsid, 0)) begin
-    mptr = sgl_meta(PsdtSglDesc, 8 * ns_ms[nsid-1]);
+    mptr = sgl_meta(PsdtSglDesc, blocks * ns_ms[nsid-1]);
     if (kind == SglErrMetaType)
-      sgl_write_desc(sgl_meta_desc, sgl_desc(sgl_meta_base, 8 * ns_ms[nsid-1],
+      sgl_write_desc(sgl_meta_desc, sgl_desc(sgl_meta_base, blocks * ns_ms[nsid-1],
                                              (host_rng.chance(50)) ? SglLastSegment : SglBitBucket));
     if (kind == SglErrMetaShort)
-      sgl_write_desc(sgl_meta_desc, sgl_desc(sgl_meta_base, 8 * ns_ms[nsid-1] - 1, SglDataBlock));
+      sgl_write_desc(sgl_meta_desc, sgl_desc(sgl_meta_base, blocks * ns_ms[nsid-1] - 1,
+                                             SglDataBlock));
     if (kind == SglErrMetaSlverr) begin
       window = sgl_meta_desc;
       err_window(window, 16, 1);
     end
   end
-  if (opcode != pln_pkg::OPC_NVM_READ) media_fill(nsid, slba, 8);
-  sgl_submit(1, opcode, nsid, slba, 8, PsdtSglDesc, key, mptr);
+  if (opcode != pln_pkg::OPC_NVM_READ) media_fill(nsid, slba, blocks);
+  sgl_submit(sqid, opcode, nsid, slba, blocks, PsdtSglDesc, key, mptr);
+  if (cmds[key].expect_status == StSuccess)
+    tb_fail($sformatf("sgl error kind %0d: the model expects success", kind));
+  if (!wait_done) return;
   wait_cmd(key);
   if (verbose)
     $display("%0d sgl error kind %0d: status %s, model block %0d", cycle, kind,
              status_text(cmds[key].status), pm_last_fail_block());
-  if (cmds[key].expect_status == StSuccess)
-    tb_fail($sformatf("sgl error kind %0d: the model expects success", kind));
   if (window != 0) err_window(window, 16, 0);
   u_mem.err_decode = 0;
 endtask
@@ -374,7 +377,8 @@ task automatic test_sgl_errors(bit write);
   for (int unsigned kind = 0; kind < SglErrCount; kind++) begin
     int unsigned nsid;
     if (kind == SglErrBucketWrite && !write) continue;
-    nsid = (kind == SglErrMetaType || kind == SglErrMetaShort || kind == SglErrMetaSlverr) ? 2 : 1;
+    nsid = (kind == SglErrMetaType || kind == SglErrMetaShort || kind == SglErrMetaSlverr ||
+            host_rng.chance(30)) ? 2 : 1;
     if (!write) media_fill(nsid, lba, 8);
     sgl_error_command(kind, opcode, nsid, lba);
     lba += 8;
@@ -383,6 +387,90 @@ task automatic test_sgl_errors(bit write);
   sgl_error_command(SglErrBucketWrite, pln_pkg::OPC_NVM_COMPARE, 1, lba);
   sgl_plan_even(8 * 512, 300, 5);
   sgl_run(1, opcode, 1, lba + 8, 8);
+  wait_idle();
+endtask
+
+// SGL faults at random among good commands on several queues, with 4 KiB
+// blocks and separate metadata, host latency and backpressure. Error windows
+// stay on, because each lies on descriptors of its own command.
+task automatic test_sgl_err_random();
+  int unsigned queues;
+  int unsigned count;
+  longint unsigned lba[4];
+  sgl_bring_up();
+  set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
+  set_namespace(2, 1 << 18, 1, 0, 0, 0, 0);
+  set_namespace(3, 1 << 18, 0, 16, 0, 0, 0);
+  queues = (NumIoq < 4) ? NumIoq : 4;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, host_rng.range(8, 32));
+  u_mem.ready_percent = 70;
+  u_mem.valid_percent = 80;
+  u_mem.read_latency_min = 10;
+  u_mem.read_latency_max = 300;
+  u_mem.err_decode = host_rng.chance(50);
+  u_be.ready_percent = 70;
+  u_be.wr_ready_percent = 70;
+  u_be.valid_percent = 80;
+  count = plusarg_int("commands", 80);
+  foreach (lba[n]) lba[n] = 0;
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned key;
+    int unsigned nsid;
+    int unsigned blocks;
+    int unsigned opcode;
+    int unsigned kind;
+    nsid   = host_rng.range(1, 3);
+    blocks = (nsid == 2) ? host_rng.range(2, 5) : host_rng.range(4, 24);
+    opcode = host_rng.chance(50) ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE;
+    if (opcode == pln_pkg::OPC_NVM_READ) media_fill(nsid, lba[nsid], blocks);
+    if (host_rng.chance(40)) begin
+      do kind = host_rng.range(0, SglErrCount - 1);
+      while ((kind == SglErrBucketWrite && opcode == pln_pkg::OPC_NVM_READ) ||
+             ((kind == SglErrMetaType || kind == SglErrMetaShort || kind == SglErrMetaSlverr) &&
+              nsid != 3));
+      sgl_error_command(kind, opcode, nsid, lba[nsid], host_rng.range(1, queues), blocks, 0);
+    end else begin
+      sgl_io(host_rng.range(1, queues), opcode, nsid, lba[nsid], blocks, key,
+             host_rng.chance(50) ? PsdtSglBuffer : PsdtSglDesc);
+    end
+    lba[nsid] += blocks;
+    if (host_rng.chance(10)) wait_cycles(host_rng.range(1, 300));
+  end
+  wait_idle();
+endtask
+
+// Logical blocks cut into pieces of 1 to 16 bytes, so the walker refills
+// many times inside one block.
+task automatic test_sgl_tiny();
+  longint unsigned lba;
+  sgl_bring_up();
+  set_namespace(1, 65536, 0, 0, 0, 0, 0);
+  set_namespace(2, 65536, 0, 8, 1, 1, 0);
+  create_pair(1, 16);
+  create_pair(2, 16);
+  lba = 0;
+  for (int unsigned i = 0; i < 6; i++) begin
+    int unsigned nsid;
+    int unsigned bytes;
+    int unsigned blocks;
+    nsid   = 1 + i % 2;
+    blocks = host_rng.range(1, 3);
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      bytes = blocks * ns_host_bytes(nsid);
+      sgl_plan_clear();
+      for (int unsigned done = 0; done < bytes;) begin
+        int unsigned len;
+        len = host_rng.range(1, 16);
+        if (len > bytes - done) len = bytes - done;
+        if (pass == 1 && host_rng.chance(20)) sgl_add_bucket(len);
+        else sgl_add_data(len);
+        done += len;
+      end
+      sgl_split(host_rng.range(3, 64));
+      sgl_run(1 + pass, pass ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE, nsid, lba, blocks);
+    end
+    lba += blocks;
+  end
   wait_idle();
 endtask
 
