@@ -233,7 +233,8 @@ module pln_xfer_sgl
 
   // PREFETCH PLANNING
   // Reads are cut at four beats, at the page end and at the segment end, and
-  // take ring rows when planned so that every returned beat has a row.
+  // take ring rows when planned so that every returned beat has a row. A read
+  // waits until all its rows are free, which keeps reads long.
   assign free_rows = (RowW + 1)'(RingRows) - rows_used;
   assign p_span = 9'd256 - {1'b0, f_beat};
 
@@ -241,7 +242,6 @@ module pln_xfer_sgl
     p_beats = 3'd4;
     if (p_span < 9'd4) p_beats = p_span[2:0];
     if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
-    if (!f_meta && ((RowW + 1)'(p_beats) > free_rows)) p_beats = free_rows[2:0];
   end
 
   // The segment's beat count is wide, so the four possible decrements are
@@ -258,7 +258,7 @@ module pln_xfer_sgl
   end
 
   assign plan = f_active && !f_inc && !f_carry && !lr_valid && !stop && !failed && g_active &&
-      (f_meta || (free_rows != '0));
+      (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
   assign f_idle = !f_active && !f_inc && !f_carry;
 
   assign lrd_req = lr_valid && !stop;
