@@ -24,3 +24,4 @@ rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_prp_chk.sv
 rtl/chk/pln_xfer_sgl_chk.sv
+rtl/chk/pln_xfer_sgl_fetch_chk.sv

@@ -47,6 +47,7 @@ rtl/ctx/pln_ctx.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_prp.sv
+rtl/xfer/pln_xfer_sgl_fetch.sv
 rtl/xfer/pln_xfer_sgl.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/xfer/pln_xfer.sv

@@ -26,8 +26,10 @@ completed, the channel reports the data part to ``pln_ctx`` and is free again.
      - PRP walker of one channel: list prefetch and segment generation
    * - ``pln_xfer_sgl``
      - ``rtl/xfer/pln_xfer_sgl.sv``
-     - SGL walker of one channel: segment prefetch, descriptor checks and
-       segment generation
+     - SGL walker of one channel: descriptor checks and segment generation
+   * - ``pln_xfer_sgl_fetch``
+     - ``rtl/xfer/pln_xfer_sgl_fetch.sv``
+     - reads of the MPTR descriptor and of segments into the ring
    * - ``pln_xfer_chan``
      - ``rtl/xfer/pln_xfer_chan.sv``
      - block counters, error state and completion of one channel

@@ -18,7 +18,7 @@ module pln_xfer_sgl
     input logic [AddrW-1:0] mptr,
     input logic meta_desc,  // MPTR points to a descriptor (PSDT 10b)
     input logic write,  // data moves to the media
-    input logic [SkipW-1:0] start_skip,  // buffer bytes passed over before the first one moved
+    input logic [SkipW-1:0] start_skip,  // buffer bytes skipped before the first one
     input logic [LenW-1:0] prp_bytes,  // bytes of a block in the data stream
     input logic [6:0] meta_bytes,  // bytes of a block in the metadata buffer, 0 if none
     input logic [BlkW-1:0] nblk,  // blocks minus one
@@ -53,7 +53,6 @@ module pln_xfer_sgl
 
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
   localparam int unsigned PageHalfW = PageNumW / 2;
-  localparam int unsigned BeatsW = 29;  // beats of one segment, 16-byte aligned
   localparam int unsigned DescW = 28;  // descriptors of one segment
 
   localparam logic [3:0] TypeData = 4'h0;
@@ -69,34 +68,17 @@ module pln_xfer_sgl
   logic                   c_write;
   logic    [        23:0] c_meta_total;
 
-  // PREFETCH PLANNER
-  logic                   f_active;
-  logic                   f_meta;  // the planned beats hold the MPTR descriptor
-  logic    [PageNumW-1:0] f_page;
-  logic    [        11:4] f_beat;
-  logic    [  BeatsW-1:0] f_left;
-  logic                   f_small;  // f_left is below 4
-  logic    [  BeatsW-1:0] f_left_next;
-  logic                   f_inc;
-  logic                   f_carry;
-  logic                   lr_valid;
-  logic    [   AddrW-1:0] lr_addr;
-  logic    [         2:0] lr_beats;
-  logic                   plan;
-  logic    [         8:0] p_span;
-  logic    [         2:0] p_beats;
-  logic    [      RowW:0] free_rows;
-  logic    [      RowW:0] rows_used;
-  logic    [      RowW:0] outstanding;
+  // DESCRIPTOR FETCH
   logic                   f_idle;
-  logic    [         1:0] md_left;  // MPTR descriptor beats still to return
-  logic                   md_two;  // the MPTR descriptor spans two beats
+  logic                   md_beat;  // a beat of the MPTR descriptor returns
+  logic                   md_first;  // the first of its two beats
+  logic                   md_two;
   logic                   md_err;
+  logic                   next_seg;
+  logic                   row_full;
+  logic                   row_err;
 
-  // RING
-  logic    [RingRows-1:0] q_full;
-  logic    [RingRows-1:0] q_err;
-  logic    [    RowW-1:0] wr_row;
+  // RING READS
   logic    [    RowW-1:0] rd_row;
   logic                   rd_one;  // granted row, data next cycle
   logic                   rd_two;  // granted row, registered data this cycle
@@ -231,134 +213,48 @@ module pln_xfer_sgl
     end
   end
 
-  // PREFETCH PLANNING
-  // Reads are cut at four beats, at the page end and at the segment end, and
-  // take ring rows when planned so that every returned beat has a row. A read
-  // waits until all its rows are free, which keeps reads long.
-  assign free_rows = (RowW + 1)'(RingRows) - rows_used;
-  assign p_span = 9'd256 - {1'b0, f_beat};
+  // DESCRIPTOR FETCH
+  assign next_seg = dec && is_seg && seg_ok && !raw_err;
 
-  always_comb begin
-    p_beats = 3'd4;
-    if (p_span < 9'd4) p_beats = p_span[2:0];
-    if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
-  end
-
-  // The segment's beat count is wide, so the four possible decrements are
-  // formed beside the read size and only selected by it.
-  assign f_small = (f_left[BeatsW-1:2] == '0);
-
-  always_comb begin
-    unique case (p_beats)
-      3'd1: f_left_next = f_left - BeatsW'(1);
-      3'd2: f_left_next = f_left - BeatsW'(2);
-      3'd3: f_left_next = f_left - BeatsW'(3);
-      default: f_left_next = f_left - BeatsW'(4);
-    endcase
-  end
-
-  assign plan = f_active && !f_inc && !f_carry && !lr_valid && !stop && !failed && g_active &&
-      (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
-  assign f_idle = !f_active && !f_inc && !f_carry;
-
-  assign lrd_req = lr_valid && !stop;
-  assign lrd_addr = lr_addr;
-  assign lrd_bytes = LenW'({lr_beats, 4'b0000});
-  assign quiet = (outstanding == '0) && !lrd_req;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      f_active    <= 1'b0;
-      f_meta      <= 1'b0;
-      f_page      <= '0;
-      f_beat      <= '0;
-      f_left      <= '0;
-      f_inc       <= 1'b0;
-      f_carry     <= 1'b0;
-      lr_valid    <= 1'b0;
-      lr_addr     <= '0;
-      lr_beats    <= '0;
-      rows_used   <= '0;
-      outstanding <= '0;
-    end else if (load) begin
-      f_active <= meta_desc && (meta_bytes != '0);
-      f_meta   <= 1'b1;
-      f_page   <= mptr[AddrW-1:12];
-      f_beat   <= mptr[11:4];
-      f_left   <= BeatsW'(mptr[3]) + 1'b1;
-    end else begin
-      if (plan) begin
-        lr_valid <= 1'b1;
-        lr_addr  <= {f_page, f_beat, 4'b0000};
-        lr_beats <= p_beats;
-        f_beat   <= f_beat + 8'(p_beats);
-        f_left   <= f_left_next;
-        if ((p_span == 9'(p_beats)) && (f_left_next != '0)) f_inc <= 1'b1;
-        if (f_left_next == '0) f_active <= 1'b0;
-      end
-      if (lrd_req && lrd_take) lr_valid <= 1'b0;
-
-      // The page number steps in two halves, a cycle each.
-      if (f_inc) begin
-        f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
-        f_carry               <= &f_page[PageHalfW-1:0];
-        f_inc                 <= 1'b0;
-      end
-      if (f_carry) begin
-        f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
-        f_carry                      <= 1'b0;
-      end
-
-      // next segment
-      if (dec && is_seg && seg_ok && !raw_err) begin
-        f_active <= 1'b1;
-        f_meta   <= 1'b0;
-        f_page   <= raw_addr[63:12];
-        f_beat   <= raw_addr[11:4];
-        f_left   <= BeatsW'(raw_len[31:4]) + BeatsW'(raw_addr[3]);
-      end
-
-      rows_used <= rows_used + ((plan && !f_meta) ? (RowW + 1)'(p_beats) : '0) -
-          (RowW + 1)'(ring_rd_gnt);
-      outstanding <= outstanding + ((lrd_req && lrd_take) ? (RowW + 1)'(lr_beats) : '0) -
-          (RowW + 1)'(lrsp_valid);
-    end
-  end
-
-  // RETURNS
-  // The MPTR descriptor is read before any segment, so its beats are the
-  // first to return after a load. Segment beats are stored as they arrive and
-  // realigned when they are read from the ring.
-  assign ring_wr = lrsp_valid && (md_left == '0);
-  assign ring_wr_row = wr_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      md_left <= '0;
-      md_two  <= 1'b0;
-      wr_row  <= '0;
-      q_full  <= '0;
-      q_err   <= '0;
-    end else if (load) begin
-      md_left <= (meta_desc && (meta_bytes != '0)) ? 2'(mptr[3]) + 2'd1 : 2'd0;
-      md_two  <= mptr[3];
-    end else begin
-      if (lrsp_valid && (md_left != '0)) md_left <= md_left - 1'b1;
-      if (ring_wr) begin
-        wr_row         <= wr_row + 1'b1;
-        q_full[wr_row] <= 1'b1;
-        q_err[wr_row]  <= lrsp_err;
-      end
-      if (ring_rd_gnt) q_full[rd_row] <= 1'b0;
-    end
-  end
+  pln_xfer_sgl_fetch #(
+      .RingRows(RingRows)
+  ) u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (clr),
+      .load       (load),
+      .mptr       (mptr),
+      .meta_desc  (meta_desc && (meta_bytes != '0)),
+      .stop       (stop),
+      .run        (g_active && !failed),
+      .next_seg   (next_seg),
+      .next_addr  (raw_addr),
+      .next_len   (raw_len),
+      .idle       (f_idle),
+      .lrd_req    (lrd_req),
+      .lrd_take   (lrd_take),
+      .lrd_addr   (lrd_addr),
+      .lrd_bytes  (lrd_bytes),
+      .lrsp_valid (lrsp_valid),
+      .lrsp_err   (lrsp_err),
+      .quiet      (quiet),
+      .md_beat    (md_beat),
+      .md_first   (md_first),
+      .md_two     (md_two),
+      .ring_wr    (ring_wr),
+      .ring_wr_row(ring_wr_row),
+      .ring_rd_gnt(ring_rd_gnt),
+      .rd_row     (rd_row),
+      .row_full   (row_full),
+      .row_err    (row_err)
+  );
 
   // RING READS
   // A row is read only when the generator needs the next descriptor for data
   // bytes, so a descriptor error always belongs to the block being cut.
   assign want_row = !sgl1_pend && !d_valid && !sgl_done && !failed && g_active && !g_meta &&
       !stop && !rd_one && !rd_two && (c_seg_left != '0);
-  assign ring_rd_req = want_row && q_full[rd_row];
+  assign ring_rd_req = want_row && row_full;
   assign ring_rd_row = rd_row;
 
   always_ff @(posedge clk) begin
@@ -371,7 +267,7 @@ module pln_xfer_sgl
     end else begin
       rd_one     <= ring_rd_gnt;
       rd_two     <= rd_one;
-      rd_err_one <= q_err[rd_row];
+      rd_err_one <= row_err;
       rd_err_two <= rd_err_one;
       if (ring_rd_gnt) rd_row <= rd_row + 1'b1;
     end
@@ -671,9 +567,9 @@ module pln_xfer_sgl
       m_check <= 1'b0;
 
       // descriptor beats
-      if (lrsp_valid && (md_left != '0)) begin
+      if (md_beat) begin
         if (lrsp_err) md_err <= 1'b1;
-        if (md_left == 2'd2) begin
+        if (md_first) begin
           m_page <= lrsp_data[127:76];
           m_off  <= lrsp_data[75:64];
         end else if (md_two) begin

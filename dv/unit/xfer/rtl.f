@@ -29,6 +29,7 @@ rtl/xfer/pln_xfer.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_prp.sv
+rtl/xfer/pln_xfer_sgl_fetch.sv
 rtl/xfer/pln_xfer_sgl.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/chk/pln_fifo_chk.sv
@@ -40,3 +41,4 @@ rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_prp_chk.sv
 rtl/chk/pln_xfer_sgl_chk.sv
+rtl/chk/pln_xfer_sgl_fetch_chk.sv

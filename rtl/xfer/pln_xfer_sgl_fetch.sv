@@ -1,0 +1,204 @@
+// Descriptor prefetch of one SGL walker: reads of the MPTR descriptor and of segments into the ring.
+module pln_xfer_sgl_fetch
+  import pln_pkg::*;
+#(
+    parameter  int unsigned RingRows = 8,
+    localparam int unsigned RowW     = $clog2(RingRows),
+    localparam int unsigned PageNumW = AddrW - 12
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clr,          // channel released or init
+    // COMMAND LOAD
+    input  logic             load,
+    // Only the qword address of the MPTR descriptor is used.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [AddrW-1:0] mptr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic             meta_desc,    // read the MPTR descriptor first
+    input  logic             stop,
+    input  logic             run,          // the walker still needs descriptors
+    // NEXT SEGMENT
+    input  logic             next_seg,
+    // Segment addresses are qword aligned and lengths a multiple of 16.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [     63:0] next_addr,
+    input  logic [     31:0] next_len,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic             idle,         // no segment left to plan
+    // DESCRIPTOR READS
+    output logic             lrd_req,
+    input  logic             lrd_take,
+    output logic [AddrW-1:0] lrd_addr,
+    output logic [ LenW-1:0] lrd_bytes,
+    input  logic             lrsp_valid,
+    input  logic             lrsp_err,
+    output logic             quiet,
+    output logic             md_beat,      // the beat belongs to the MPTR descriptor
+    output logic             md_first,     // the first of its two beats
+    output logic             md_two,       // the descriptor spans two beats
+    // RING
+    output logic             ring_wr,
+    output logic [ RowW-1:0] ring_wr_row,
+    input  logic             ring_rd_gnt,
+    input  logic [ RowW-1:0] rd_row,
+    output logic             row_full,
+    output logic             row_err
+);
+
+  localparam int unsigned PageHalfW = PageNumW / 2;
+  localparam int unsigned BeatsW = 29;  // beats of one segment, 16-byte aligned
+
+  // PLANNER
+  logic                f_active;
+  logic                f_meta;  // the planned beats hold the MPTR descriptor
+  logic [PageNumW-1:0] f_page;
+  logic [        11:4] f_beat;
+  logic [  BeatsW-1:0] f_left;
+  logic                f_small;  // f_left is below 4
+  logic [  BeatsW-1:0] f_left_next;
+  logic                f_inc;
+  logic                f_carry;
+  logic                lr_valid;
+  logic [   AddrW-1:0] lr_addr;
+  logic [         2:0] lr_beats;
+  logic                plan;
+  logic [         8:0] p_span;
+  logic [         2:0] p_beats;
+  logic [      RowW:0] free_rows;
+  logic [      RowW:0] rows_used;
+  logic [      RowW:0] outstanding;
+
+  // RETURNS
+  logic [         1:0] md_left;  // MPTR descriptor beats still to return
+  logic [RingRows-1:0] q_full;
+  logic [RingRows-1:0] q_err;
+  logic [    RowW-1:0] wr_row;
+
+  // PREFETCH PLANNING
+  // Reads are cut at four beats, at the page end and at the segment end, and
+  // take ring rows when planned so that every returned beat has a row. A read
+  // waits until all its rows are free, which keeps reads long.
+  assign free_rows = (RowW + 1)'(RingRows) - rows_used;
+  assign p_span = 9'd256 - {1'b0, f_beat};
+
+  always_comb begin
+    p_beats = 3'd4;
+    if (p_span < 9'd4) p_beats = p_span[2:0];
+    if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
+  end
+
+  // The segment's beat count is wide, so the four possible decrements are
+  // formed beside the read size and only selected by it.
+  assign f_small = (f_left[BeatsW-1:2] == '0);
+
+  always_comb begin
+    unique case (p_beats)
+      3'd1: f_left_next = f_left - BeatsW'(1);
+      3'd2: f_left_next = f_left - BeatsW'(2);
+      3'd3: f_left_next = f_left - BeatsW'(3);
+      default: f_left_next = f_left - BeatsW'(4);
+    endcase
+  end
+
+  assign plan = f_active && !f_inc && !f_carry && !lr_valid && !stop && run &&
+      (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
+  assign idle = !f_active && !f_inc && !f_carry;
+
+  assign lrd_req = lr_valid && !stop;
+  assign lrd_addr = lr_addr;
+  assign lrd_bytes = LenW'({lr_beats, 4'b0000});
+  assign quiet = (outstanding == '0) && !lrd_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      f_active    <= 1'b0;
+      f_meta      <= 1'b0;
+      f_page      <= '0;
+      f_beat      <= '0;
+      f_left      <= '0;
+      f_inc       <= 1'b0;
+      f_carry     <= 1'b0;
+      lr_valid    <= 1'b0;
+      lr_addr     <= '0;
+      lr_beats    <= '0;
+      rows_used   <= '0;
+      outstanding <= '0;
+    end else if (load) begin
+      f_active <= meta_desc;
+      f_meta   <= 1'b1;
+      f_page   <= mptr[AddrW-1:12];
+      f_beat   <= mptr[11:4];
+      f_left   <= BeatsW'(mptr[3]) + 1'b1;
+    end else begin
+      if (plan) begin
+        lr_valid <= 1'b1;
+        lr_addr  <= {f_page, f_beat, 4'b0000};
+        lr_beats <= p_beats;
+        f_beat   <= f_beat + 8'(p_beats);
+        f_left   <= f_left_next;
+        if ((p_span == 9'(p_beats)) && (f_left_next != '0)) f_inc <= 1'b1;
+        if (f_left_next == '0) f_active <= 1'b0;
+      end
+      if (lrd_req && lrd_take) lr_valid <= 1'b0;
+
+      // The page number steps in two halves, a cycle each.
+      if (f_inc) begin
+        f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
+        f_carry               <= &f_page[PageHalfW-1:0];
+        f_inc                 <= 1'b0;
+      end
+      if (f_carry) begin
+        f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
+        f_carry                      <= 1'b0;
+      end
+
+      // next segment
+      if (next_seg) begin
+        f_active <= 1'b1;
+        f_meta   <= 1'b0;
+        f_page   <= next_addr[63:12];
+        f_beat   <= next_addr[11:4];
+        f_left   <= BeatsW'(next_len[31:4]) + BeatsW'(next_addr[3]);
+      end
+
+      rows_used <= rows_used + ((plan && !f_meta) ? (RowW + 1)'(p_beats) : '0) -
+          (RowW + 1)'(ring_rd_gnt);
+      outstanding <= outstanding + ((lrd_req && lrd_take) ? (RowW + 1)'(lr_beats) : '0) -
+          (RowW + 1)'(lrsp_valid);
+    end
+  end
+
+  // RETURNS
+  // The MPTR descriptor is read before any segment, so its beats are the
+  // first to return after a load. Segment beats are stored as they arrive and
+  // realigned when they are read from the ring.
+  assign ring_wr = lrsp_valid && (md_left == '0);
+  assign ring_wr_row = wr_row;
+  assign md_beat = lrsp_valid && (md_left != '0);
+  assign md_first = (md_left == 2'd2);
+  assign row_full = q_full[rd_row];
+  assign row_err = q_err[rd_row];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      md_left <= '0;
+      md_two  <= 1'b0;
+      wr_row  <= '0;
+      q_full  <= '0;
+      q_err   <= '0;
+    end else if (load) begin
+      md_left <= meta_desc ? 2'(mptr[3]) + 2'd1 : 2'd0;
+      md_two  <= mptr[3];
+    end else begin
+      if (lrsp_valid && (md_left != '0)) md_left <= md_left - 1'b1;
+      if (ring_wr) begin
+        wr_row         <= wr_row + 1'b1;
+        q_full[wr_row] <= 1'b1;
+        q_err[wr_row]  <= lrsp_err;
+      end
+      if (ring_rd_gnt) q_full[rd_row] <= 1'b0;
+    end
+  end
+
+endmodule
