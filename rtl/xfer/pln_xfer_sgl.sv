@@ -67,6 +67,8 @@ module pln_xfer_sgl
   logic    [      BlkW:0] c_blocks;
   logic                   c_write;
   logic    [        23:0] c_meta_total;
+  logic    [        18:0] c_meta_low;  // blocks x MS[3:2]
+  logic    [        19:0] c_meta_high;  // blocks x MS[6:4]
 
   // DESCRIPTOR FETCH
   logic                   f_idle;
@@ -137,6 +139,8 @@ module pln_xfer_sgl
   logic    [    LenW-1:0] g_rem;
   logic    [   SkipW-1:0] s_left;
   logic                   skipping;
+  logic                   s_sub;  // s_left takes off the step in s_cut
+  logic    [    LenW-1:0] s_cut;
   logic                   s_hold;  // s_need and s_last follow a skip step
   logic    [    LenW-1:0] s_need;  // skip bytes of the next step, at most a page
   logic                   s_last;  // the next step ends the skip
@@ -201,6 +205,8 @@ module pln_xfer_sgl
       c_nblk       <= '0;
       c_blocks     <= '0;
       c_write      <= 1'b0;
+      c_meta_low   <= '0;
+      c_meta_high  <= '0;
       c_meta_total <= '0;
     end else if (load) begin
       c_prp_bytes  <= prp_bytes;
@@ -209,7 +215,11 @@ module pln_xfer_sgl
       c_blocks     <= (BlkW + 1)'(nblk) + 1'b1;
       c_write      <= write;
     end else begin
-      c_meta_total <= 24'(c_blocks) * 24'(c_meta_bytes);
+      // The product is formed in two partial products and a sum, a cycle
+      // each. MS is a multiple of 4, so its low two bits are not used.
+      c_meta_low   <= 19'(c_blocks) * 19'(c_meta_bytes[3:2]);
+      c_meta_high  <= 20'(c_blocks) * 20'(c_meta_bytes[6:4]);
+      c_meta_total <= {22'(c_meta_low) + {c_meta_high, 2'b00}, 2'b00};
     end
   end
 
@@ -358,7 +368,7 @@ module pln_xfer_sgl
   assign cut = d_last_piece ? d_lo : part;
   assign d_page_end = d_last_piece ? lo_is_room : (!need_fits || need_is_room);
   assign part_end = d_last_piece ? lo_is_need : need_fits;
-  assign d_hold = d_inc || d_carry || d_borrow || s_hold;
+  assign d_hold = d_inc || d_carry || d_borrow || s_sub || s_hold;
   assign d_go = g_active && !failed && !stop && !g_meta && !sgl1_pend && d_valid && !d_hold;
   assign d_take = d_go && (skipping || seg_ready);
 
@@ -401,6 +411,8 @@ module pln_xfer_sgl
       g_rem       <= '0;
       s_left      <= '0;
       skipping    <= 1'b0;
+      s_sub       <= 1'b0;
+      s_cut       <= '0;
       s_hold      <= 1'b0;
       s_need      <= '0;
       s_last      <= 1'b0;
@@ -434,6 +446,7 @@ module pln_xfer_sgl
       g_rem      <= prp_bytes;
       s_left     <= start_skip;
       skipping   <= (start_skip != '0);
+      s_sub      <= 1'b0;
       s_hold     <= 1'b1;
       d_valid    <= 1'b0;
       d_borrow   <= 1'b0;
@@ -489,6 +502,13 @@ module pln_xfer_sgl
         d_carry                      <= 1'b0;
       end
       // skip step, a cycle after the skip count moved
+      // A skip step is taken off in the next cycle, because the 17-bit
+      // subtract does not fit behind the cut.
+      if (s_sub) begin
+        s_left <= s_left - SkipW'(s_cut);
+        s_sub  <= 1'b0;
+        s_hold <= 1'b1;
+      end
       if (s_hold) begin
         s_hold <= 1'b0;
         s_need <= (s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]);
@@ -510,8 +530,8 @@ module pln_xfer_sgl
         if (!d_small && (d_lo < cut)) d_borrow <= 1'b1;
         if (d_last_piece) d_valid <= 1'b0;
         if (skipping) begin
-          s_left <= s_left - SkipW'(cut);
-          s_hold <= 1'b1;
+          s_cut <= cut;
+          s_sub <= 1'b1;
           if (part_end && s_last) skipping <= 1'b0;
         end else begin
           g_rem <= part_end ? c_prp_bytes : g_rem - cut;
