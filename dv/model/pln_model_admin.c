@@ -17,12 +17,6 @@
 #define ARBITRATION_MASK 0xffffff07u
 #define COALESCING_MASK 0x0000ffffu
 
-/* FIRMWARE COMMANDS */
-static int firmware_command(void)
-{
-  return pm.sw.mbox ? PM_NO_COMPLETION : PM_INVALID_OPCODE;
-}
-
 /* QUEUE MANAGEMENT */
 static int io_qid_ok(uint32_t qid)
 {
@@ -152,7 +146,7 @@ static int set_features(const uint32_t *sqe, uint32_t *dw0)
   uint32_t value = sqe[11];
 
   if (!hardware_feature(fid))
-    return firmware_command();
+    return pm_fw_command(1, sqe, dw0);
   if (save)
     return PM_FEAT_NOT_SAVEABLE;
 
@@ -187,7 +181,7 @@ static int get_features(const uint32_t *sqe, uint32_t *dw0)
   uint32_t select = (sqe[10] >> 8) & 7;
 
   if (!hardware_feature(fid) || select != 0)
-    return firmware_command();
+    return pm_fw_command(1, sqe, dw0);
 
   if (fid == FID_INT_VEC_CONFIG) {
     uint32_t vector = sqe[11] & 0xffff;
@@ -214,17 +208,14 @@ int pm_admin_command(const uint32_t *sqe, uint32_t *dw0)
   case OPC_CREATE_CQ:
     return create_cq(sqe);
   case OPC_ABORT:
-    /* The model completes every command at submission, so the target of an
-       Abort has always finished and is reported as not aborted. */
-    *dw0 = 1;
-    return PM_SUCCESS;
+    return pm_err_abort_command(sqe, dw0);
   case OPC_SET_FEATURES:
     return set_features(sqe, dw0);
   case OPC_GET_FEATURES:
     return get_features(sqe, dw0);
   case OPC_ASYNC_EVENT:
-    return PM_NO_COMPLETION;
+    return pm_err_aer_command(sqe, dw0);
   default:
-    return firmware_command();
+    return pm_fw_command(1, sqe, dw0);
   }
 }

@@ -703,7 +703,7 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
   case OPC_WRITE_ZEROES:
     break;
   default:
-    return PM_INVALID_OPCODE;
+    return pm_fw_command(0, sqe, dw0);
   }
 
   status = check_fields(sqe, &cmd);
@@ -731,4 +731,31 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
   pm.fail_block = result.block;
   pm.alt_status = result.alt_status;
   return result.status;
+}
+
+/* FIRMWARE TRANSFERS
+ * Host address of every byte of a forwarded command's data buffer of len
+ * bytes, as PRP1 and PRP2 or SGL1 of its entry describe it. The caller frees
+ * addr. */
+int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr)
+{
+  struct io_cmd cmd;
+  struct pm_sgl_loss loss;
+  int status = PM_SUCCESS;
+
+  decode(sqe, &cmd);
+  if (!stream_alloc(&cmd.data, len)) {
+    fprintf(stderr, "pln_model: out of memory\n");
+    abort();
+  }
+  if (cmd.psdt == 0) {
+    prp_walk(&cmd, &cmd.data);
+  } else {
+    pm_sgl_loss_init(&loss);
+    pm_sgl_map_data(cmd.dptr1, cmd.dptr2, to_host, cmd.data.addr, len, &loss);
+    if (loss.exact_pos != PM_SGL_NO_LOSS)
+      status = loss.exact_status;
+  }
+  *addr = cmd.data.addr;
+  return status;
 }

@@ -440,6 +440,7 @@ module tb #(
 
   `include "tb_host.svh"
   `include "tb_sgl.svh"
+  `include "tb_err.svh"
   `include "tb_cover.svh"
   `include "tb_tests.svh"
 

@@ -16,6 +16,9 @@
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
 `include "test_sgl.svh"
+`include "test_mbox_smoke.svh"
+`include "test_err.svh"
+`include "test_mbox.svh"
 
 // TEST SELECTION
 initial begin
@@ -26,6 +29,8 @@ initial begin
            plusarg_int("seed", 1), NumIoq, NumIoCtx, NumVec, NumNs);
   case (test_name)
     "reg_reset": test_reg_reset();
+    "mbox_fwd": test_mbox_fwd();
+    "mbox_xfer": test_mbox_xfer();
     "reg_access": test_reg_access();
     "enable_disable": test_enable_disable();
     "admin_queues": test_admin_queues();
@@ -92,6 +97,33 @@ initial begin
     "sgl_r3": test_sgl_r3();
     "perf_sgl_read": test_perf_sgl(0);
     "perf_sgl_write": test_perf_sgl(1);
+    "abort_states": test_abort_states();
+    "abort_limit": test_abort_limit();
+    "abort_admin": test_abort_admin();
+    "abort_meet": test_abort_meet();
+    "abort_write_cancel": test_abort_write_cancel();
+    "aer_limit": test_aer_limit();
+    "aer_doorbell": test_aer_doorbell();
+    "aer_firmware": test_aer_firmware();
+    "aer_admin_cq": test_aer_admin_cq();
+    "shutdown_err": test_shutdown_err();
+    "error_log": test_error_log();
+    "err_reset": test_err_reset();
+    "mbox_identify": test_mbox_identify();
+    "mbox_get_log": test_mbox_get_log();
+    "mbox_dsm": test_mbox_dsm();
+    "mbox_dsm_sgl": test_mbox_dsm_sgl();
+    "mbox_xfer_split": test_mbox_xfer_split();
+    "mbox_xfer_slverr": test_mbox_xfer_slverr();
+    "mbox_out_of_order": test_mbox_out_of_order();
+    "mbox_fwd_stall": test_mbox_fwd_stall();
+    "mbox_irq": test_mbox_irq();
+    "mbox_ack_timeout": test_mbox_ack_timeout();
+    "mbox_reset_late": test_mbox_reset_late();
+    "mbox_block_reset": test_mbox_block_reset();
+    "mbox_shutdown": test_mbox_shutdown();
+    "meet_fw_cpl_reset": test_meet_fw_cpl_reset();
+    "meet_fw_cpl_delete_sq": test_meet_fw_cpl_delete_sq();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
