@@ -141,16 +141,22 @@ module pln_xfer_sgl
   logic                   skipping;
   logic                   s_sub;  // s_left takes off the step in s_cut
   logic    [    LenW-1:0] s_cut;
-  logic                   s_hold;  // s_need and s_last follow a skip step
-  logic    [    LenW-1:0] s_need;  // skip bytes of the next step, at most a page
+  logic                   s_hold;  // g_rem and s_last follow a skip step
   logic                   s_last;  // the next step ends the skip
-  logic    [    LenW-1:0] need;
   logic                   need_fits;
   logic                   lo_in_need;
   logic                   lo_in_room;
   logic                   lo_is_room;
   logic                   need_is_room;
   logic                   lo_is_need;
+  logic    [    LenW-1:0] room_less_lo;
+  logic    [    LenW-1:0] room_less_rem;
+  logic    [    LenW-1:0] lo_less_rem;
+  logic    [    LenW-1:0] lo_less_room;
+  logic    [        11:0] off_plus_lo;
+  logic    [        11:0] off_plus_rem;
+  logic    [    LenW-1:0] rem_less_lo;
+  logic    [    LenW-1:0] rem_less_room;
   logic    [    LenW-1:0] part;
   logic                   d_last_piece;
   logic    [    LenW-1:0] cut;
@@ -356,14 +362,23 @@ module pln_xfer_sgl
   // borrow into the high bits holds the generator for a cycle.
   // All compares work on flops side by side, and the cut and its end flags
   // are selected from them.
-  assign need = skipping ? s_need : g_rem;
-  assign need_fits = (need <= d_room);
-  assign lo_in_need = (d_lo <= need);
+  // While skipping, g_rem holds the bytes of the next skip step. Every
+  // result that the cut can give is formed from flops beside the compares.
+  assign need_fits = (g_rem <= d_room);
+  assign lo_in_need = (d_lo <= g_rem);
   assign lo_in_room = (d_lo <= d_room);
   assign lo_is_room = (d_lo == d_room);
-  assign need_is_room = (need == d_room);
-  assign lo_is_need = (d_lo == need);
-  assign part = need_fits ? need : d_room;
+  assign need_is_room = (g_rem == d_room);
+  assign lo_is_need = (d_lo == g_rem);
+  assign room_less_lo = d_room - d_lo;
+  assign room_less_rem = d_room - g_rem;
+  assign lo_less_rem = d_lo - g_rem;
+  assign lo_less_room = d_lo - d_room;
+  assign off_plus_lo = d_off + d_lo[11:0];
+  assign off_plus_rem = d_off + g_rem[11:0];
+  assign rem_less_lo = g_rem - d_lo;
+  assign rem_less_room = g_rem - d_room;
+  assign part = need_fits ? g_rem : d_room;
   assign d_last_piece = d_small && (need_fits ? lo_in_need : lo_in_room);
   assign cut = d_last_piece ? d_lo : part;
   assign d_page_end = d_last_piece ? lo_is_room : (!need_fits || need_is_room);
@@ -414,7 +429,6 @@ module pln_xfer_sgl
       s_sub       <= 1'b0;
       s_cut       <= '0;
       s_hold      <= 1'b0;
-      s_need      <= '0;
       s_last      <= 1'b0;
       d_valid     <= 1'b0;
       d_bucket    <= 1'b0;
@@ -501,7 +515,6 @@ module pln_xfer_sgl
         d_page[PageNumW-1:PageHalfW] <= d_page[PageNumW-1:PageHalfW] + 1'b1;
         d_carry                      <= 1'b0;
       end
-      // skip step, a cycle after the skip count moved
       // A skip step is taken off in the next cycle, because the 17-bit
       // subtract does not fit behind the cut.
       if (s_sub) begin
@@ -511,8 +524,8 @@ module pln_xfer_sgl
       end
       if (s_hold) begin
         s_hold <= 1'b0;
-        s_need <= (s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]);
         s_last <= (s_left <= SkipW'(4096));
+        if (skipping) g_rem <= (s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]);
       end
 
       if (d_borrow) begin
@@ -523,18 +536,23 @@ module pln_xfer_sgl
 
       // data part or skip
       if (d_take) begin
-        d_off  <= d_page_end ? '0 : d_off + cut[11:0];
-        d_room <= d_page_end ? PageBytes : d_room - cut;
-        d_lo   <= d_lo - cut;
+        d_off  <= d_page_end ? '0 : (d_last_piece ? off_plus_lo : off_plus_rem);
+        d_room <= d_page_end ? PageBytes : (d_last_piece ? room_less_lo : room_less_rem);
+        d_lo   <= d_last_piece ? '0 : (need_fits ? lo_less_rem : lo_less_room);
         if (d_page_end && !d_last_piece) d_inc <= 1'b1;
-        if (!d_small && (d_lo < cut)) d_borrow <= 1'b1;
+        if (!d_small && (need_fits ? (lo_in_need && !lo_is_need) : (lo_in_room && !lo_is_room))) begin
+          d_borrow <= 1'b1;
+        end
         if (d_last_piece) d_valid <= 1'b0;
         if (skipping) begin
           s_cut <= cut;
           s_sub <= 1'b1;
-          if (part_end && s_last) skipping <= 1'b0;
+          if (part_end && s_last) begin
+            skipping <= 1'b0;
+            g_rem    <= c_prp_bytes;
+          end
         end else begin
-          g_rem <= part_end ? c_prp_bytes : g_rem - cut;
+          g_rem <= part_end ? c_prp_bytes : (d_last_piece ? rem_less_lo : rem_less_room);
           if (part_end && (c_meta_bytes != '0)) g_meta <= 1'b1;
         end
       end

@@ -55,7 +55,7 @@ module pln_xfer_sgl_fetch
   logic [PageNumW-1:0] f_page;
   logic [        11:4] f_beat;
   logic [  BeatsW-1:0] f_left;
-  logic                f_small;  // f_left is below 4
+  logic                f_small;  // f_left is below 8
   logic [  BeatsW-1:0] f_left_next;
   logic                f_inc;
   logic                f_carry;
@@ -63,7 +63,9 @@ module pln_xfer_sgl_fetch
   logic [   AddrW-1:0] lr_addr;
   logic [         2:0] lr_beats;
   logic                plan;
-  logic [         8:0] p_span;
+  logic                span_short;  // fewer than four beats to the page end
+  logic [         8:0] beat_sum;
+  logic                seg_end;
   logic [         2:0] p_beats;
   logic [      RowW:0] free_rows;
   logic [      RowW:0] rows_used;
@@ -80,17 +82,19 @@ module pln_xfer_sgl_fetch
   // take ring rows when planned so that every returned beat has a row. A read
   // waits until all its rows are free, which keeps reads long.
   assign free_rows = (RowW + 1)'(RingRows) - rows_used;
-  assign p_span = 9'd256 - {1'b0, f_beat};
+  assign span_short = (f_beat > 8'd252);
+  assign f_small = (f_left[BeatsW-1:3] == '0);
 
   always_comb begin
     p_beats = 3'd4;
-    if (p_span < 9'd4) p_beats = p_span[2:0];
+    if (span_short) p_beats = 3'd0 - f_beat[6:4];
     if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
   end
 
-  // The segment's beat count is wide, so the four possible decrements are
-  // formed beside the read size and only selected by it.
-  assign f_small = (f_left[BeatsW-1:2] == '0);
+  // The end flags come from narrow sums and compares, and the segment's wide
+  // beat count is only decremented by one of four values formed beside them.
+  assign beat_sum = {1'b0, f_beat} + 9'(p_beats);
+  assign seg_end  = f_small && (f_left[2:0] == p_beats);
 
   always_comb begin
     unique case (p_beats)
@@ -135,10 +139,10 @@ module pln_xfer_sgl_fetch
         lr_valid <= 1'b1;
         lr_addr  <= {f_page, f_beat, 4'b0000};
         lr_beats <= p_beats;
-        f_beat   <= f_beat + 8'(p_beats);
+        f_beat   <= beat_sum[7:0];
         f_left   <= f_left_next;
-        if ((p_span == 9'(p_beats)) && (f_left_next != '0)) f_inc <= 1'b1;
-        if (f_left_next == '0) f_active <= 1'b0;
+        if (beat_sum[8] && !seg_end) f_inc <= 1'b1;
+        if (seg_end) f_active <= 1'b0;
       end
       if (lrd_req && lrd_take) lr_valid <= 1'b0;
 
