@@ -22,11 +22,12 @@ module tb_xfer_sgl;
   localparam int TKeyed = 4;
 
   // EXPECTED RESULTS
-  status_t         want_status[NumIoCtx];
-  int unsigned     want_blk   [NumIoCtx];
-  bit              want_cancel[NumIoCtx];
-  int              want_flag  [NumIoCtx];
-  longint unsigned bad_beats  [       $];
+  status_t                want_status[NumIoCtx];
+  int unsigned            want_blk   [NumIoCtx];
+  bit                     want_cancel[NumIoCtx];
+  int                     want_flag  [NumIoCtx];
+  longint unsigned        bad_beats  [       $];
+  logic            [16:0] skip_now;
 
   // NAMESPACES
   initial begin
