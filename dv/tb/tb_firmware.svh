@@ -145,6 +145,9 @@ task automatic fw_request(fw_cmd_t command, int unsigned offset, int unsigned le
   fw_write(MbXferBuflen, buflen);
   fw_write(MbXferCtrl, to_host);
   fw_xfers++;
+  if (verbose)
+    $display("%0d firmware transfer tag %0d offset %0d length %0d of %0d %s", cycle, command.tag,
+             offset, len, buflen, to_host ? "to the host" : "from the host");
   polls = 0;
   do begin
     fw_read(MbXferStatus, status);
@@ -322,8 +325,9 @@ task automatic fw_pop(output bit got);
   fw_held.push_back(command);
   fw_popped++;
   if (verbose)
-    $display("%0d firmware pops SQ %0d CID %0h opcode %02h tag %0d epoch %0d", cycle, command.sqid,
-             command.sqe[0] >> 16, command.sqe[0] & 'hFF, command.tag, command.epoch);
+    $display("%0d firmware pops SQ %0d CID %0h opcode %02h tag %0d epoch %0d PRP1 %h PRP2 %h", cycle,
+             command.sqid, command.sqe[0] >> 16, command.sqe[0] & 'hFF, command.tag, command.epoch,
+             {command.sqe[7], command.sqe[6]}, {command.sqe[9], command.sqe[8]});
 endtask
 
 // A batch is served once fw_batch commands are held, or when the queue
