@@ -244,12 +244,26 @@ static void test_features(void)
   expect("get coalescing", submit(0, sqe, &dw0), 0);
   expect("get coalescing dw0", dw0, 0x0105);
   sqe[10] = 0x08 | (1 << 8);
-  expect("get default to firmware", submit(0, sqe, NULL), 0x4001);
+  expect("get default to firmware", submit(0, sqe, NULL), 0x4002);
   sqe[10] = 0x02;
-  expect("get power to firmware", submit(0, sqe, NULL), 0x4001);
+  expect("get power to firmware", submit(0, sqe, NULL), 0x4002);
 
   sqe_clear(sqe, 0x06, 3);
-  expect("identify to firmware", submit(0, sqe, NULL), 0x4001);
+  expect("identify to firmware", submit(0, sqe, NULL), 0x400b);
+  sqe_clear(sqe, 0x06, 0);
+  sqe[6] = 0x70000;
+  sqe[10] = 1;
+  expect("identify controller", submit(0, sqe, NULL), 0);
+  expect("identify mdts", pm_host_read8(0x70000 + 77), 5);
+  expect("identify acl", pm_host_read8(0x70000 + 258), 3);
+  expect("identify aerl", pm_host_read8(0x70000 + 259), 3);
+  sqe[10] = 4;
+  expect("identify cns 04h", submit(0, sqe, NULL), 0x4002);
+  sqe_clear(sqe, 0x02, -1);
+  sqe[10] = 0x02 | (127 << 16);
+  expect("log page 02h", submit(0, sqe, NULL), 0x4109);
+  sqe_clear(sqe, 0xc0, 0);
+  expect("vendor admin opcode", submit(0, sqe, NULL), 0x4001);
   sqe_clear(sqe, 0x0c, 4);
   expect("aer outstanding", submit(0, sqe, NULL), PM_NO_COMPLETION);
   sqe_clear(sqe, 0x08, 5);
@@ -316,7 +330,16 @@ static void test_io_checks(void)
   expect("flush all ns", io(sqe), 0x400b);
   sqe_clear(sqe, 0x09, 1);
   sqe[1] = 1;
-  expect("dsm opcode", io(sqe), 0x4001);
+  sqe[6] = 0x71000;
+  pm_host_write32(0x71004, 2);
+  pm_host_write32(0x71008, 10);
+  expect("dsm in range", io(sqe), 0);
+  pm_host_write32(0x7100c, 1);
+  expect("dsm past nsze", io(sqe), 0x4080);
+  sqe[0] |= 1 << 14;
+  expect("dsm sgl without sgls", io(sqe), 0x4002);
+  sqe_clear(sqe, 0x83, 1);
+  expect("vendor io opcode", io(sqe), 0x4001);
   sqe_clear(sqe, 0x04, 1);
   expect("unknown opcode", io(sqe), 0x4001);
 }
