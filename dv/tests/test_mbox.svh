@@ -837,14 +837,16 @@ task automatic test_mbox_block_reset();
   rst_n <= 1'b0;
   wait_cycles(host_rng.range(2, 20));
   rst_n <= 1'b1;
-  @(posedge clk);
-  release_cycle = u_mem.cycle;
+  release_cycle = u_mem.cycle + 1;
   u_mem.quiet_cycle = release_cycle;
-  u_msix.quiet_cycle = u_msix.cycle;
+  u_msix.quiet_cycle = u_msix.cycle + 1;
   foreach (cq_live[q]) begin
     cq_live[q] = 0;
     sq_live[q] = 0;
   end
+
+  // delay 0 raises the read together with the release, when it must not be taken yet
+  repeat (host_rng.range(0, 1)) @(posedge clk);
   u_fw.read_now('h000, value, waited);
   if (value != 32'h504C_4E01) tb_fail($sformatf("firmware ID %h in the first access", value));
   $display("tb: first firmware access taken after %0d cycles", waited);
