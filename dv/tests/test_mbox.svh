@@ -502,10 +502,10 @@ end
 task automatic test_mbox_irq();
   int unsigned key;
   int unsigned value;
+  int unsigned status;
   int unsigned epoch;
   sqe_t sqe;
   fw_cmd_t command;
-  bit ok;
   bit [7:0] page[];
   mbox_setup();
   fw_lock();
@@ -589,13 +589,34 @@ task automatic test_mbox_irq();
   wait_cycles(200);
   if (cmds[key].done) tb_fail("the Identify completed from a dropped completion");
 
-  // a transfer raises XFER, enabled this time
+  // A start while BUSY is refused and leaves the running transfer alone. Its
+  // end raises XFER, enabled this time.
   fw_write(MbIrqEnable, IrqXfer);
   fw_identify_controller(page);
+  for (int unsigned i = 0; i < 4096; i += 4)
+    fw_write(MbData + i, {page[i+3], page[i+2], page[i+1], page[i]});
   value = mbox_irq_rises;
-  fw_to_host(command, page, ok);
-  if (!ok) tb_fail("the Identify transfer failed");
+  fw_write(MbXferTag, (epoch << 16) | command.tag);
+  fw_write(MbXferOffset, 0);
+  fw_write(MbXferLen, 4096);
+  fw_write(MbXferBuflen, 4096);
+  fw_write(MbXferCtrl, 1);
+  fw_write(MbXferCtrl, 1);
+  fw_read(MbXferStatus, status);
+  if (status != 5) tb_fail($sformatf("XFER_STATUS %h after a second start while BUSY", status));
+  begin
+    int unsigned polls;
+    polls = 0;
+    do begin
+      fw_read(MbXferStatus, status);
+      polls++;
+    end while (status[0] && polls < 5000);
+  end
+  if (status != 4) tb_fail($sformatf("XFER_STATUS %h at the end of the first transfer", status));
+  wait_cycles(3);
   if (mbox_irq_rises == value) tb_fail("fw_irq did not rise for the end of a transfer");
+  fw_read(MbIrqStatus, status);
+  if (status[3:2] != 2'b11) tb_fail($sformatf("IRQ_STATUS %h, expected XFER and DROP", status));
   fw_write(MbIrqStatus, 'hF);
   fw_write(MbIrqEnable, 0);
   fw_finish(command, StSuccess, 0);
