@@ -67,4 +67,7 @@ rtl/mbox/pln_mbox_cpl.sv
 rtl/mbox/pln_mbox_xfer.sv
 rtl/mbox/pln_mbox_rst.sv
 rtl/mbox/pln_mbox.sv
+rtl/err/pln_err_aer.sv
+rtl/err/pln_err_log.sv
+rtl/err/pln_err.sv
 rtl/pln_top.sv

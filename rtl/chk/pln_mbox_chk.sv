@@ -43,10 +43,13 @@ module pln_mbox_chk
   endclocking
 
   // CONTEXT STATES
-  // Each context is in at most one of: queued, held by firmware, completion sent.
-  logic [NumCtx-1:0] queued;
-  logic [NumCtx-1:0] held;
-  logic [NumCtx-1:0] sent;
+  // Each context is in at most one of: queued, held by firmware, completion
+  // sent. The sets span every tag value, so any tag indexes them directly.
+  localparam int unsigned Tags = 1 << CtxW;
+
+  logic [Tags-1:0] queued;
+  logic [Tags-1:0] held;
+  logic [Tags-1:0] sent;
   logic              push;
   logic              mbx_take;
   logic              job_out;  // a job was taken and has not reported its end

@@ -13,7 +13,8 @@ module pln_xfer
           pln_dma_if.xfer   dma_if,
           pln_stage_if.xfer stage_if,
           pln_pi_if.xfer    pi_if,
-          pln_be_if.xfer    be_if
+          pln_be_if.xfer    be_if,
+          pln_err_if.xfer   err_if
 );
 
   localparam int unsigned EntW = 20;
@@ -151,7 +152,7 @@ module pln_xfer
   always_comb begin
     mbox_chan = '0;
     for (int unsigned c = 0; c < NumChan; c++) begin
-      if (mbox[c]) mbox_chan = ChanW'(c);
+      if (busy[c] && mbox[c]) mbox_chan = ChanW'(c);
     end
   end
 
@@ -205,6 +206,12 @@ module pln_xfer
       .ld_skip      (ld_skip),
       .idle         (bind_idle)
   );
+
+  // ABORT COMPARE
+  // The binder loads a channel in the cycle it pops the wait queue.
+  assign err_if.xfer_pop = load != '0;
+  assign err_if.xfer_hit_valid = 1'b0;
+  assign err_if.xfer_hit_idx = '0;
 
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
