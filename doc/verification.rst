@@ -556,9 +556,10 @@ rather than passing it unexercised.
        RDY falls.
    * - Firmware completion and CC.EN cleared
      - ``meet_fw_cpl_reset``, ``mbox_reset_late``
-     - CPL_STATUS is started from 12 cycles before to 12 cycles after the
-       write of CC.EN 0. A completion taken after the CC write must be
-       dropped with DROP, and one taken before it must not be dropped, with
+     - CPL_STATUS is started from 96 cycles before to 12 cycles after the
+       write of CC.EN 0, one cycle apart from 12 cycles before on. A
+       completion taken two or more cycles after the CC write must be
+       dropped with DROP, and one taken earlier must not be dropped, with
        its CQE written within 8 cycles of the CC write or not at all. Both
        posted and dropped completions must occur.
    * - Firmware completion and Delete I/O SQ

@@ -952,9 +952,12 @@ endtask
 
 // FIRMWARE COMPLETION AGAINST CC.EN CLEARED
 // CPL_STATUS is started from 12 cycles after the write of CC.EN 0 to 96
-// cycles before it, one cycle apart near the CC write. A completion taken after the CC write must
-// be dropped with DROP. One taken before it is not dropped, and its CQE is
-// written within 8 cycles of the CC write or not at all.
+// cycles before it, one cycle apart near the CC write. For the mailbox the
+// reset starts two cycles after the CC write is taken. A completion taken
+// from then on must be dropped with DROP. One taken before is not dropped,
+// and its CQE is written within 8 cycles of the CC write or not at all.
+localparam int unsigned MbResetStart = 2;
+
 longint unsigned mbox_cpl_taken;
 bit mbox_fw_aw_seen, mbox_fw_w_seen;
 int unsigned mbox_fw_addr;
@@ -1048,18 +1051,18 @@ task automatic test_meet_fw_cpl_reset();
     if (cq_posted[command.sqid] != cqes) begin
       posted++;
       if (status[3]) tb_fail($sformatf("offset %0d: the completion was posted and dropped", offset));
-      if (mbox_cpl_taken > cc_taken)
+      if (mbox_cpl_taken >= cc_taken + MbResetStart)
         tb_fail($sformatf("offset %0d: a completion taken %0d cycles after the CC write was posted",
                           offset, mbox_cpl_taken - cc_taken));
     end else if (status[3]) begin
       dropped++;
-      if (mbox_cpl_taken < cc_taken)
-        tb_fail($sformatf("offset %0d: a completion taken %0d cycles before the CC write was dropped",
-                          offset, cc_taken - mbox_cpl_taken));
+      if (mbox_cpl_taken < cc_taken + MbResetStart)
+        tb_fail($sformatf("offset %0d: a completion taken %0d cycles before the reset start was dropped",
+                          offset, cc_taken + MbResetStart - mbox_cpl_taken));
     end else begin
       lost++;
-      if (mbox_cpl_taken >= cc_taken)
-        tb_fail($sformatf("offset %0d: a completion taken after the CC write vanished without DROP",
+      if (mbox_cpl_taken >= cc_taken + MbResetStart)
+        tb_fail($sformatf("offset %0d: a completion taken after the reset start vanished without DROP",
                           offset));
     end
     reset_quiet_from = '1;
