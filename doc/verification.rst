@@ -452,7 +452,8 @@ Tests
      - the test plays firmware: FWD, XFER, DROP and RESET set whatever the
        enable, ``fw_irq`` follows the enabled bits, write one to clear, the
        forwarded entry equals the host's, pops of an empty queue, refused
-       transfers (stale epoch, length 0, past the buffer), dropped
+       transfers (stale epoch, length 0, past the buffer, a second start
+       while BUSY, which leaves the running one alone), dropped
        completions (stale epoch, tag not waiting, second completion),
        RESET_CAUSE and EPOCH across a reset
    * - ``mbox_ack_timeout``
@@ -462,9 +463,11 @@ Tests
      - plan review case R5, see below
    * - ``mbox_block_reset``
      - ``rst_n`` alone while firmware moves data for 16 commands. The first
-       ``s_fw`` access starts in the first cycle after the release and every
-       mailbox register reads 0. No host write may start after the reset,
-       and firmware and traffic start again after the next enable
+       ``s_fw`` access starts with the release or one cycle after it, and
+       IRQ_STATUS, IRQ_ENABLE, EPOCH, RESET_CAUSE, FWD_COUNT, FWD_HEAD,
+       XFER_STATUS, CPL_TAG, XFER_TAG and XFER_LEN read 0. No host write may
+       start after the reset, and firmware and traffic start again after the
+       next enable
    * - ``mbox_shutdown``
      - CC.SHN while firmware holds five forwarded commands. SHST stays 01b
        until firmware completes them, and RESET_CAUSE.SHN is set
@@ -915,7 +918,8 @@ Not covered yet
 - SGL transfers, Abort and Asynchronous Event Request, which the block does
   not build yet.
 - The error log contents in ``mbox_get_log`` are checked only for the queue,
-  identifier and status of the failed commands.
+  identifier, status and parameter error location of the failed commands.
+  The error unit's own tests cover the rest of each entry.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the

@@ -235,10 +235,14 @@ task automatic test_mbox_get_log();
       cid = {fw_log_image[64*entry+11], fw_log_image[64*entry+10]};
       status = {fw_log_image[64*entry+13], fw_log_image[64*entry+12]} >> 1;
       if (sqid == cmds[keys[k]].sqid && cid == cmds[keys[k]].cid) begin
+        int unsigned location;
         found = 1;
+        location = {fw_log_image[64*entry+15], fw_log_image[64*entry+14]};
         if (status != cmds[keys[k]].status)
           tb_fail($sformatf("error log entry %0d: status %s, the command completed with %s", entry,
                             status_text(status), status_text(cmds[keys[k]].status)));
+        if (location != 'hFFFF)
+          tb_fail($sformatf("error log entry %0d: parameter error location %h", entry, location));
       end
     end
     if (!found)
