@@ -235,10 +235,14 @@ task automatic test_mbox_get_log();
       cid = {fw_log_image[64*entry+11], fw_log_image[64*entry+10]};
       status = {fw_log_image[64*entry+13], fw_log_image[64*entry+12]} >> 1;
       if (sqid == cmds[keys[k]].sqid && cid == cmds[keys[k]].cid) begin
+        int unsigned location;
         found = 1;
+        location = {fw_log_image[64*entry+15], fw_log_image[64*entry+14]};
         if (status != cmds[keys[k]].status)
           tb_fail($sformatf("error log entry %0d: status %s, the command completed with %s", entry,
                             status_text(status), status_text(cmds[keys[k]].status)));
+        if (location != 'hFFFF)
+          tb_fail($sformatf("error log entry %0d: parameter error location %h", entry, location));
       end
     end
     if (!found)
@@ -502,10 +506,10 @@ end
 task automatic test_mbox_irq();
   int unsigned key;
   int unsigned value;
+  int unsigned status;
   int unsigned epoch;
   sqe_t sqe;
   fw_cmd_t command;
-  bit ok;
   bit [7:0] page[];
   mbox_setup();
   fw_lock();
@@ -589,13 +593,34 @@ task automatic test_mbox_irq();
   wait_cycles(200);
   if (cmds[key].done) tb_fail("the Identify completed from a dropped completion");
 
-  // a transfer raises XFER, enabled this time
+  // A start while BUSY is refused and leaves the running transfer alone. Its
+  // end raises XFER, enabled this time.
   fw_write(MbIrqEnable, IrqXfer);
   fw_identify_controller(page);
+  for (int unsigned i = 0; i < 4096; i += 4)
+    fw_write(MbData + i, {page[i+3], page[i+2], page[i+1], page[i]});
   value = mbox_irq_rises;
-  fw_to_host(command, page, ok);
-  if (!ok) tb_fail("the Identify transfer failed");
+  fw_write(MbXferTag, (epoch << 16) | command.tag);
+  fw_write(MbXferOffset, 0);
+  fw_write(MbXferLen, 4096);
+  fw_write(MbXferBuflen, 4096);
+  fw_write(MbXferCtrl, 1);
+  fw_write(MbXferCtrl, 1);
+  fw_read(MbXferStatus, status);
+  if (status != 5) tb_fail($sformatf("XFER_STATUS %h after a second start while BUSY", status));
+  begin
+    int unsigned polls;
+    polls = 0;
+    do begin
+      fw_read(MbXferStatus, status);
+      polls++;
+    end while (status[0] && polls < 5000);
+  end
+  if (status != 4) tb_fail($sformatf("XFER_STATUS %h at the end of the first transfer", status));
+  wait_cycles(3);
   if (mbox_irq_rises == value) tb_fail("fw_irq did not rise for the end of a transfer");
+  fw_read(MbIrqStatus, status);
+  if (status[3:2] != 2'b11) tb_fail($sformatf("IRQ_STATUS %h, expected XFER and DROP", status));
   fw_write(MbIrqStatus, 'hF);
   fw_write(MbIrqEnable, 0);
   fw_finish(command, StSuccess, 0);
@@ -837,14 +862,16 @@ task automatic test_mbox_block_reset();
   rst_n <= 1'b0;
   wait_cycles(host_rng.range(2, 20));
   rst_n <= 1'b1;
-  @(posedge clk);
-  release_cycle = u_mem.cycle;
+  release_cycle = u_mem.cycle + 1;
   u_mem.quiet_cycle = release_cycle;
-  u_msix.quiet_cycle = u_msix.cycle;
+  u_msix.quiet_cycle = u_msix.cycle + 1;
   foreach (cq_live[q]) begin
     cq_live[q] = 0;
     sq_live[q] = 0;
   end
+
+  // delay 0 raises the read together with the release, when it must not be taken yet
+  repeat (host_rng.range(0, 1)) @(posedge clk);
   u_fw.read_now('h000, value, waited);
   if (value != 32'h504C_4E01) tb_fail($sformatf("firmware ID %h in the first access", value));
   $display("tb: first firmware access taken after %0d cycles", waited);
@@ -929,9 +956,12 @@ endtask
 
 // FIRMWARE COMPLETION AGAINST CC.EN CLEARED
 // CPL_STATUS is started from 12 cycles after the write of CC.EN 0 to 96
-// cycles before it, one cycle apart near the CC write. A completion taken after the CC write must
-// be dropped with DROP. One taken before it is not dropped, and its CQE is
-// written within 8 cycles of the CC write or not at all.
+// cycles before it, one cycle apart near the CC write. For the mailbox the
+// reset starts two cycles after the CC write is taken. A completion taken
+// from then on must be dropped with DROP. One taken before is not dropped,
+// and its CQE is written within 8 cycles of the CC write or not at all.
+localparam int unsigned MbResetStart = 2;
+
 longint unsigned mbox_cpl_taken;
 bit mbox_fw_aw_seen, mbox_fw_w_seen;
 int unsigned mbox_fw_addr;
@@ -1025,18 +1055,18 @@ task automatic test_meet_fw_cpl_reset();
     if (cq_posted[command.sqid] != cqes) begin
       posted++;
       if (status[3]) tb_fail($sformatf("offset %0d: the completion was posted and dropped", offset));
-      if (mbox_cpl_taken > cc_taken)
+      if (mbox_cpl_taken >= cc_taken + MbResetStart)
         tb_fail($sformatf("offset %0d: a completion taken %0d cycles after the CC write was posted",
                           offset, mbox_cpl_taken - cc_taken));
     end else if (status[3]) begin
       dropped++;
-      if (mbox_cpl_taken < cc_taken)
-        tb_fail($sformatf("offset %0d: a completion taken %0d cycles before the CC write was dropped",
-                          offset, cc_taken - mbox_cpl_taken));
+      if (mbox_cpl_taken < cc_taken + MbResetStart)
+        tb_fail($sformatf("offset %0d: a completion taken %0d cycles before the reset start was dropped",
+                          offset, cc_taken + MbResetStart - mbox_cpl_taken));
     end else begin
       lost++;
-      if (mbox_cpl_taken >= cc_taken)
-        tb_fail($sformatf("offset %0d: a completion taken after the CC write vanished without DROP",
+      if (mbox_cpl_taken >= cc_taken + MbResetStart)
+        tb_fail($sformatf("offset %0d: a completion taken after the reset start vanished without DROP",
                           offset));
     end
     reset_quiet_from = '1;
