@@ -4,39 +4,39 @@ module pln_mbox_chk
 #(
     parameter int unsigned NumCtx = 264
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              init_req,
-    input logic              run,
-    input logic              halt,
-    input logic              fwd_valid,
-    input logic              fwd_ready,
-    input logic [  CtxW-1:0] fwd_ctx,
-    input logic              head_valid,
-    input logic [  CtxW-1:0] head_ctx,
-    input logic              pop,
-    input logic [      31:0] count,
-    input logic              done,
-    input logic [  CtxW-1:0] done_ctx,
-    input logic              mbx_valid,
-    input logic              mbx_ready,
-    input cpl_req_t          mbx_req,
-    input logic              mb_valid,
-    input logic              mb_ready,
-    input logic              mb_write,
-    input logic [       9:0] mb_addr,
-    input logic [      31:0] mb_wdata,
-    input logic              mrd_valid,
-    input logic              mrd_ready,
-    input logic [  CtxW-1:0] mrd_ctx,
-    input logic              xjob_valid,
-    input logic              xjob_ready,
-    input logic [  CtxW-1:0] xjob_ctx,
-    input logic              xres_valid,
-    input logic              xfer_busy,
-    input logic              fw_ev_valid,
-    input logic              fw_ev_ready,
-    input logic [      31:0] fw_ev_dw0
+    input logic                clk,
+    input logic                rst_n,
+    input logic                init_req,
+    input logic                run,
+    input logic                halt,
+    input logic                fwd_valid,
+    input logic                fwd_ready,
+    input logic     [CtxW-1:0] fwd_ctx,
+    input logic                head_valid,
+    input logic     [CtxW-1:0] head_ctx,
+    input logic                pop,
+    input logic     [    31:0] count,
+    input logic                done,
+    input logic     [CtxW-1:0] done_ctx,
+    input logic                mbx_valid,
+    input logic                mbx_ready,
+    input cpl_req_t            mbx_req,
+    input logic                mb_valid,
+    input logic                mb_ready,
+    input logic                mb_write,
+    input logic     [     9:0] mb_addr,
+    input logic     [    31:0] mb_wdata,
+    input logic                mrd_valid,
+    input logic                mrd_ready,
+    input logic     [CtxW-1:0] mrd_ctx,
+    input logic                xjob_valid,
+    input logic                xjob_ready,
+    input logic     [CtxW-1:0] xjob_ctx,
+    input logic                xres_valid,
+    input logic                xfer_busy,
+    input logic                fw_ev_valid,
+    input logic                fw_ev_ready,
+    input logic     [    31:0] fw_ev_dw0
 );
 
   default clocking cb @(posedge clk);
@@ -50,18 +50,18 @@ module pln_mbox_chk
   logic [Tags-1:0] queued;
   logic [Tags-1:0] held;
   logic [Tags-1:0] sent;
-  logic              push;
-  logic              mbx_take;
-  logic              job_out;  // a job was taken and has not reported its end
+  logic            push;
+  logic            mbx_take;
+  logic            job_out;  // a job was taken and has not reported its end
 
   assign push     = fwd_valid && fwd_ready;
   assign mbx_take = mbx_valid && mbx_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init_req) begin
-      queued  <= '0;
-      held    <= '0;
-      sent    <= '0;
+      queued <= '0;
+      held   <= '0;
+      sent   <= '0;
     end else begin
       if (push) queued[fwd_ctx] <= 1'b1;
       if (pop) begin
@@ -108,7 +108,9 @@ module pln_mbox_chk
 
   a_mbx_stable :
   assert property (disable iff (!rst_n || init_req)
-      mbx_valid && !mbx_ready |=> mbx_valid && $stable(mbx_req));
+      mbx_valid && !mbx_ready |=> mbx_valid && $stable(
+      mbx_req
+  ));
 
   a_done_running :
   assert property (disable iff (!rst_n) done |-> run && !halt && !xfer_busy);
@@ -119,59 +121,63 @@ module pln_mbox_chk
 
   a_job_stable :
   assert property (disable iff (!rst_n)
-      xjob_valid && !xjob_ready && !halt |=> xjob_valid && $stable(xjob_ctx));
+      xjob_valid && !xjob_ready && !halt |=> xjob_valid && $stable(
+      xjob_ctx
+  ));
 
   a_res_expected :
   assert property (disable iff (!rst_n || init_req) xres_valid |-> job_out);
 
   // PORTS
   a_mb_stable :
-  assert property (disable iff (!rst_n)
-      mb_valid && !mb_ready |=> mb_valid && $stable({mb_write, mb_addr, mb_wdata}));
+  assert property (disable iff (!rst_n) mb_valid && !mb_ready |=> mb_valid && $stable(
+      {mb_write, mb_addr, mb_wdata}
+  ));
 
   a_mrd_stable :
   assert property (disable iff (!rst_n) mrd_valid && !mrd_ready |=> mrd_valid && $stable(mrd_ctx));
 
   a_ev_stable :
-  assert property (disable iff (!rst_n)
-      fw_ev_valid && !fw_ev_ready |=> fw_ev_valid && $stable(fw_ev_dw0));
+  assert property (disable iff (!rst_n) fw_ev_valid && !fw_ev_ready |=> fw_ev_valid && $stable(
+      fw_ev_dw0
+  ));
 
 endmodule
 
 bind pln_mbox pln_mbox_chk #(
     .NumCtx(NumCtx)
 ) u_pln_mbox_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .init_req    (ctrl_if.init_req),
-    .run         (ctrl_if.run),
-    .halt        (ctrl_if.halt),
-    .fwd_valid   (mbox_if.fwd_valid),
-    .fwd_ready   (mbox_if.fwd_ready),
-    .fwd_ctx     (mbox_if.fwd_ctx),
-    .head_valid  (head_valid),
-    .head_ctx    (head_ctx),
-    .pop         (pop),
-    .count       (32'(fwd_count)),
-    .done        (cpl_done),
-    .done_ctx    (cpl_tag[CtxW-1:0]),
-    .mbx_valid   (cpl_if.mbx_valid),
-    .mbx_ready   (cpl_if.mbx_ready),
-    .mbx_req     (cpl_if.mbx_req),
-    .mb_valid    (stage_if.mb_valid),
-    .mb_ready    (stage_if.mb_ready),
-    .mb_write    (stage_if.mb_write),
-    .mb_addr     (stage_if.mb_addr),
-    .mb_wdata    (stage_if.mb_wdata),
-    .mrd_valid   (ctx_if.mrd_valid),
-    .mrd_ready   (ctx_if.mrd_ready),
-    .mrd_ctx     (ctx_if.mrd_ctx),
-    .xjob_valid  (mbox_if.xjob_valid),
-    .xjob_ready  (mbox_if.xjob_ready),
-    .xjob_ctx    (mbox_if.xjob_ctx),
-    .xres_valid  (mbox_if.xres_valid),
-    .xfer_busy   (xfer_busy),
-    .fw_ev_valid (err_if.fw_ev_valid),
-    .fw_ev_ready (err_if.fw_ev_ready),
-    .fw_ev_dw0   (err_if.fw_ev_dw0)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_req   (ctrl_if.init_req),
+    .run        (ctrl_if.run),
+    .halt       (ctrl_if.halt),
+    .fwd_valid  (mbox_if.fwd_valid),
+    .fwd_ready  (mbox_if.fwd_ready),
+    .fwd_ctx    (mbox_if.fwd_ctx),
+    .head_valid (head_valid),
+    .head_ctx   (head_ctx),
+    .pop        (pop),
+    .count      (32'(fwd_count)),
+    .done       (cpl_done),
+    .done_ctx   (cpl_tag[CtxW-1:0]),
+    .mbx_valid  (cpl_if.mbx_valid),
+    .mbx_ready  (cpl_if.mbx_ready),
+    .mbx_req    (cpl_if.mbx_req),
+    .mb_valid   (stage_if.mb_valid),
+    .mb_ready   (stage_if.mb_ready),
+    .mb_write   (stage_if.mb_write),
+    .mb_addr    (stage_if.mb_addr),
+    .mb_wdata   (stage_if.mb_wdata),
+    .mrd_valid  (ctx_if.mrd_valid),
+    .mrd_ready  (ctx_if.mrd_ready),
+    .mrd_ctx    (ctx_if.mrd_ctx),
+    .xjob_valid (mbox_if.xjob_valid),
+    .xjob_ready (mbox_if.xjob_ready),
+    .xjob_ctx   (mbox_if.xjob_ctx),
+    .xres_valid (mbox_if.xres_valid),
+    .xfer_busy  (xfer_busy),
+    .fw_ev_valid(err_if.fw_ev_valid),
+    .fw_ev_ready(err_if.fw_ev_ready),
+    .fw_ev_dw0  (err_if.fw_ev_dw0)
 );

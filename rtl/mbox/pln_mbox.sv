@@ -168,20 +168,20 @@ module pln_mbox
   );
 
   // FORWARD QUEUE
-  logic                  fwd_taken;
-  logic                  head_valid;
-  logic [    CtxW-1:0]   head_ctx;
-  logic [    QidW-1:0]   head_sqid;
-  logic [  CountW-1:0]   fwd_count;
-  logic                  head_loading;
-  logic                  pop;
-  logic [  NumCtx-1:0]   held;
-  logic                  cpl_done;
-  logic                  rec_rd;
-  logic [    QidW-1:0]   rec_sqid;
-  logic [        15:0]   rec_cid;
-  logic [        31:0]   cpl_tag;
-  logic [        31:0]   cpl_dw0;
+  logic              fwd_taken;
+  logic              head_valid;
+  logic [  CtxW-1:0] head_ctx;
+  logic [  QidW-1:0] head_sqid;
+  logic [CountW-1:0] fwd_count;
+  logic              head_loading;
+  logic              pop;
+  logic [NumCtx-1:0] held;
+  logic              cpl_done;
+  logic              rec_rd;
+  logic [  QidW-1:0] rec_sqid;
+  logic [      15:0] rec_cid;
+  logic [      31:0] cpl_tag;
+  logic [      31:0] cpl_dw0;
 
   pln_mbox_fwd #(
       .NumCtx(NumCtx)
@@ -223,7 +223,8 @@ module pln_mbox
       cpl_tag <= '0;
       cpl_dw0 <= '0;
     end else if (wr_fire) begin
-      if (at(wr_addr, RegCplTag)) cpl_tag <= ((cpl_tag & ~wr_mask) | (wr_data & wr_mask)) & CplTagBits;
+      if (at(wr_addr, RegCplTag))
+        cpl_tag <= ((cpl_tag & ~wr_mask) | (wr_data & wr_mask)) & CplTagBits;
       if (at(wr_addr, RegCplDw0)) cpl_dw0 <= (cpl_dw0 & ~wr_mask) | (wr_data & wr_mask);
     end
   end
@@ -316,7 +317,7 @@ module pln_mbox
   logic [3:0] irq_set;
   logic [3:0] irq_clear;
 
-  assign irq_set = {cpl_drop || xfer_refused, xfer_ended, cause_set, fwd_taken};
+  assign irq_set   = {cpl_drop || xfer_refused, xfer_ended, cause_set, fwd_taken};
   assign irq_clear = (wr_fire && at(wr_addr, RegIrqStatus)) ? wr_data[3:0] & wr_mask[3:0] : '0;
 
   always_ff @(posedge clk) begin
@@ -352,11 +353,11 @@ module pln_mbox
     R_DONE
   } rd_state_e;
 
-  rd_state_e   rd_state;
-  logic [ 3:0] rd_word;
-  logic [31:0] rd_hold;
-  logic        rd_now;
-  logic        rd_issue;
+  rd_state_e        rd_state;
+  logic      [ 3:0] rd_word;
+  logic      [31:0] rd_hold;
+  logic             rd_now;
+  logic             rd_issue;
 
   assign wr_region = wr_valid && wr_data_area && wr_full_word && !rd_region_held;
   assign rd_region = (rd_state == R_IDLE) && rd_valid && rd_data_area && !wr_region;
@@ -412,11 +413,11 @@ module pln_mbox
       rd_state <= R_IDLE;
     end else begin
       case (rd_state)
-        R_IDLE: if (rd_issue) rd_state <= R_WAIT;
+        R_IDLE:  if (rd_issue) rd_state <= R_WAIT;
         R_WAIT: begin
           if (ctx_if.mrd_rvalid || stage_if.mb_rvalid || err_if.fw_log_rvalid) rd_state <= R_DONE;
         end
-        R_DONE: rd_state <= R_IDLE;
+        R_DONE:  rd_state <= R_IDLE;
         default: rd_state <= R_IDLE;
       endcase
     end
@@ -441,7 +442,9 @@ module pln_mbox
     end else if (rd_ns) begin
       rd_value = ns_rd_data;
     end else begin
-      case ({rd_addr, 2'b00})
+      case ({
+        rd_addr, 2'b00
+      })
         RegId:         rd_value = MbId;
         RegCfg:        rd_value = {8'd0, 8'(NumVec), 8'(NumNs), 8'(NumIoq)};
         RegIrqStatus:  rd_value = {28'd0, irq_status};

@@ -4,30 +4,30 @@ module pln_mbox_cpl
 #(
     parameter int unsigned NumCtx = 264
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clr,
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  clr,
     // CPL_STATUS WRITE, held until ack
-    input  logic                   req,
-    output logic                   ack,
-    input  logic [      CtxW-1:0]  tag,
-    input  logic [           7:0]  tag_epoch,
-    input  logic [          31:0]  dw0,
-    input  status_t                status,
-    input  logic [           7:0]  epoch,
-    input  logic                   accept_ok,   // ready and no reset started
-    input  logic                   xfer_busy,
-    input  logic [    NumCtx-1:0]  held,
-    output logic                   drop,        // pulse: the completion was dropped
+    input  logic                  req,
+    output logic                  ack,
+    input  logic     [  CtxW-1:0] tag,
+    input  logic     [       7:0] tag_epoch,
+    input  logic     [      31:0] dw0,
+    input  status_t               status,
+    input  logic     [       7:0] epoch,
+    input  logic                  accept_ok,  // ready and no reset started
+    input  logic                  xfer_busy,
+    input  logic     [NumCtx-1:0] held,
+    output logic                  drop,       // pulse: the completion was dropped
     // HELD SET AND RECORDS
-    output logic                   done,
-    output logic                   rec_rd,
-    input  logic [      QidW-1:0]  rec_sqid,
-    input  logic [          15:0]  rec_cid,
+    output logic                  done,
+    output logic                  rec_rd,
+    input  logic     [  QidW-1:0] rec_sqid,
+    input  logic     [      15:0] rec_cid,
     // TO PLN_CPL
-    output logic                   cpl_valid,
-    input  logic                   cpl_ready,
-    output cpl_req_t               cpl_req
+    output logic                  cpl_valid,
+    input  logic                  cpl_ready,
+    output cpl_req_t              cpl_req
 );
 
   localparam int unsigned CtxAddrW = (NumCtx > 1) ? $clog2(NumCtx) : 1;

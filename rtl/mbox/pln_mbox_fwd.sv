@@ -6,34 +6,34 @@ module pln_mbox_fwd
     localparam int unsigned PtrW   = (NumCtx > 1) ? $clog2(NumCtx) : 1,
     localparam int unsigned CountW = $clog2(NumCtx + 1)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clr,
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              clr,
     // FORWARDED COMMANDS
-    input  logic                   fwd_valid,
-    output logic                   fwd_ready,
-    input  logic [       CtxW-1:0] fwd_ctx,
-    input  logic [       QidW-1:0] fwd_sqid,
-    input  logic [           15:0] fwd_cid,
-    output logic                   fwd_taken,   // pulse: a command entered the queue
+    input  logic              fwd_valid,
+    output logic              fwd_ready,
+    input  logic [  CtxW-1:0] fwd_ctx,
+    input  logic [  QidW-1:0] fwd_sqid,
+    input  logic [      15:0] fwd_cid,
+    output logic              fwd_taken,   // pulse: a command entered the queue
     // HEAD
-    output logic                   head_valid,
-    output logic [       CtxW-1:0] head_ctx,
-    output logic [       QidW-1:0] head_sqid,
-    output logic [     CountW-1:0] count,
-    input  logic                   pop,         // only while head_valid
+    output logic              head_valid,
+    output logic [  CtxW-1:0] head_ctx,
+    output logic [  QidW-1:0] head_sqid,
+    output logic [CountW-1:0] count,
+    input  logic              pop,         // only while head_valid
     // HELD SET: popped and not yet completed
-    output logic [     NumCtx-1:0] held,
-    input  logic                   done,
+    output logic [NumCtx-1:0] held,
+    input  logic              done,
     // Tags are below NumCtx, which the completion checks before it asks.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [       CtxW-1:0] done_ctx,
+    input  logic [  CtxW-1:0] done_ctx,
     // COMPLETION RECORDS
-    input  logic                   rec_rd,
-    input  logic [       CtxW-1:0] rec_ctx,
+    input  logic              rec_rd,
+    input  logic [  CtxW-1:0] rec_ctx,
     // verilator lint_on UNUSEDSIGNAL
-    output logic [       QidW-1:0] rec_sqid,    // the cycle after rec_rd
-    output logic [           15:0] rec_cid
+    output logic [  QidW-1:0] rec_sqid,    // the cycle after rec_rd
+    output logic [      15:0] rec_cid
 );
 
   localparam int unsigned EntW = QidW + CtxW;

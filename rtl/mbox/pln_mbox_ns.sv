@@ -7,11 +7,11 @@ module pln_mbox_ns
     input  logic                clk,
     input  logic                rst_n,
     input  logic                wr,
-    input  logic     [     5:0] wr_word,  // byte address bits 7:2
-    input  logic     [    31:0] wr_data,
-    input  logic     [    31:0] wr_mask,
-    input  logic     [     5:0] rd_word,
-    output logic     [    31:0] rd_data,
+    input  logic    [      5:0] wr_word,  // byte address bits 7:2
+    input  logic    [     31:0] wr_data,
+    input  logic    [     31:0] wr_mask,
+    input  logic    [      5:0] rd_word,
+    output logic    [     31:0] rd_data,
     output ns_fmt_t [MaxNs-1:0] ns_fmt
 );
 

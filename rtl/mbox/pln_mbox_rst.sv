@@ -5,15 +5,15 @@ module pln_mbox_rst #(
     input  logic       clk,
     input  logic       rst_n,
     input  logic       run,
-    input  logic       adm_load,      // CC.EN accepted, CSTS.RDY rises
+    input  logic       adm_load,     // CC.EN accepted, CSTS.RDY rises
     input  logic       shutdown,
-    input  logic       listen,        // IRQ_ENABLE.RESET: firmware answers resets
+    input  logic       listen,       // IRQ_ENABLE.RESET: firmware answers resets
     input  logic       ack_write,
-    input  logic       cause_clear,   // RESET_CAUSE write
-    input  logic [2:0] cause_bits,    // bits written as 1
+    input  logic       cause_clear,  // RESET_CAUSE write
+    input  logic [2:0] cause_bits,   // bits written as 1
     output logic [7:0] epoch,
-    output logic [2:0] cause,         // TIMEOUT, SHN, EN
-    output logic       cause_set,     // pulse
+    output logic [2:0] cause,        // TIMEOUT, SHN, EN
+    output logic       cause_set,    // pulse
     output logic       fw_reset_ack
 );
 

@@ -4,33 +4,33 @@ module pln_mbox_xfer
 #(
     parameter int unsigned NumCtx = 264
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              clr,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clr,
     // REGISTER WRITES
-    input  logic              wr_tag,
-    input  logic              wr_offset,
-    input  logic              wr_len,
-    input  logic              wr_buflen,
-    input  logic       [31:0] wr_data,
-    input  logic       [31:0] wr_mask,
-    input  logic              start,        // XFER_CTRL write
-    input  logic              start_to_host,
+    input  logic                         wr_tag,
+    input  logic                         wr_offset,
+    input  logic                         wr_len,
+    input  logic                         wr_buflen,
+    input  logic            [      31:0] wr_data,
+    input  logic            [      31:0] wr_mask,
+    input  logic                         start,          // XFER_CTRL write
+    input  logic                         start_to_host,
     // REGISTER VALUES
-    output logic       [31:0] tag_reg,
-    output logic       [31:0] offset_reg,
-    output logic       [31:0] len_reg,
-    output logic       [31:0] buflen_reg,
-    output logic       [31:0] status_reg,
+    output logic            [      31:0] tag_reg,
+    output logic            [      31:0] offset_reg,
+    output logic            [      31:0] len_reg,
+    output logic            [      31:0] buflen_reg,
+    output logic            [      31:0] status_reg,
     // CHECKS
-    input  logic       [ 7:0] epoch,
-    input  logic              accept_ok,    // ready and no reset started
-    input  logic              halt,
-    input  logic [NumCtx-1:0] held,
-    output logic              busy,
-    output logic              refused,      // pulse
-    output logic              ended,        // pulse
-           pln_mbox_if.mbox   mbox_if
+    input  logic            [       7:0] epoch,
+    input  logic                         accept_ok,      // ready and no reset started
+    input  logic                         halt,
+    input  logic            [NumCtx-1:0] held,
+    output logic                         busy,
+    output logic                         refused,        // pulse
+    output logic                         ended,          // pulse
+           pln_mbox_if.mbox              mbox_if
 );
 
   localparam int unsigned CtxAddrW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -73,11 +73,11 @@ module pln_mbox_xfer
     end
   end
 
-  assign tag       = tag_reg[CtxW-1:0];
+  assign tag = tag_reg[CtxW-1:0];
   assign tag_epoch = tag_reg[23:16];
-  assign offset    = offset_reg[16:0];
-  assign len       = len_reg[12:0];
-  assign buflen    = buflen_reg[17:0];
+  assign offset = offset_reg[16:0];
+  assign len = len_reg[12:0];
+  assign buflen = buflen_reg[17:0];
 
   // START CHECKS
   assign reach = 18'(offset) + 18'(len);
