@@ -119,11 +119,11 @@ module pln_mbox_chk
   a_job_held :
   assert property (disable iff (!rst_n) xjob_valid |-> held[xjob_ctx] && run && !halt);
 
+  // A reset withdraws a job that pln_xfer has not taken.
   a_job_stable :
-  assert property (disable iff (!rst_n)
-      xjob_valid && !xjob_ready && !halt |=> xjob_valid && $stable(
+  assert property (disable iff (!rst_n) xjob_valid && !xjob_ready |=> (xjob_valid && $stable(
       xjob_ctx
-  ));
+  )) || halt);
 
   a_res_expected :
   assert property (disable iff (!rst_n || init_req) xres_valid |-> job_out);

@@ -43,8 +43,9 @@ module pln_xfer_mbox_chk
   a_take_idle :
   assert property (disable iff (!rst_n) xjob_ready |-> !job_open && ((busy & mbox) == '0));
 
+  // A job that is not taken stays offered, unless a reset withdraws it.
   a_job_stable :
-  assert property (disable iff (!rst_n) xjob_valid && !xjob_ready && !halt |=> xjob_valid);
+  assert property (disable iff (!rst_n) xjob_valid && !xjob_ready |=> xjob_valid || halt);
 
 endmodule
 
