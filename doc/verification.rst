@@ -710,6 +710,13 @@ refused, each completion dropped, DROP must be set after both, the new
 commands must stay outstanding, and neither the old nor the new buffers may
 change until firmware serves the new commands.
 
+Every mailbox test failed while the mailbox still completed forwarded
+commands at once with Invalid Command Opcode. We also ran two deliberate
+faults of the checking side. With MDTS 6 in the model's table,
+``mbox_identify`` fails on the host bytes, and with XFER_OFFSET 4 bytes too
+far in the firmware model, ``mbox_xfer_split`` fails with Data Transfer
+Error on every command that needs more than one request.
+
 Running
 -------
 
