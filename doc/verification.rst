@@ -641,6 +641,13 @@ rather than passing it unexercised.
        to 40 cycles after the CPL_STATUS of a forwarded command of SQ 1, in
        steps of 4. The command gets exactly one CQE, and its AW rises before
        the AW of the Delete's CQE.
+   * - Transfer running and CC.EN cleared
+     - ``meet_fw_xfer_reset``
+     - A 4 KiB transfer to the host is started and CC.EN is written 0 to
+       114 cycles later in steps of 6, then up to 540 in steps of 60. No
+       host write may start more than 8 cycles after the CC write, BUSY
+       must be 0 once RDY reads 0, and ERROR tells a transfer cut short
+       from one that finished. Both must occur.
    * - Abort and the completion of its target
      - none
      - Abort goes to the firmware path, which completes it at once as an

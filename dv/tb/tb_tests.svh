@@ -124,6 +124,7 @@ initial begin
     "mbox_shutdown": test_mbox_shutdown();
     "meet_fw_cpl_reset": test_meet_fw_cpl_reset();
     "meet_fw_cpl_delete_sq": test_meet_fw_cpl_delete_sq();
+    "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();

@@ -1157,3 +1157,77 @@ task automatic test_meet_fw_cpl_delete_sq();
   fw_hold = 0;
   wait_idle();
 endtask
+
+// TRANSFER RUNNING AT CC.EN CLEARED
+// Firmware starts a 4 KiB transfer to the host, and CC.EN is cleared 0 to
+// 540 cycles later. No host write may start more than 8 cycles after the CC
+// write, BUSY must have fallen once RDY reads 0, and a transfer that was cut
+// short ends with ERROR. Both finished and cut transfers must occur.
+task automatic test_meet_fw_xfer_reset();
+  int unsigned key;
+  int unsigned cc;
+  int unsigned csts;
+  int unsigned status;
+  int unsigned finished;
+  int unsigned cut;
+  bit [7:0] page[];
+  mbox_setup();
+  reg_read(RegCc, cc);
+  cc &= ~32'h1;
+  finished = 0;
+  cut = 0;
+  fw_hold = 1;
+  fw_identify_controller(page);
+
+  for (int unsigned delay = 0; delay < 600; delay += (delay < 120) ? 6 : 60) begin
+    fw_cmd_t command;
+    int unsigned polls;
+    mbox_identify(1, 0, key);
+    mbox_wait_held(1, "for the meet");
+    command = fw_held.pop_front();
+    fw_lock();
+    for (int unsigned i = 0; i < 4096; i += 4)
+      fw_write(MbData + i, {page[i+3], page[i+2], page[i+1], page[i]});
+    fw_write(MbXferTag, (command.epoch << 16) | command.tag);
+    fw_write(MbXferOffset, 0);
+    fw_write(MbXferLen, 4096);
+    fw_write(MbXferBuflen, 4096);
+    fw_write(MbXferCtrl, 1);
+    wait_cycles(delay);
+    meet_write(RegCc, cc);
+    reset_quiet_from = meet_bar_taken + MeetResetStop;
+    fw_write(MbResetAck, 1);
+    polls = 0;
+    do begin
+      reg_read(RegCsts, csts);
+      polls++;
+    end while (csts[0] && polls < 5000);
+    if (csts[0]) tb_fail("RDY did not fall after the acknowledgement");
+    fw_read(MbXferStatus, status);
+    if (status[0]) tb_fail($sformatf("delay %0d: XFER_STATUS %h after RDY fell", delay, status));
+    if (status[1]) cut++;
+    else finished++;
+    if (verbose)
+      $display("tb: delay %0d: CC write taken at %0d, XFER_STATUS %h", delay, meet_bar_taken, status);
+    fw_write(MbResetCause, 'h7);
+    fw_write(MbIrqStatus, 'hF);
+    fw_unlock();
+    wait_cycles(50);
+    reset_quiet_from = '1;
+    forget_outstanding();
+    foreach (cq_live[q]) begin
+      cq_live[q] = 0;
+      sq_live[q] = 0;
+    end
+    pm_controller_reset();
+    controller_enable(16, 16);
+    fork
+      cq_reaper(0);
+    join_none
+  end
+  $display("tb: %0d transfers finished before the reset and %0d were cut short", finished, cut);
+  if (finished == 0 || cut == 0) tb_fail("the sweep did not cross the end of the transfer");
+  fw_hold = 0;
+  mbox_identify(1, 0, key);
+  wait_idle();
+endtask
