@@ -342,6 +342,11 @@ runs at a time, because pln_mbox offers the next one only after the end.
 Under ``halt`` a mailbox channel is quiet like any other, and ``init_req``
 clears it. Its outstanding requests are covered by ``dma_idle``.
 
+``pln_xfer_mbox_chk`` checks that at most one channel holds a mailbox job,
+that the region channel shown to staging is that channel as of the cycle
+before, that a job is taken only while no mailbox channel is busy, and that
+an offered job stays offered until taken unless ``halt`` withdraws it.
+
 Controller reset
 ----------------
 
