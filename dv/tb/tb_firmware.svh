@@ -33,7 +33,7 @@ localparam int unsigned StFwLbaRange = 'h4080;
 localparam int unsigned StFwInvalidLog = 'h4109;
 
 // FIRMWARE MODEL
-// One process serves the mailbox as firmware would: it answers the reset
+// One process serves the mailbox as firmware would. It answers the reset
 // cause, takes forwarded commands, moves their data through the region and
 // completes them from its own tables.
 typedef struct {
@@ -44,8 +44,8 @@ typedef struct {
   longint unsigned popped;
 } fw_cmd_t;
 
-bit          fw_serve = 1;  // 0: commands stay in the forward queue
-bit          fw_hold = 0;  // 1: popped commands wait until cleared
+bit          fw_serve = 1;  // 0 leaves commands in the forward queue
+bit          fw_hold = 0;  // 1 holds popped commands until cleared
 bit          fw_busy = 0;  // the loop or a test is using the registers
 int unsigned fw_chunk = 4096;  // bytes per transfer request
 int unsigned fw_batch = 1;  // commands popped before any is served, then served in random order

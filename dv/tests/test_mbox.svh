@@ -1,4 +1,3 @@
-// Forwarded commands served by the firmware model, and the mailbox around them.
 localparam int unsigned SglsSupported = 32'h000F_0001;
 
 // COMMAND BUILDERS
@@ -74,42 +73,27 @@ task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned range
   sqe[10] = ranges - 1;
   sqe[11] = 32'h4;
   if (sgl) begin
-    // one data block, or a last segment with a block per page piece and a
-    // random split inside the first piece
+    // one data block, or a last segment with a block for each contiguous
+    // piece and an extra split at a random dword
     longint unsigned segment;
     longint unsigned starts[$];
     int unsigned lengths[$];
     int unsigned split;
-    split = (len > 8) ? host_rng.range(1, len / 4 - 1) * 4 : len;
-    for (int unsigned i = 0; i < len; i += 4) begin
-      if (i == 0 || i == split || stream_addr(offset, i) != stream_addr(offset, i - 4) + 4) begin
-        starts.push_back(stream_addr(offset, i));
-        lengths.push_back(0);
-      end
-      lengths[$] += 4;
-    end
-    if (starts.size() == 1 || host_rng.chance(20)) begin
-      if (starts.size() > 1) begin
-        starts = '{stream_addr(offset, 0)};
-        lengths = '{len};
-      end
-    end
-    if (starts.size() == 1 && stream_addr(offset, len - 4) == starts[0] + len - 4) begin
-      sqe[6] = starts[0][31:0];
-      sqe[7] = starts[0][63:32];
+    bit contiguous;
+    contiguous = stream_addr(offset, len - 4) == stream_addr(offset, 0) + len - 4;
+    if (contiguous && host_rng.chance(30)) begin
+      sqe[6] = stream_addr(offset, 0) & 'hFFFF_FFFF;
+      sqe[7] = stream_addr(offset, 0) >> 32;
       sqe[8] = len;
       sqe[9] = 0;
     end else begin
-      if (starts.size() == 1) begin
-        starts.delete();
-        lengths.delete();
-        for (int unsigned i = 0; i < len; i += 4) begin
-          if (i == 0 || stream_addr(offset, i) != stream_addr(offset, i - 4) + 4) begin
-            starts.push_back(stream_addr(offset, i));
-            lengths.push_back(0);
-          end
-          lengths[$] += 4;
+      split = (len > 8) ? host_rng.range(1, len / 4 - 1) * 4 : len;
+      for (int unsigned i = 0; i < len; i += 4) begin
+        if (i == 0 || i == split || stream_addr(offset, i) != stream_addr(offset, i - 4) + 4) begin
+          starts.push_back(stream_addr(offset, i));
+          lengths.push_back(0);
         end
+        lengths[$] += 4;
       end
       segment = alloc_pages(1) + host_rng.range(0, 200) * 16;
       foreach (starts[d]) begin
@@ -478,8 +462,9 @@ task automatic test_mbox_fwd_stall();
 endtask
 
 // INTERRUPT
-// The test drives the mailbox itself: status bits set by their events
-// whatever the enable, fw_irq only for enabled bits, write one to clear.
+// The test drives the mailbox itself. Status bits are set by their events
+// whatever the enable, fw_irq follows the enabled bits, and a write of one
+// clears a bit.
 task automatic mbox_expect_irq(bit level, string what);
   wait_cycles(3);
   if (fw_irq !== level) tb_fail($sformatf("fw_irq %b %s", fw_irq, what));
