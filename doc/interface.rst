@@ -1176,7 +1176,7 @@ Register map
    * - 0x0C8
      - CPL_STATUS
      - WO
-     - SC [7:0], SCT [10:8], M [13], DNR [14]; the write completes the command
+     - SC [7:0], SCT [10:8], M [13], DNR [14]. The write completes the command.
    * - 0x0D0
      - XFER_TAG
      - RW
@@ -1192,8 +1192,8 @@ Register map
    * - 0x0DC
      - XFER_CTRL
      - WO
-     - DIR [0] (1: region to host, 0: host to region); the write starts the
-       transfer
+     - DIR [0] (1: region to host, 0: host to region). The write starts the
+       transfer.
    * - 0x0E0
      - XFER_STATUS
      - RO

@@ -219,13 +219,13 @@ read in flight and every response OKAY. Plain registers answer in the first
 cycle. These accesses hold the slave's ready until they are done:
 
 - a CPL_STATUS write, until the completion is in its slice or dropped, and
-  while a transfer is busy;
-- a FWD_POP write, while the next head is being read from the ring;
-- an AER_EVENT write, until ``err_if.fw_ev_ready``;
-- a DATA write, until the staging window takes it;
+  while a transfer is busy
+- a FWD_POP write, while the next head is being read from the ring
+- an AER_EVENT write, until ``err_if.fw_ev_ready``
+- a DATA write, until the staging window takes it
 - reads of FWD_SQE, DATA and ERROR_LOG, which go through a three-state read
   sequencer. It issues one request (``ctx_if.mrd``, ``stage_if.mb`` or
-  ``err_if.fw_log_rd``), keeps the returned word and then answers;
+  ``err_if.fw_log_rd``), keeps the returned word and then answers.
 - a FWD_HEAD read, while the head is being loaded.
 
 A read that was offered to the staging window keeps it until taken, so a
