@@ -440,7 +440,7 @@ When CC.EN goes from 1 to 0 the controller resets itself. In order:
 3. Every AXI transaction that was issued completes (a write burst that has
    started finishes, with WSTRB low on beats whose data was not ready), the
    backend raises ``be_abort_ack``, and the firmware acknowledges the reset
-   cause.
+   cause or its wait runs out (see `Reset handshake`_).
 4. Queue state, contexts, staging and pending interrupts are cleared. The
    MSI-X table keeps its contents, because it belongs to the PCI function.
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST fall.
@@ -563,8 +563,8 @@ Hardware and firmware commands
      - hardware
    * - I/O
      - any other
-     - none
-     - Invalid Command Opcode
+     - Dataset Management and the rest
+     - firmware
 
 Field checks
 ~~~~~~~~~~~~
@@ -581,7 +581,7 @@ the first that fails gives the status:
      - Invalid Field in Command (0h/02h)
    * - NSID is not 1 to ``NumNs``, or the namespace is not active
      - Invalid Namespace or Format (0h/0Bh)
-   * - PSDT is not 00b (not Write Zeroes)
+   * - PSDT is 11b (not Write Zeroes)
      - Invalid Field in Command (0h/02h)
    * - PRP1 is not dword aligned, PSDT 00b (not Write Zeroes)
      - PRP Offset Invalid (0h/13h)
@@ -600,10 +600,10 @@ the first that fails gives the status:
 Flush needs a valid and active NSID, and NSID FFFF_FFFFh is Invalid Namespace
 or Format. Every failed check completes the command at once with DNR set.
 
-FUSE is not checked on Flush. SGL transfers (PSDT 01b and 10b) are not yet
-built and complete with Invalid Field in Command, as does PSDT 11b. For a
-namespace without protection information the descriptor carries PRACT and
-PRCHK as 0.
+FUSE is not checked on Flush. Write Zeroes ignores PSDT. SGL descriptors are
+not checked at decode. Their errors are found while the data moves, as `SGL
+rules`_ describes. For a namespace without protection information the
+descriptor carries PRACT and PRCHK as 0.
 
 Features
 ~~~~~~~~
@@ -686,7 +686,7 @@ PRP rules
   entry must be page aligned, and its low 12 bits are ignored. PRP2 used as a
   list pointer, and a list entry that points to the next list page, may have a
   qword offset into their page, and their low 3 bits are ignored.
-- MPTR must be dword aligned; its low 2 bits are ignored.
+- With PSDT 00b, MPTR must be dword aligned and its low 2 bits are ignored.
 - PRP2 is unused when the transfer fits in the first page, is the second page
   when it fits in two, and otherwise points to a PRP list. A list entry whose
   position is the last of a list page (offset 4,088) points to the next list
@@ -699,13 +699,130 @@ PRP rules
 - An error response to a list read fails the first block that needs an entry
   from that read. Blocks before it complete normally.
 
+SGL rules
+~~~~~~~~~
+
+PSDT 01b and 10b describe the data buffer with an SGL, as the NVM Express
+Base Specification defines it (section Scatter Gather List). Firmware reports
+SGLS 000F_0001h in Identify Controller:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SGLS bits
+     - Value
+     - Meaning
+   * - 1:0
+     - 01b
+     - SGLs supported, data blocks of any byte address and length
+   * - 2
+     - 0
+     - no Keyed SGL Data Block
+   * - 16
+     - 1
+     - Bit Bucket descriptors
+   * - 17
+     - 1
+     - byte aligned contiguous metadata buffer (PSDT 01b)
+   * - 18
+     - 1
+     - an SGL longer than the transfer is allowed
+   * - 19
+     - 1
+     - MPTR holds one SGL descriptor (PSDT 10b)
+   * - 20
+     - 0
+     - no address used as an offset
+
+SGL1 (DW6 to DW9) is a Data Block, a Bit Bucket, a Segment or a Last Segment
+descriptor. A Segment or Last Segment descriptor points to a segment of
+descriptors in host memory, whose length is a nonzero multiple of 16 bytes.
+Segment addresses are qword aligned and their low 3 bits are ignored. A
+segment may lie anywhere in host memory and cross 4 KiB boundaries.
+
+- Only the last descriptor of a segment may be a Segment or Last Segment
+  descriptor. A segment that a Last Segment descriptor points to holds none.
+  A segment whose last descriptor is a Data Block or Bit Bucket ends the SGL,
+  even when it was pointed to by a Segment descriptor.
+- Data blocks have any byte address and any byte length, and are used in
+  order. A data block may hold part of a logical block, several logical
+  blocks, or pieces of both. A length of 0 describes no bytes and is skipped.
+- The transfer length is (NLB + 1) times the host bytes per block, as for
+  PRP. Bytes that the SGL describes beyond it are not used.
+- A Bit Bucket is allowed in a Read only. Its bytes are read from staging and
+  pass the protection checks like any other, and are not written to host
+  memory.
+- With a separate metadata buffer and PSDT 01b, MPTR is the byte address of
+  one contiguous buffer, and the metadata of block i is at MPTR + i x ms.
+- With PSDT 10b, MPTR is the qword aligned address of one 16-byte descriptor
+  (low 3 bits ignored), which must be a Data Block of at least (NLB + 1) x
+  ms bytes. Its address then takes the place of MPTR.
+- MPTR is not used, and the descriptor is not read, when the host holds no
+  separate metadata (extended LBAs, MS 0, or PRACT 1 with 8-byte metadata).
+
+SGL errors complete the command with DNR set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor or segment
+     - Status (SCT/SC)
+   * - Keyed Data Block (4h), Transport Data Block (5h), a reserved type,
+       vendor specific (Fh), or any nonzero subtype
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - Bit Bucket in a Write or Compare
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - MPTR descriptor (PSDT 10b) that is not a Data Block
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - Segment or Last Segment descriptor that is not the last of its
+       segment, or that lies in a last segment
+     - SGL Segment Descriptor Invalid (0h/0Dh)
+   * - Segment length of 0 or not a multiple of 16
+     - SGL Segment Descriptor Invalid (0h/0Dh)
+   * - The SGL ends before the transfer length (last descriptor of a last
+       segment, or SGL1 a Data Block or Bit Bucket)
+     - Data SGL Length Invalid (0h/0Fh)
+   * - MPTR descriptor (PSDT 10b) shorter than (NLB + 1) x ms
+     - Metadata SGL Length Invalid (0h/10h)
+   * - Error response to a segment or MPTR descriptor read
+     - Data Transfer Error (0h/04h)
+
+The controller walks the SGL as the data moves, so an error is found only
+when a block needs the descriptor. The failing block is the first one that
+needs a byte from the bad descriptor, from beyond it, or from the descriptors
+of a failed read. Descriptors that the transfer does not reach are never
+checked. A failure of the MPTR descriptor fails block 0. Within one block the
+data bytes are walked before the metadata, so a data SGL error of block 0 is
+reported ahead of a metadata error. The failing block is handled like one
+whose PRP list read failed: a Write or Compare sends the blocks before it,
+sends it with ``be_wr_err`` and nothing after it, and a Read cancels its
+backend descriptor while the blocks already granted are still delivered to
+the host.
+
+A block can fail after part of its bytes have been moved, because a logical
+block may need any number of descriptors. The rest of such a block is still
+moved, to or from the host range of the last piece moved for that block (a
+Read writes those bytes again, a Write or Compare reads them again, and a
+piece in a Bit Bucket is dropped again). No other host address is used, and
+the contents of the command's buffers are undefined after the failure.
+
+Descriptors are read ahead of use, in 16-byte aligned reads of at most 64
+bytes that do not cross a 4 KiB boundary. A read never starts before the
+segment rounded down to 16 bytes or ends after the segment rounded up to 16
+bytes, so it covers at most 8 bytes beyond each end of the segment. The
+controller may read every descriptor of a segment that it reaches and may
+follow the Segment or Last Segment descriptor at its end, even when the
+transfer ends earlier. Such reads do not change the status, even when they
+fail. The MPTR descriptor is read as the 16-byte aligned beats that hold it.
+
 Block formats
 ~~~~~~~~~~~~~
 
 A namespace has 512 or 4,096 data bytes per block and 0 or 8 to 64 metadata
 bytes (a multiple of 4). With extended LBAs the metadata of each block follows
-its data in the PRP stream. With a separate buffer the metadata of block i is
-at MPTR + i x ms, in one contiguous buffer that must be dword aligned. The media
+its data in the data buffer. With a separate buffer the metadata of block i is
+at MPTR + i x ms, in one contiguous buffer (dword aligned with PSDT 00b, see
+`SGL rules`_ for PSDT 01b and 10b). The media
 format of a block is its data followed by its metadata.
 
 End-to-end protection
@@ -791,7 +908,8 @@ Status precedence
 ~~~~~~~~~~~~~~~~~
 
 A command returns one status. The first failing block in LBA order decides.
-Within one block the order is Data Transfer Error, then the media error
+Within one block the order is Data Transfer Error or an SGL error (see `SGL
+rules`_), then the media error
 (Unrecovered Read Error, Write Fault, Compare Failure), then the Guard,
 Application Tag and Reference Tag Check Errors (2h/82h, 2h/83h, 2h/84h). A
 Write or Compare block that fails its check on the way to the media is not
@@ -805,21 +923,26 @@ Host memory use
 
 - AXI IDs are {class [10:9], index [8:0]}. Class 0 is command data with the
   context as index, class 1 is an SQ fetch with the SQ identifier, class 2 a
-  PRP list read with the DMA channel, class 3 a CQE write with the CQ
-  identifier. The bridge must keep the order of responses of one ID, and may
-  return read beats of different IDs interleaved beat by beat.
+  PRP list, SGL segment or MPTR descriptor read with the DMA channel, class 3
+  a CQE write with the CQ identifier. The bridge must keep the order of
+  responses of one ID, and may return read beats of different IDs interleaved
+  beat by beat.
 - AxSIZE is 4 (16 bytes) and AxBURST is INCR. No burst crosses a 4 KiB
   boundary. A read is at most min(MRRS, 256 bytes) and a write at most MPS.
   At most 32 reads are outstanding.
-- Writes carry WSTRB for partial first and last beats.
+- AxADDR is the address of the first byte of the burst, so a burst of an SGL
+  data block may start at any byte. Reads return whole beats and the bytes
+  outside the request are dropped. Writes carry WSTRB for partial first and
+  last beats.
 - Ordering is by responses. A CQE is written only after every data write of
   its command has its B response. An MSI-X message is sent only after the B
   response of the last CQE it covers.
-- An SLVERR or DECERR on a data read, a data write or a PRP list read
-  completes the command with Data Transfer Error (0h/04h). On a read command
-  whose PRP list read fails, blocks that were already granted are still
-  delivered to the host, and the backend command is cancelled. On an SQ fetch
-  or a CQE write it sets CSTS.CFS.
+- An SLVERR or DECERR on a data read, a data write, a PRP list read or an
+  SGL descriptor read that a block needs completes the command with Data
+  Transfer Error (0h/04h). On a read command whose list or descriptor read
+  fails, blocks that were already granted are still delivered to the host,
+  and the backend command is cancelled. On an SQ fetch or a CQE write it sets
+  CSTS.CFS.
 
 Completions
 -----------
@@ -981,6 +1104,11 @@ Backend contract
 Firmware mailbox
 ----------------
 
+Firmware sees the controller through ``s_fw``. Every command that the hardware
+does not own is forwarded to it with its context as a tag, and firmware moves
+the command's data and completes it through the registers below. The host
+cannot tell a firmware completion from a hardware one.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1002,8 +1130,8 @@ Register map
    * - 0x008
      - IRQ_STATUS
      - RW1C
-     - FWD [0] forwarded command waiting, RESET [1] controller reset, XFER [2]
-       transfer done
+     - FWD [0] command forwarded, RESET [1] reset cause set, XFER [2]
+       transfer ended, DROP [3] completion or transfer dropped
    * - 0x00C
      - IRQ_ENABLE
      - RW
@@ -1011,19 +1139,20 @@ Register map
    * - 0x010
      - EPOCH
      - RO
-     - enable epoch [7:0], counts each CC.EN 0 to 1
+     - enable epoch [7:0]
    * - 0x014
      - RESET_CAUSE
-     - RO
-     - CC.EN cleared [0], shutdown [1]
+     - RW1C
+     - EN [0] CC.EN cleared, SHN [1] shutdown, TIMEOUT [2] the reset went on
+       without RESET_ACK
    * - 0x018
      - RESET_ACK
      - WO
-     - write 1 after every forwarded command was dropped
+     - ACK [0]: firmware has dropped every forwarded command
    * - 0x040
      - FWD_COUNT
      - RO
-     - forwarded commands waiting
+     - commands in the forward queue [9:0]
    * - 0x044
      - FWD_HEAD
      - RO
@@ -1031,11 +1160,11 @@ Register map
    * - 0x048
      - FWD_POP
      - WO
-     - remove the oldest forwarded command
+     - POP [0]: take the oldest command out of the queue
    * - 0x080 to 0x0BC
      - FWD_SQE
      - RO
-     - the 16 dwords of the oldest forwarded command's entry
+     - the 16 dwords of the oldest command's entry
    * - 0x0C0
      - CPL_TAG
      - RW
@@ -1047,7 +1176,7 @@ Register map
    * - 0x0C8
      - CPL_STATUS
      - WO
-     - status [14:0] (DNR, M, CRD, SCT, SC); the write completes the command
+     - SC [7:0], SCT [10:8], M [13], DNR [14]. The write completes the command.
    * - 0x0D0
      - XFER_TAG
      - RW
@@ -1055,19 +1184,25 @@ Register map
    * - 0x0D4
      - XFER_OFFSET
      - RW
-     - byte offset in the command's data, a multiple of 4
+     - byte offset [16:0] in the command's data buffer, a multiple of 4
    * - 0x0D8
      - XFER_LEN
      - RW
-     - bytes, 4 to 4,096, a multiple of 4
+     - bytes [12:0], 4 to 4,096, a multiple of 4
    * - 0x0DC
      - XFER_CTRL
      - WO
-     - DIR [0] (1: to host), the write starts the transfer
+     - DIR [0] (1: region to host, 0: host to region). The write starts the
+       transfer.
    * - 0x0E0
      - XFER_STATUS
      - RO
-     - BUSY [0], ERROR [1]
+     - BUSY [0], ERROR [1], REFUSED [2]
+   * - 0x0E4
+     - XFER_BUFLEN
+     - RW
+     - length [17:0] of the command's whole data buffer in bytes, 1 to
+       131,072
    * - 0x100 + 16n
      - NS n NSZE low
      - RW
@@ -1102,6 +1237,19 @@ Register map
      - RW
      - the 4 KiB mailbox region of the staging buffer
 
+Bits that are not listed read 0 and ignore writes, and so do unmapped
+offsets. Register writes take the byte enables. A write to RESET_ACK,
+FWD_POP, CPL_STATUS, XFER_CTRL, AER_EVENT or AER_UNMASK is an action, which
+takes the written data whatever the byte enables. A DATA
+write with fewer than four byte enables is ignored. Every access gets an
+OKAY response. Reads of FWD_SQE, DATA and ERROR_LOG, and the writes that act
+on a command, hold their response for the few cycles the mailbox needs, so
+firmware never sees a value older than its last write.
+
+``rst_n`` clears the whole mailbox. The ``s_fw`` ready outputs are low while
+``rst_n`` is low and in the first cycle after it, and the first access after
+that is accepted as normal.
+
 Namespace table
 ~~~~~~~~~~~~~~~
 
@@ -1113,19 +1261,170 @@ are in flight, and the order between such a change and those commands is free.
 Forwarded commands
 ~~~~~~~~~~~~~~~~~~
 
-Commands for firmware enter the forward queue with their tag and the epoch.
-Firmware reads the entry, moves data with the XFER registers between the
-command's PRP buffer and the mailbox region, and completes the command by
-writing CPL_TAG, CPL_DW0 and CPL_STATUS. A completion or transfer whose epoch
-is not the current one is dropped, so nothing from before a controller reset
-reaches the host.
+The commands marked firmware under `Hardware and firmware commands`_ get no
+field checks in hardware. Decode puts each one into the forward queue, sets
+IRQ_STATUS.FWD, and the command keeps its context until firmware completes
+it. An entry whose SQ is being deleted is aborted by the hardware and never
+forwarded.
 
-The forward queue, transfers and the reset acknowledgement are specified here
-and not yet built. Until they are, every command
-that goes to the firmware completes at once with Invalid Command Opcode
-(0h/01h), including Identify and Get Log
-Page, ``fw_irq`` stays low, and a controller reset does not wait for a
-firmware acknowledgement.
+The forward queue has room for every context of both pools
+(``NumIoCtx`` + ``NumAdmCtx``), and a context is in it at most once, so it can
+never be full and decode never waits on it. A command that firmware does not
+serve only holds its own context. Hardware commands keep flowing on the
+remaining contexts, and a forwarded I/O command counts against its CQ's
+credit like any other.
+
+Firmware serves the queue in this order:
+
+1. Read FWD_HEAD. VALID 0 means the queue is empty, and FWD_HEAD, FWD_SQE and
+   FWD_COUNT then read 0. EPOCH is the current enable epoch, SQID the
+   command's queue and TAG its context.
+2. Read the entry from FWD_SQE (dword k at 0x080 + 4k, as in the SQ).
+3. Write FWD_POP. The command leaves the queue and now waits for its
+   completion. A pop of an empty queue is ignored. FWD_HEAD and FWD_SQE show
+   the next command on the next read.
+4. Move data with the transfer registers, as often as needed.
+5. Write CPL_TAG, CPL_DW0 and then CPL_STATUS.
+
+Firmware may hold any number of popped commands and complete them in any
+order.
+
+Firmware completion
+~~~~~~~~~~~~~~~~~~~
+
+A CPL_STATUS write completes the command named by CPL_TAG with CPL_DW0 and
+the written status when all of these hold:
+
+- CPL_TAG.EPOCH equals EPOCH,
+- CPL_TAG.TAG is a context that was popped from the forward queue and is not
+  yet completed,
+- the controller is ready (CSTS.RDY 1) and no controller reset has started.
+
+Otherwise the write is dropped, IRQ_STATUS.DROP is set and nothing reaches the
+host. The completion goes to the host like any other: the CQE carries the SQ
+head, the phase tag and the command identifier of the entry, CRD 0, and it
+sends the CQ's interrupt. The context is freed after the CQE is written. The
+command leaves the waiting state when the write is accepted, so a second
+completion with the same tag is dropped and every forwarded command gets
+exactly one completion. A CPL_STATUS write is held while a transfer is
+running, so a command's data writes always precede its CQE.
+
+Data transfers
+~~~~~~~~~~~~~~
+
+A transfer moves XFER_LEN bytes between the mailbox region, from its byte 0,
+and the data buffer of a popped command, from byte XFER_OFFSET of that
+buffer. The buffer is the one the command's entry describes: PRP1 and PRP2
+(with a PRP list when the buffer needs more than two pages) for PSDT 00b, or
+SGL1 for PSDT 01b or 10b, with the same rules as for I/O commands (see `PRP rules`_).
+XFER_BUFLEN gives the length of the whole buffer, which decides whether PRP2
+is a page or a list pointer. Data passes unchanged, with no protection
+information. A transfer is started by a write to XFER_CTRL and is refused,
+with XFER_STATUS.REFUSED and IRQ_STATUS.DROP set and nothing moved, when:
+
+- a transfer is running (BUSY 1),
+- XFER_TAG.EPOCH is not EPOCH, or XFER_TAG.TAG is not a popped command waiting
+  for its completion,
+- XFER_LEN is not 4 to 4,096, XFER_LEN or XFER_OFFSET is not a multiple of
+  4, XFER_BUFLEN is 0 or more than 131,072, or XFER_OFFSET + XFER_LEN is more
+  than XFER_BUFLEN,
+- the controller is not ready or a controller reset has started.
+
+An accepted start clears ERROR and REFUSED and sets BUSY. The transfer takes
+one DMA channel, issues its host requests like an I/O command, and ends when
+all of its data is in the region (DIR 0) or every host write has its write
+response (DIR 1). BUSY then falls and IRQ_STATUS.XFER is set. An SLVERR or
+DECERR on any of its host reads or writes, or an SGL error, sets ERROR, and
+firmware chooses the command's status (normally Data Transfer Error, 0h/04h).
+Longer data is moved by several transfers, one at a time. Firmware must not
+access DATA while BUSY is 1, because the bytes of the region under transfer
+are undefined until it ends. A transfer to the region writes whole 16-byte
+beats, so the region bytes from XFER_LEN up to the next multiple of 16 are
+undefined after it. Firmware must keep XFER_OFFSET + XFER_LEN
+within the buffer that the command's entry describes.
+
+The region is never cleared by either reset, and it reads undefined data
+until firmware or a transfer writes it.
+
+Reset handshake
+~~~~~~~~~~~~~~~
+
+EPOCH is 0 after ``rst_n`` and counts up by one, modulo 256, each time
+CSTS.RDY rises after CC.EN goes from 0 to 1.
+
+When CC.EN is cleared while CSTS.RDY is 1, RESET_CAUSE.EN and
+IRQ_STATUS.RESET are set, and completions and transfer starts are dropped.
+For the mailbox the reset starts two cycles after the CC write is taken on
+``s_bar``: a CPL_STATUS or XFER_CTRL write taken on ``s_fw`` in the same
+cycle as the CC write or in the cycle after is still accepted, and one taken
+later is dropped. If IRQ_ENABLE.RESET is 1 when the reset starts, CSTS.RDY
+falls only after firmware writes RESET_ACK, besides the other steps of
+`Controller reset`_. With IRQ_ENABLE.RESET 0 no firmware is taken to be
+listening, and the reset does not wait for an acknowledgement. A running transfer issues no new host request after the reset
+starts. The reset waits for its outstanding requests like for those of any
+command, so the transfer writes neither the region nor host memory after
+CSTS.RDY falls. BUSY falls with ERROR set when the reset clears the
+controller state.
+
+If firmware does not acknowledge within 65,536 cycles of the reset's start,
+the reset goes on and RESET_CAUSE.TIMEOUT is set. This is safe because the
+reset empties the forward queue and ends the waiting state of every
+forwarded command, and the epoch advances before the next command can be
+forwarded. A completion or transfer that firmware issues later therefore
+names a tag that is not waiting or a stale epoch, and is dropped with
+IRQ_STATUS.DROP. A RESET_ACK while no reset is waiting is ignored.
+
+When CC.SHN is accepted (CSTS.SHST becomes 01b), RESET_CAUSE.SHN and
+IRQ_STATUS.RESET are set. No acknowledgement is needed. Forwarded commands
+are still completed by firmware, and the shutdown waits for them like for
+every other command in flight.
+
+Interrupt
+~~~~~~~~~
+
+An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. An
+event in the same cycle as the clear wins. ``fw_irq`` is registered and
+follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+
+Register values after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - After ``rst_n``
+     - After a controller reset
+   * - IRQ_STATUS
+     - 0
+     - kept, RESET set by the reset
+   * - IRQ_ENABLE
+     - 0
+     - kept
+   * - EPOCH
+     - 0
+     - kept until CSTS.RDY rises again
+   * - RESET_CAUSE
+     - 0
+     - EN set, TIMEOUT set if the acknowledgement did not come
+   * - FWD_COUNT, FWD_HEAD, FWD_SQE
+     - 0
+     - 0
+   * - CPL_TAG, CPL_DW0
+     - 0
+     - kept
+   * - XFER_TAG, XFER_OFFSET, XFER_LEN, XFER_BUFLEN
+     - 0
+     - kept
+   * - XFER_STATUS
+     - 0
+     - BUSY 0, ERROR set if a transfer was cut short, REFUSED kept
+   * - namespace table
+     - every namespace inactive, fields 0
+     - kept
+   * - DATA
+     - undefined
+     - kept
 
 Abort, asynchronous events and the error log
 --------------------------------------------
@@ -1382,6 +1681,18 @@ Requests that meet
      - Order free, as NVMe allows.
    * - Namespace table write and commands to that namespace
      - Order free.
+   * - Firmware completion (CPL_STATUS write) and CC.EN cleared
+     - A completion accepted before the reset starts is in flight like any
+       other, so its CQE is written within 8 cycles of the CC write or not at
+       all. A completion written after the reset starts is dropped with
+       IRQ_STATUS.DROP, and so is any later one.
+   * - Firmware completion and Delete I/O SQ of the command's SQ
+     - The Delete waits for the forwarded command like for every command
+       already fetched. The command completes once, with the firmware's
+       status, before the Delete completes.
+   * - Transfer start and CC.EN cleared
+     - A start written after the reset starts is refused. A running
+       transfer ends as described under `Reset handshake`_.
 
 Performance targets
 -------------------

@@ -35,12 +35,16 @@ don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
    * - ``dv/model/pln_model_admin.c``
      - queue management, features, firmware commands
    * - ``dv/model/pln_model_io.c``
-     - NVM command set, PRP and SGL walks, protection information
+     - NVM command set, PRP walk, protection information
+   * - ``dv/model/pln_model_sgl.c``
+     - SGL walks of the data buffer and of MPTR
    * - ``dv/model/pln_model_err.c``, ``dv/model/pln_model_err.h``
      - Abort, asynchronous events and the error log
    * - ``dv/model/pln_model_err_dpi.svh``
      - the DPI-C import lines of the error part, included by
        ``pln_model_dpi.svh``
+   * - ``dv/model/pln_model_fw.c``
+     - the firmware model's answers to forwarded commands
    * - ``dv/model/pln_model_selftest.c``
      - stand-alone self-test
 
@@ -110,6 +114,9 @@ Functions
        ``pm_err_log_unmatch``, ``pm_err_log_text``
      - expected ERROR_COUNT, check of one ERROR_LOG entry, start of a new
        reading, text of the last mismatch
+   * - ``pm_fw_config(chunk, sgls)``
+     - largest transfer request of the firmware model in bytes, and the SGLS
+       value it reports and accepts
 
 The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
 [12:11], SCT [10:8], SC [7:0]). ``pm_submit`` returns -1 for a command that
@@ -130,8 +137,12 @@ armed Abort, and firmware commands when the ``mbox`` switch is set).
      - MDTS counts extended metadata as well, as in the NVMe Base
        Specification
    * - ``mbox``
-     - firmware commands complete with Invalid Command Opcode
+     - firmware commands are answered from the firmware tables
      - firmware commands get no completion from the model
+   * - ``fw_reject``
+     - firmware commands are answered from the firmware tables
+     - firmware commands complete with Invalid Command Opcode, for a test
+       that plays firmware itself
 
 Commands
 --------
@@ -139,7 +150,7 @@ Commands
 Admin commands follow the check order of doc/interface.rst. Create I/O CQ and
 SQ record the queue, Delete I/O SQ and CQ remove it. Set and Get Features
 handle FID 01h, 07h, 08h and 09h with SEL 000b, and everything else goes to
-the firmware, which today means Invalid Command Opcode. Abort and
+the firmware (see `Firmware commands`_). Abort and
 Asynchronous Event Request follow the next section.
 
 I/O commands are checked in the order of doc/interface.rst: FUSE, NSID,
@@ -155,9 +166,55 @@ for the separate metadata buffer. PRP1 keeps its offset. PRP2 as a page
 pointer and every list entry lose their low 12 bits. PRP2 as a list pointer
 keeps its offset, as the NVMe Base Specification allows, so a list may start
 inside a page. A list entry at offset 4,088 chains to the next list page when
-more than one page is still needed. With ``sgl`` set, data
-blocks, bit buckets (reads only), segments and last segments are walked, and
-the total length must equal the transfer.
+more than one page is still needed.
+
+SGL walks
+~~~~~~~~~
+
+With ``sgl`` set, PSDT 01b and 10b are walked by ``pln_model_sgl.c`` into the
+same one-address-per-byte streams. Bytes of a bit bucket get no address, so
+a read moves them through the checks and writes nothing to the host.
+
+- SGL1 comes from DW6 to DW9. Segment and Last Segment descriptors lose the
+  low 3 bits of their address. Data blocks keep every bit of theirs.
+- The walk stops as soon as the transfer is described. Descriptors after
+  that point, and the unused end of a longer data block, are never looked at.
+- PSDT 01b takes MPTR as the byte address of the metadata buffer. PSDT 10b
+  reads one descriptor at MPTR with the low 3 bits cleared, which must be a
+  Data Block of at least (NLB + 1) x ms bytes, and takes its address.
+
+An SGL error does not end the command at once. The walk records the stream
+position at which the bad descriptor was needed, and the bytes from there on
+get no address. The block holding that position fails with the SGL status,
+in the same way as a block whose PRP list read failed. A fault of the MPTR
+descriptor fails block 0. Within a block a data SGL fault decides ahead of a
+metadata fault, as doc/interface.rst orders them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault met by the walk
+     - Status
+   * - a type other than Data Block, Bit Bucket, Segment and Last Segment,
+       a nonzero subtype, a Bit Bucket in a Write or Compare
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - a segment descriptor that is not the last of its segment or lies in
+       a last segment, a segment length of 0 or not a multiple of 16
+     - SGL Segment Descriptor Invalid (0h/0Dh)
+   * - the SGL ends before the transfer
+     - Data SGL Length Invalid (0h/0Fh)
+   * - the MPTR descriptor is not a Data Block, or is too short
+     - SGL Descriptor Type Invalid (0h/11h), Metadata SGL Length Invalid
+       (0h/10h)
+   * - an error window on the 16-byte beats that hold a needed descriptor
+     - Data Transfer Error (0h/04h)
+
+Descriptors are read in 16-byte aligned reads of up to 64 bytes, so an error
+window within 48 bytes of a needed descriptor's beats, inside the segment
+rounded out to beats and inside the same 4 KiB page, may fail that
+descriptor too. The model then allows Data Transfer Error from that block on
+as the second status, as for PRP list groups. Reads of descriptors that the
+transfer never needs do not count.
 
 The host format of a block is data then metadata, with the metadata either in
 the data stream (extended) or at MPTR + i x ms. With PRACT 1, PI and 8 bytes
@@ -207,7 +264,9 @@ Fault, Compare Failure), then the guard, application tag and reference tag.
 - A Read delivers every block. A block with an Unrecovered Read Error or a
   failed host write is don't care in host memory, and the other blocks hold
   their media data. A failed list read leaves the whole host buffer don't care,
-  because blocks already granted may or may not have been delivered.
+  because blocks already granted may or may not have been delivered. After
+  an SGL fault the bytes past the fault position have no address and must
+  stay untouched.
 
 Some outcomes depend on timing or on burst shapes that the specification
 leaves free. The model then returns the status it predicts from LBA order and
@@ -268,6 +327,54 @@ both outcomes where it does.
 The testbench tells the model of an event or unmask just before it writes
 the register, so a request that the controller completes at once is already
 expected when its CQE lands.
+Firmware commands
+-----------------
+
+Commands that the hardware forwards get the answer that the testbench's
+firmware model (``dv/tb/tb_firmware.svh``) gives. Both are written from the
+same tables, one in C and one in SystemVerilog, and neither reads anything
+from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Answer
+   * - Identify CNS 01h
+     - controller data with MDTS 5, ACL 3, AERL 3, ELPE 15, SQES 66h, CQES
+       44h, NN ``NumNs``, ONCS 000Dh, VER 1.3 and the configured SGLS
+   * - Identify CNS 00h
+     - NSZE, NCAP and NUSE, FLBAS, MC, DPC, DPS and LBA format 0 of the
+       namespace, all zero for an inactive one, Invalid Namespace or Format
+       for NSID 0 or above ``NumNs``
+   * - Identify CNS 02h
+     - active NSIDs above the command's NSID, Invalid Namespace or Format for
+       FFFF_FFFEh and FFFF_FFFFh
+   * - Identify, other CNS
+     - Invalid Field in Command
+   * - Get Log Page, LID 01h
+     - NUMD dwords from LPO of the 16 error log entries, zeros past them
+   * - Get Log Page, other LID
+     - Invalid Log Page (1h/09h)
+   * - Set and Get Features not served by hardware
+     - Invalid Field in Command
+   * - Dataset Management
+     - Invalid Namespace or Format for an inactive NSID, Invalid Field for an
+       SGL while SGLS is 0, LBA Out of Range when a range runs past NSZE,
+       otherwise success
+   * - every other opcode
+     - Invalid Command Opcode
+
+Data moves in requests of ``chunk`` bytes from the start of the buffer, and
+the firmware stops at the first request that reports an error and completes
+with Data Transfer Error. The model therefore writes the requests before a
+failing one, marks the failing one as don't care and leaves the rest as it
+was. An error window in the beat below a run makes Data Transfer Error the
+alternative status and marks that request and every later one as don't care.
+The bytes of the error log come from the error unit, so the model marks them
+as don't care and the test compares them with what firmware read from
+ERROR_LOG. ``pm_map_buffer`` in ``pln_model_io.c`` gives the firmware model
+the same PRP and SGL walk as the I/O commands.
 
 Not covered
 -----------
@@ -278,9 +385,11 @@ Not covered
 - Interrupt timing and coalescing. The model only stores features 08h and 09h
   and reports each CQ's vector and IEN.
 - The Error Count going from FFFF_FFFFh back to 1, which no test reaches.
-- The firmware mailbox, and where an Abort's target is at a given moment.
-  A test that deletes the SQ of an armed Abort sets the target's status
-  itself.
+- Where an Abort's target is at a given moment. A test that deletes the SQ
+  of an armed Abort sets the target's status itself.
+- The mailbox registers, the reset handshake and the epoch. The model
+  answers a forwarded command as if firmware always served it, and tests
+  that hold or drop forwarded commands take them out of the scoreboard.
 - Controller registers, CSTS.CFS after fetch or CQE errors, and controller
   reset.
 

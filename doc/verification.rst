@@ -31,11 +31,12 @@ Testbench structure
    * - ``dv/tb/tb_backend.sv``
      - backend model on ``be_*``
    * - ``dv/tb/tb_host.svh``
-     - host driver, register access servers, firmware model and the final
-       checks
+     - host driver, register access servers and the final checks
    * - ``dv/tb/tb_err.svh``
      - Abort and AER submission, firmware events, invalid doorbells, the
        error log check and the hook that settles order-free Abort outcomes
+   * - ``dv/tb/tb_firmware.svh``
+     - firmware model on ``s_fw`` and ``fw_irq``
    * - ``dv/tb/tb_cover.svh``
      - covergroups and their sampling
    * - ``dv/tb/tb_tests.svh``
@@ -82,7 +83,8 @@ byte that the host driver writes also goes to the reference model through
   ``m_axi_flush_ack`` is raised after a random delay, or held for as long as
   a test asks.
 
-Protocol checks on every burst: AxSIZE 4, INCR, dword-aligned address, no
+Protocol checks on every burst: AxSIZE 4, INCR, dword-aligned address (any byte
+for command data, 16-byte aligned for list and descriptor reads), no
 4 KiB crossing, reads of at most min(MRRS, 256) bytes and writes of at most
 MPS bytes (counted from the start address to the end of the last beat),
 WLAST on exactly the last beat, no strobes below the start address of the
@@ -161,12 +163,52 @@ Firmware
 
 The firmware model programs the namespace table through ``s_fw`` (NSZE and
 FMT of each namespace). The same format goes to the backend and to the
-reference model (``pm_set_ns``). It enables the RESET interrupt, and on
-``fw_irq`` (or a slow poll of IRQ_STATUS) it reads RESET_CAUSE, writes
-RESET_ACK and clears the status bit. Forwarded commands are not served yet,
-because the mailbox completes them itself for now. The error unit tests also
-write AER_EVENT and AER_UNMASK and read ERROR_COUNT and ERROR_LOG through
-``s_fw``, each time telling the model first.
+reference model (``pm_set_ns``). One process then serves the mailbox as
+firmware would. It enables the FWD and RESET interrupts, and on ``fw_irq``
+(or a poll every 200 cycles) it clears IRQ_STATUS, answers a reset cause,
+and pops forwarded commands (FWD_HEAD, the 16 dwords of FWD_SQE, FWD_POP).
+Each command is answered from the model's own tables (see the firmware part
+of the reference model): Identify data is written to DATA and sent to the
+host, a Dataset Management range list is fetched into the region and read
+back, and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS.
+A transfer is a set of requests of at most ``fw_chunk`` bytes, each started
+by XFER_CTRL and polled on XFER_STATUS, and the first request that ends with
+ERROR or REFUSED makes the command complete with Data Transfer Error.
+
+A reset cause with EN set drops every held command and writes RESET_ACK.
+The tests change the firmware through these settings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Effect
+   * - ``fw_serve``
+     - 0 leaves every command in the forward queue
+   * - ``fw_hold``
+     - 1 pops commands and holds them until it is cleared
+   * - ``fw_batch``
+     - number of commands popped before any is served, which are then
+       served in random order
+   * - ``fw_delay_min``, ``fw_delay_max``
+     - random delay before each command is served
+   * - ``fw_chunk``, ``fw_sgls``
+     - request size and the SGLS value, set with ``fw_configure`` so that
+       the reference model agrees
+   * - ``fw_ack_mode``, ``fw_ack_delay``
+     - acknowledge at once, after a delay, or never
+   * - ``fw_keep_stale``
+     - commands held at a reset are kept, so a test can complete them late
+       with their old epoch
+
+A test that drives the mailbox itself takes the firmware's turn with
+``fw_lock``, so that no register sequence of the model is split.
+``firmware_restart`` starts the model again after ``rst_n`` with nothing
+held.
+
+The error unit tests also write AER_EVENT and AER_UNMASK and read
+ERROR_COUNT and ERROR_LOG through ``s_fw``, each time telling the model
+first.
 
 Host driver
 ~~~~~~~~~~~
@@ -190,6 +232,18 @@ deletes I/O queues, and submits commands:
   list to run into a second list page through its last entry. Every page of
   a buffer or list is filled with random bytes and checked whole, so a stray
   write anywhere in it is found.
+- SGL commands (``dv/tb/tb_sgl.svh``) are built from a plan: the data blocks
+  and bit buckets in transfer order and the number of them in each segment.
+  Data blocks are packed into runs of random pages at random byte gaps, so
+  they start at any byte and cross pages, and every page of a run is checked
+  whole. Segments go to qword addresses, across a 4 KiB boundary when a test
+  asks. Every segment but the last ends in a descriptor that points to the
+  next, of type Last Segment when the next one is the last. The random plan mixes pieces of 1 byte to 9,000
+  bytes with data blocks of length 0, bit buckets on reads, a last data
+  block longer than the transfer, random segment breaks and bad descriptors
+  after the end of the transfer, which the controller must never use. A
+  test breaks a built SGL by rewriting one descriptor or placing an error
+  window on it.
 
 Checks
 ------
@@ -448,15 +502,131 @@ Tests
        outstanding: no completion after either reset, four new AERs and four
        new Aborts fit, no event or mask survives, the first access after
        ``rst_n`` is accepted, and ``rst_n`` clears the error log
+   * - ``mbox_identify``
+     - Identify CNS 00h for every NSID from 0 to ``NumNs`` + 1 and
+       FFFF_FFFFh, CNS 01h and 02h, CNS 02h at FFFF_FFFEh and CNS 03h, each
+       into a 4 KiB buffer at a random dword offset. MDTS, ACL, AERL, NN and
+       SGLS are also read back from host memory
+   * - ``mbox_get_log``
+     - three I/O commands fail, then the Error Information log is read
+       whole, in part at an offset and past its end, and an unserved log
+       page is asked for. The log bytes in host memory must equal what
+       firmware read from ERROR_LOG, and each failed command must have an
+       entry with its SQID, CID and status
+   * - ``mbox_dsm``
+     - Dataset Management with 1 to 256 ranges at random offsets, a range
+       past NSZE, an inactive namespace, and unknown I/O opcodes. The range
+       list that reached firmware must equal what the host wrote
+   * - ``mbox_dsm_sgl``
+     - the same through an SGL data block or a last segment of up to three
+       blocks, with SGLS 000F_0001h
+   * - ``mbox_xfer_split``
+     - Identify and Dataset Management moved in requests of 1,000 and 508
+       bytes, which end inside pages and beats
+   * - ``mbox_xfer_slverr``
+     - one 16-byte line of the buffer answers with SLVERR, on Identify to the
+       host and on Dataset Management from it, in requests of 1,024 bytes
+   * - ``mbox_out_of_order``
+     - 40 commands, most of them forwarded, which firmware takes eight at a
+       time and completes in random order after random delays. The order of
+       completion must differ from the order of submission
+   * - ``mbox_fwd_stall``
+     - firmware stops serving while a quarter of the I/O contexts and 4
+       admin contexts wait in the forward queue (FWD_COUNT must show them).
+       64 reads on the same SQ and on another must take at most 1.25 times
+       the cycles they took with nothing waiting, plus 500
+   * - ``mbox_irq``
+     - the test plays firmware: FWD, XFER, DROP and RESET set whatever the
+       enable, ``fw_irq`` follows the enabled bits, write one to clear, the
+       forwarded entry equals the host's, pops of an empty queue, refused
+       transfers (stale epoch, length 0, past the buffer, a second start
+       while BUSY, which leaves the running one alone), dropped
+       completions (stale epoch, tag not waiting, second completion),
+       RESET_CAUSE and EPOCH across a reset
+   * - ``mbox_ack_timeout``
+     - firmware never writes RESET_ACK. RDY must fall 65,536 cycles after
+       the reset starts and not before, with RESET_CAUSE.TIMEOUT set
+   * - ``mbox_reset_late``
+     - plan review case R5, see below
+   * - ``mbox_block_reset``
+     - ``rst_n`` alone while firmware moves data for 16 commands. The first
+       ``s_fw`` access starts with the release or one cycle after it, and
+       IRQ_STATUS, IRQ_ENABLE, EPOCH, RESET_CAUSE, FWD_COUNT, FWD_HEAD,
+       XFER_STATUS, CPL_TAG, XFER_TAG and XFER_LEN read 0. No host write may
+       start after the reset, and firmware and traffic start again after the
+       next enable
+   * - ``mbox_shutdown``
+     - CC.SHN while firmware holds five forwarded commands. SHST stays 01b
+       until firmware completes them, and RESET_CAUSE.SHN is set
+   * - ``mbox_fwd``
+     - the designer's directed test, in which the test plays firmware and
+       rejects every opcode
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
      - 4 KiB commands, 32 in flight over 4 queues, 300 cycles of host
        latency; the PI variants strip Type 1 PI on reads and check and pass
        it on writes
+   * - ``sgl_types``
+     - SGL1 as a data block, one last segment of many data blocks, segments
+       chained to a last segment, a last segment of one descriptor alone and
+       at the end of a chain, data blocks of length 0, bit buckets and an SGL
+       longer than the transfer, on 512 and 4,096-byte blocks, with Write,
+       Read and a Compare that matches
+   * - ``sgl_chain_pages``
+     - chains of 2 to 9 descriptors a segment, every segment across a 4 KiB
+       boundary, a segment of 256 descriptors and one data block a segment
+   * - ``sgl_bucket``
+     - bit buckets at the start, middle and end of a read, several inside
+       one block and one covering the whole read, and a Type 1 read whose
+       block with a bad guard lies wholly in a bucket, which must still fail
+       with Guard Check Error
+   * - ``sgl_meta``
+     - PSDT 01b and 10b with separate metadata (16 bytes, no PI), extended
+       Type 1, separate Type 2 on 4,096-byte blocks, separate Type 3 with 16
+       bytes and separate Type 1 with PI first, each written with host PI or
+       PRACT 1, read back with checks, and compared
+   * - ``sgl_err_read``, ``sgl_err_write``
+     - one 8-block command over four segments for every SGL error: Keyed,
+       Transport, reserved and vendor types, nonzero subtypes of a data block
+       and of a segment descriptor, a segment descriptor that is not last, a
+       segment descriptor in a last segment, segment lengths of 0 and not a
+       multiple of 16, an SGL too short, a bit bucket in a Write and in a
+       Compare, a bad MPTR descriptor type, a short MPTR descriptor, SLVERR
+       and DECERR on a segment read, SLVERR on the MPTR descriptor, SGL1 of a
+       bad type, a Keyed data block of length 0, and an error response and a
+       bad type on the last descriptor of the last segment. Faults in the
+       third segment fail a block in the middle, so the blocks before it
+       must reach the media or the host. A clean command follows
+   * - ``sgl_random``
+     - 100 random SGL and PRP Reads, Writes and Compares over 4 queues and
+       four namespaces (512 and 4,096 bytes, separate metadata, extended
+       Type 1 with PRACT), random plans with both PSDTs, random page
+       crossing, host latency of 10 to 400 cycles and backpressure
+       everywhere
+   * - ``sgl_err_random``
+     - 80 Reads and Writes over 4 queues, 40% of them with a random SGL fault
+       of the list above, on 512 and 4,096-byte blocks and separate
+       metadata, with host latency, backpressure and SLVERR or DECERR by seed
+   * - ``sgl_tiny``
+     - logical blocks cut into data blocks of 1 to 16 bytes, with bit buckets
+       on the reads, plain and with extended Type 1 metadata
+   * - ``sgl_r3``
+     - plan review case R3, see below
+   * - ``perf_sgl_read``, ``perf_sgl_write``
+     - ``perf_read`` and ``perf_write`` with SGL1 a data block of 4 KiB
 
 The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` still
 select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.
+
+``sgl_r3`` streams 4 KiB PRP reads on three queues and puts a 4 KiB read
+described by sixteen 256-byte data blocks in one last segment on the fourth,
+32 commands in flight at 300 cycles of host latency. Every R3 read must
+complete, the whole mix must keep 85% of 16 bytes a cycle, and no streaming
+queue with commands outstanding may go more than 4,000 cycles without a
+completion. A queue with 8 commands in flight completes one about every
+1,000 cycles at the full rate, so 4,000 cycles allows a stall of a few
+blocks and no more.
 
 The bound of ``stage_starvation`` assumes that staging pages are granted in
 the order they were requested. A 4,104-byte block then waits at most for the
@@ -543,6 +713,27 @@ rather than passing it unexercised.
        write AW or a message AW. No fetch, host write or message starts
        more than 8 cycles after it, and no host transaction is open when
        RDY falls.
+   * - Firmware completion and CC.EN cleared
+     - ``meet_fw_cpl_reset``, ``mbox_reset_late``
+     - CPL_STATUS is started from 96 cycles before to 12 cycles after the
+       write of CC.EN 0, one cycle apart from 12 cycles before on. A
+       completion taken two or more cycles after the CC write must be
+       dropped with DROP, and one taken earlier must not be dropped, with
+       its CQE written within 8 cycles of the CC write or not at all. Both
+       posted and dropped completions must occur.
+   * - Firmware completion and Delete I/O SQ
+     - ``meet_fw_cpl_delete_sq``
+     - The admin doorbell of a Delete I/O SQ 1 is taken from 40 cycles before
+       to 40 cycles after the CPL_STATUS of a forwarded command of SQ 1, in
+       steps of 4. The command gets exactly one CQE, and its AW rises before
+       the AW of the Delete's CQE.
+   * - Transfer running and CC.EN cleared
+     - ``meet_fw_xfer_reset``
+     - A 4 KiB transfer to the host is started and CC.EN is written 0 to
+       114 cycles later in steps of 6, then up to 540 in steps of 60. No
+       host write may start more than 8 cycles after the CC write, BUSY
+       must be 0 once RDY reads 0, and ERROR tells a transfer cut short
+       from one that finished. Both must occur.
    * - Abort and the completion of its target
      - ``abort_meet``
      - The doorbell of the target is taken from 120 cycles before to 118
@@ -606,6 +797,24 @@ CC.EN at once. RDY must be 1 twenty cycles later, and a new SQ must not be
 fetched before its first doorbell. ``reset_shutdown_idle`` rings a doorbell
 as soon as SHST reads 10b and again after SHN 00b, and neither may start a
 fetch.
+
+``mbox_reset_late`` is plan review case R5. Firmware holds an Identify and a
+Dataset Management when CC.EN is cleared, and acknowledges 500 to 3,000
+cycles late. No host write or message may start more than 8 cycles after the
+CC write. Firmware then starts a transfer and sends a completion for each
+held command with its old epoch, once while the controller is disabled and
+once after the next enable, when a new Identify and Dataset Management hold
+contexts (the log says how many took an old tag). Each transfer must be
+refused, each completion dropped, DROP must be set after both, the new
+commands must stay outstanding, and neither the old nor the new buffers may
+change until firmware serves the new commands.
+
+Every mailbox test failed while the mailbox still completed forwarded
+commands at once with Invalid Command Opcode. We also ran two deliberate
+faults of the checking side. With MDTS 6 in the model's table,
+``mbox_identify`` fails on the host bytes, and with XFER_OFFSET 4 bytes too
+far in the firmware model, ``mbox_xfer_split`` fails with Data Transfer
+Error on every command that needs more than one request.
 
 Running
 -------
@@ -883,8 +1092,11 @@ that never runs in simulation is excluded.
 Not covered yet
 ---------------
 
-- SGL transfers, Abort, Asynchronous Event Request and forwarded firmware
-  commands, which the block does not build yet.
+- SGL transfers, Abort and Asynchronous Event Request, which the block does
+  not build yet.
+- The error log contents in ``mbox_get_log`` are checked only for the queue,
+  identifier, status and parameter error location of the failed commands.
+  The error unit's own tests cover the rest of each entry.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the

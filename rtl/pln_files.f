@@ -53,6 +53,8 @@ rtl/ctx/pln_ctx.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_prp.sv
+rtl/xfer/pln_xfer_sgl_fetch.sv
+rtl/xfer/pln_xfer_sgl.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/xfer/pln_xfer.sv
 rtl/dma/pln_dma_rd_issue.sv
@@ -67,6 +69,11 @@ rtl/pi/pln_pi.sv
 rtl/be/pln_be.sv
 rtl/cpl/pln_cpl.sv
 rtl/intr/pln_intr.sv
+rtl/mbox/pln_mbox_ns.sv
+rtl/mbox/pln_mbox_fwd.sv
+rtl/mbox/pln_mbox_cpl.sv
+rtl/mbox/pln_mbox_xfer.sv
+rtl/mbox/pln_mbox_rst.sv
 rtl/mbox/pln_mbox.sv
 rtl/err/pln_err_aer.sv
 rtl/err/pln_err_log.sv

@@ -421,9 +421,11 @@ module pln_top
 
   // FIRMWARE MAILBOX
   pln_mbox #(
-      .NumNs (NumNs),
-      .NumIoq(NumIoq),
-      .NumVec(NumVec)
+      .NumNs    (NumNs),
+      .NumIoq   (NumIoq),
+      .NumVec   (NumVec),
+      .NumIoCtx (NumIoCtx),
+      .NumAdmCtx(NumAdmCtx)
   ) u_mbox (
       .clk         (clk),
       .rst_n       (rst_n),

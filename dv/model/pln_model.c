@@ -373,6 +373,8 @@ void pm_feature(const char *name, int value)
     pm.sw.mdts_meta = value;
   else if (!strcmp(name, "mbox"))
     pm.sw.mbox = value;
+  else if (pm_fw_switch(name, value))
+    ;
   else
     fprintf(stderr, "pln_model: unknown switch %s\n", name);
 }

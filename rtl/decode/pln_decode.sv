@@ -157,7 +157,7 @@ module pln_decode
     ctx_if.ent_wr_sqe = s1_sqe;
     if (io_rw) ctx_if.ent_wr_sqe.rsvd2[QidW-1:0] = s1_sqid;
   end
-  assign psdt_fail = (s1_sqe.psdt != 2'b00);
+  assign psdt_fail = (s1_sqe.psdt == 2'b11);
   assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
 
   always_comb begin
@@ -262,14 +262,14 @@ module pln_decode
       if (!io_flush && fuse_fail) s1_cmd.status = ST_INVALID_FIELD;
       else if (!ns_ok) s1_cmd.status = ST_INVALID_NAMESPACE;
       else if (io_rw && psdt_fail) s1_cmd.status = ST_INVALID_FIELD;
-      else if (io_rw && prp_fail) s1_cmd.status = ST_PRP_OFFSET_INVALID;
+      else if (io_rw && (s1_sqe.psdt == 2'b00) && prp_fail) s1_cmd.status = ST_PRP_OFFSET_INVALID;
       else s1_cmd.early_fail = 1'b0;
       s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
           (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
       s1_cmd.ilbrt_fail = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26] &&
           (s1_sqe.cdw14 != s1_sqe.cdw10);
     end else begin
-      s1_cmd.status = ST_INVALID_OPCODE;
+      s1_cmd.route = ROUTE_FWD;
     end
   end
 

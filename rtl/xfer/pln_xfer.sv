@@ -22,6 +22,7 @@ module pln_xfer
   localparam int unsigned RowW = $clog2(RingRows);
   localparam int unsigned SegDepth = 8;  // segments per channel, a power of two
   localparam int unsigned SegW = AddrW + LenW + 1;
+  localparam int unsigned QueW = SegW + 1;  // queued segment with its drop flag
   localparam int unsigned JobsW = 4;  // jobs sent to the pipe without a result
 
   logic                                    init;
@@ -38,6 +39,9 @@ module pln_xfer
   logic     [    AddrW-1:0]                ld_prp1;
   logic     [    AddrW-1:0]                ld_prp2;
   logic     [    AddrW-1:0]                ld_mptr;
+  logic     [          1:0]                ld_psdt;
+  logic                                    ld_mbox;
+  logic     [         16:0]                ld_skip;
   logic     [     EntW-1:0]                ld_entries;
   logic     [     LenW-1:0]                ld_prp_bytes;
   logic     [          6:0]                ld_meta_bytes;
@@ -46,6 +50,7 @@ module pln_xfer
 
   // CHANNEL STATE
   logic     [  NumChan-1:0]                busy;
+  logic     [  NumChan-1:0]                mbox;
   logic     [  NumChan-1:0][     CtxW-1:0] ctx;
   logic     [  NumChan-1:0]                write;
   logic     [  NumChan-1:0][BlkPagesW-1:0] pages;
@@ -61,6 +66,7 @@ module pln_xfer
   logic     [  NumChan-1:0]                list_quiet;
   logic     [  NumChan-1:0]                list_stop;
   logic     [  NumChan-1:0]                list_fail;
+  status_t  [  NumChan-1:0]                list_status;
   logic     [  NumChan-1:0]                ring_rd_req;
   logic     [  NumChan-1:0]                ring_rd_gnt;
   logic     [  NumChan-1:0][     RowW-1:0] ring_rd_row;
@@ -68,11 +74,15 @@ module pln_xfer
   logic     [  NumChan-1:0][     RowW-1:0] ring_wr_row;
   logic     [  NumChan-1:0][          1:0] ring_wr_qw;
   logic     [    DataW-1:0]                ring_rd_data;
+  logic     [    DataW-1:0]                ring_rd_q;
   logic     [  NumChan-1:0]                emit_valid;
   logic     [  NumChan-1:0]                emit_ready;
   logic     [  NumChan-1:0][     SegW-1:0] emit_data;
   logic     [  NumChan-1:0]                seg_held;
-  logic     [  NumChan-1:0][     SegW-1:0] seg_data;
+  logic     [  NumChan-1:0][     QueW-1:0] seg_data;
+  logic     [  NumChan-1:0]                seg_drop;
+  logic     [  NumChan-1:0]                emit_drop;
+  logic     [  NumChan-1:0]                wr_quiet;
   logic     [  NumChan-1:0]                seg_valid;
   logic     [  NumChan-1:0]                seg_pop;
   logic     [  NumChan-1:0]                seg_flush;
@@ -80,6 +90,40 @@ module pln_xfer
   logic     [  NumChan-1:0][     LenW-1:0] seg_bytes;
   logic     [  NumChan-1:0]                seg_last;
   logic     [  NumChan-1:0]                seg_blk;
+  logic     [  NumChan-1:0]                seg_open;
+  logic     [  NumChan-1:0]                list_partial;
+
+  // WALKER SELECT
+  logic     [  NumChan-1:0]                sgl;  // the channel walks an SGL
+  logic     [  NumChan-1:0]                prp_lrd_req;
+  logic     [  NumChan-1:0][    AddrW-1:0] prp_lrd_addr;
+  logic     [  NumChan-1:0][     LenW-1:0] prp_lrd_bytes;
+  logic     [  NumChan-1:0]                prp_quiet;
+  logic     [  NumChan-1:0]                prp_fail;
+  logic     [  NumChan-1:0]                prp_ring_rd_req;
+  logic     [  NumChan-1:0][     RowW-1:0] prp_ring_rd_row;
+  logic     [  NumChan-1:0]                prp_ring_wr;
+  logic     [  NumChan-1:0][     RowW-1:0] prp_ring_wr_row;
+  logic     [  NumChan-1:0][          1:0] prp_ring_wr_qw;
+  logic     [  NumChan-1:0]                prp_seg_valid;
+  logic     [  NumChan-1:0][     SegW-1:0] prp_seg_data;
+  logic     [  NumChan-1:0]                prp_seg_blk;
+  logic     [  NumChan-1:0]                sgl_lrd_req;
+  logic     [  NumChan-1:0][    AddrW-1:0] sgl_lrd_addr;
+  logic     [  NumChan-1:0][     LenW-1:0] sgl_lrd_bytes;
+  logic     [  NumChan-1:0]                sgl_quiet;
+  logic     [  NumChan-1:0]                sgl_fail;
+  status_t  [  NumChan-1:0]                sgl_status;
+  logic     [  NumChan-1:0]                sgl_ring_rd_req;
+  logic     [  NumChan-1:0][     RowW-1:0] sgl_ring_rd_row;
+  logic     [  NumChan-1:0]                sgl_ring_wr;
+  logic     [  NumChan-1:0][     RowW-1:0] sgl_ring_wr_row;
+  logic     [  NumChan-1:0]                sgl_seg_valid;
+  logic     [  NumChan-1:0][     SegW-1:0] sgl_seg_data;
+  logic     [  NumChan-1:0]                sgl_seg_bucket;
+  logic     [  NumChan-1:0]                sgl_seg_blk;
+  logic     [  NumChan-1:0]                sgl_seg_open;
+  logic     [  NumChan-1:0]                sgl_partial;
 
   // BLOCK FLOW
   logic     [  NumChan-1:0]                rsv_req;
@@ -100,6 +144,7 @@ module pln_xfer
   logic     [  NumChan-1:0]                res_valid;
   logic     [  NumChan-1:0]                xwr_issue;
   logic                                    xwr_last;
+  logic                                    xwr_drop;
   logic     [  NumChan-1:0]                wdone_valid;
   logic                                    wdone_last;
   logic     [  NumChan-1:0]                xev_req;
@@ -134,7 +179,43 @@ module pln_xfer
   // side is covered by dma_idle, and every return is taken without condition.
   assign ctrl_if.xfer_idle = bind_idle && (jobs_out == '0) && ((busy == '0) || ctrl_if.halt);
   assign xfer_if.chan_busy = busy;
-  assign xfer_if.chan_ctx  = ctx;
+
+  // MAILBOX TRANSFER
+  // One mailbox job runs at a time. Its channel ends toward pln_mbox instead
+  // of pln_ctx, and staging places its block in the mailbox region.
+  logic [NumChan-1:0] mbox_end;
+  logic [NumChan-1:0] ctx_ev_req;
+  logic [NumChan-1:0] ctx_ev_take;
+  logic [  ChanW-1:0] mbox_chan;
+
+  assign mbox_end   = xev_req & mbox;
+  assign ctx_ev_req = xev_req & ~mbox;
+  assign xev_take   = ctx_ev_take | mbox_end;
+
+  always_comb begin
+    mbox_chan = '0;
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      if (busy[c] && mbox[c]) mbox_chan = ChanW'(c);
+    end
+  end
+
+  assign mbox_if.xres_valid = (mbox_end != '0);
+  assign mbox_if.xres_err = (xev_status[mbox_chan] != ST_SUCCESS);
+  // The region channel is registered, which keeps the channel encoder off
+  // staging's cursor path. Its first host beat comes many cycles after the
+  // load, and the next job binds long after the release.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      stage_if.mbx_active <= 1'b0;
+      stage_if.mbx_chan   <= '0;
+    end else begin
+      stage_if.mbx_active <= ((busy & mbox) != '0);
+      stage_if.mbx_chan   <= mbox_chan;
+    end
+  end
+
+  assign stage_if.mbx_start = ld_mbox && (load != '0);
+  assign xfer_if.chan_ctx = ctx;
 
   // WAIT QUEUE AND BINDING
   pln_xfer_bind #(
@@ -147,6 +228,13 @@ module pln_xfer
       .cmd_valid    (xfer_if.cmd_valid),
       .cmd_ready    (xfer_if.cmd_ready),
       .cmd_ctx      (xfer_if.cmd_ctx),
+      .mjob_valid   (mbox_if.xjob_valid),
+      .mjob_ready   (mbox_if.xjob_ready),
+      .mjob_ctx     (mbox_if.xjob_ctx),
+      .mjob_to_host (mbox_if.xjob_to_host),
+      .mjob_skip    (mbox_if.xjob_skip),
+      .mjob_len     (mbox_if.xjob_len),
+      .mjob_buflen  (mbox_if.xjob_buflen),
       .xrd_valid    (ctx_if.xrd_valid),
       .xrd_ready    (ctx_if.xrd_ready),
       .xrd_ctx      (ctx_if.xrd_ctx),
@@ -165,6 +253,7 @@ module pln_xfer
       .ld_prp1      (ld_prp1),
       .ld_prp2      (ld_prp2),
       .ld_mptr      (ld_mptr),
+      .ld_psdt      (ld_psdt),
       .ld_entries   (ld_entries),
       .ld_prp_bytes (ld_prp_bytes),
       .ld_meta_bytes(ld_meta_bytes),
@@ -174,6 +263,8 @@ module pln_xfer
       .arm_cid      (err_if.arm_cid),
       .hit_valid    (err_if.xfer_hit_valid),
       .hit_idx      (err_if.xfer_hit_idx),
+      .ld_mbox      (ld_mbox),
+      .ld_skip      (ld_skip),
       .idle         (bind_idle)
   );
 
@@ -186,13 +277,18 @@ module pln_xfer
     assign walker_clr[c]   = init || release_chan[c];
     assign release_chan[c] = xev_take[c];
 
+    always_ff @(posedge clk) begin
+      if (!rst_n || init) sgl[c] <= 1'b0;
+      else if (load[c]) sgl[c] <= (ld_psdt != 2'b00);
+    end
+
     pln_xfer_prp #(
         .RingRows(RingRows)
     ) u_prp (
         .clk         (clk),
         .rst_n       (rst_n),
         .clr         (walker_clr[c]),
-        .load        (load[c]),
+        .load        (load[c] && (ld_psdt == 2'b00)),
         .prp1        (ld_prp1),
         .prp2        (ld_prp2),
         .mptr        (ld_mptr),
@@ -201,82 +297,154 @@ module pln_xfer
         .meta_bytes  (ld_meta_bytes),
         .nblk        (ld_nblk),
         .stop        (list_stop[c]),
-        .lrd_req     (lrd_req[c]),
-        .lrd_take    (lrd_take[c]),
-        .lrd_addr    (lrd_addr[c]),
-        .lrd_bytes   (lrd_bytes[c]),
-        .lrsp_valid  (lrsp_valid[c]),
+        .start_skip  (ld_skip),
+        .lrd_req     (prp_lrd_req[c]),
+        .lrd_take    (lrd_take[c] && !sgl[c]),
+        .lrd_addr    (prp_lrd_addr[c]),
+        .lrd_bytes   (prp_lrd_bytes[c]),
+        .lrsp_valid  (lrsp_valid[c] && !sgl[c]),
         .lrsp_chain  (dma_if.lrsp_data[DataW-1:64]),
         .lrsp_err    (dma_if.lrsp_err),
-        .quiet       (list_quiet[c]),
-        .ring_rd_req (ring_rd_req[c]),
-        .ring_rd_gnt (ring_rd_gnt[c]),
-        .ring_rd_row (ring_rd_row[c]),
+        .quiet       (prp_quiet[c]),
+        .ring_rd_req (prp_ring_rd_req[c]),
+        .ring_rd_gnt (ring_rd_gnt[c] && !sgl[c]),
+        .ring_rd_row (prp_ring_rd_row[c]),
         .ring_rd_data(ring_rd_data),
-        .ring_wr     (ring_wr[c]),
-        .ring_wr_row (ring_wr_row[c]),
-        .ring_wr_qw  (ring_wr_qw[c]),
-        .seg_valid   (emit_valid[c]),
-        .seg_ready   (emit_ready[c]),
-        .seg_data    (emit_data[c]),
-        .seg_blk     (seg_blk[c]),
-        .list_fail   (list_fail[c])
+        .ring_wr     (prp_ring_wr[c]),
+        .ring_wr_row (prp_ring_wr_row[c]),
+        .ring_wr_qw  (prp_ring_wr_qw[c]),
+        .seg_valid   (prp_seg_valid[c]),
+        .seg_ready   (emit_ready[c] && !sgl[c]),
+        .seg_data    (prp_seg_data[c]),
+        .seg_blk     (prp_seg_blk[c]),
+        .list_fail   (prp_fail[c])
     );
+
+    pln_xfer_sgl #(
+        .RingRows(RingRows)
+    ) u_sgl (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clr         (walker_clr[c]),
+        .load        (load[c] && (ld_psdt != 2'b00)),
+        .sgl1        ({ld_prp2, ld_prp1}),
+        .mptr        (ld_mptr),
+        .meta_desc   (ld_psdt == 2'b10),
+        .write       (ld_write),
+        .start_skip  (ld_skip),
+        .prp_bytes   (ld_prp_bytes),
+        .meta_bytes  (ld_meta_bytes),
+        .nblk        (ld_nblk),
+        .stop        (list_stop[c]),
+        .lrd_req     (sgl_lrd_req[c]),
+        .lrd_take    (lrd_take[c] && sgl[c]),
+        .lrd_addr    (sgl_lrd_addr[c]),
+        .lrd_bytes   (sgl_lrd_bytes[c]),
+        .lrsp_valid  (lrsp_valid[c] && sgl[c]),
+        .lrsp_data   (dma_if.lrsp_data),
+        .lrsp_err    (dma_if.lrsp_err),
+        .quiet       (sgl_quiet[c]),
+        .ring_rd_req (sgl_ring_rd_req[c]),
+        .ring_rd_gnt (ring_rd_gnt[c] && sgl[c]),
+        .ring_rd_row (sgl_ring_rd_row[c]),
+        .ring_rd_q   (ring_rd_q),
+        .ring_wr     (sgl_ring_wr[c]),
+        .ring_wr_row (sgl_ring_wr_row[c]),
+        .seg_valid   (sgl_seg_valid[c]),
+        .seg_ready   (emit_ready[c] && sgl[c]),
+        .seg_data    (sgl_seg_data[c]),
+        .seg_bucket  (sgl_seg_bucket[c]),
+        .seg_open    (sgl_seg_open[c]),
+        .seg_blk     (sgl_seg_blk[c]),
+        .list_fail   (sgl_fail[c]),
+        .fail_partial(sgl_partial[c]),
+        .fail_status (sgl_status[c])
+    );
+
+    // The walker that is not loaded stays cleared, so its outputs are low.
+    assign lrd_req[c]      = sgl[c] ? sgl_lrd_req[c] : prp_lrd_req[c];
+    assign lrd_addr[c]     = sgl[c] ? sgl_lrd_addr[c] : prp_lrd_addr[c];
+    assign lrd_bytes[c]    = sgl[c] ? sgl_lrd_bytes[c] : prp_lrd_bytes[c];
+    assign list_quiet[c]   = sgl[c] ? sgl_quiet[c] : prp_quiet[c];
+    assign list_fail[c]    = sgl[c] ? sgl_fail[c] : prp_fail[c];
+    assign list_status[c]  = sgl[c] ? sgl_status[c] : ST_DATA_XFER_ERROR;
+    assign ring_rd_req[c]  = sgl[c] ? sgl_ring_rd_req[c] : prp_ring_rd_req[c];
+    assign ring_rd_row[c]  = sgl[c] ? sgl_ring_rd_row[c] : prp_ring_rd_row[c];
+    assign ring_wr[c]      = sgl[c] ? sgl_ring_wr[c] : prp_ring_wr[c];
+    assign ring_wr_row[c]  = sgl[c] ? sgl_ring_wr_row[c] : prp_ring_wr_row[c];
+    assign ring_wr_qw[c]   = sgl[c] ? 2'b11 : prp_ring_wr_qw[c];
+    assign emit_valid[c]   = sgl[c] ? sgl_seg_valid[c] : prp_seg_valid[c];
+    assign emit_data[c]    = sgl[c] ? sgl_seg_data[c] : prp_seg_data[c];
+    assign emit_drop[c]    = sgl[c] && sgl_seg_bucket[c];
+    assign seg_blk[c]      = sgl[c] ? sgl_seg_blk[c] : prp_seg_blk[c];
+
+    // A PRP block is reserved once all its segments are queued. An SGL block
+    // can need any number of segments, so it is reserved after its first one.
+    assign seg_open[c]     = sgl[c] ? sgl_seg_open[c] : prp_seg_blk[c];
+    assign list_partial[c] = sgl[c] && sgl_partial[c];
 
     pln_xfer_chan #(
         .Index(c)
     ) u_chan (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .init       (init),
-        .halt       (ctrl_if.halt),
-        .load       (load[c]),
-        .ld_ctx     (ld_ctx),
-        .ld_write   (ld_write),
-        .ld_nblk    (ld_nblk),
-        .ld_fmt     (ld_fmt),
-        .ld_op      (ld_op),
-        .ld_tags    (ld_tags),
-        .ld_pages   (ld_pages),
-        .ld_abort   (ld_abort),
-        .busy       (busy[c]),
-        .ctx        (ctx[c]),
-        .write      (write[c]),
-        .pages      (pages[c]),
-        .seg_blk    (seg_blk[c]),
-        .list_fail  (list_fail[c]),
-        .list_quiet (list_quiet[c]),
-        .seg_left   (seg_held[c]),
-        .seg_flush  (seg_flush[c]),
-        .list_stop  (list_stop[c]),
-        .rsv_req    (rsv_req[c]),
-        .rsv_push   (rsv_push[c]),
-        .rsv_grant  (rsv_grant[c]),
-        .iss_ok     (iss_ok[c]),
-        .iss_seg    (iss_seg[c]),
-        .iss_last   (iss_last),
-        .credit_req (credit_req[c]),
-        .credit_take(credit_take[c]),
-        .stg_blk    (stg_blk[c]),
-        .stg_err    (stg_err[c]),
-        .job_req    (job_req[c]),
-        .job        (job[c]),
-        .job_take   (job_take[c]),
-        .res_valid  (res_valid[c]),
-        .res_blk    (pi_if.res.blk),
-        .res_dropped(pi_if.res.dropped),
-        .res_status (pi_if.res.status),
-        .xwr_issue  (xwr_issue[c]),
-        .xwr_last   (xwr_last),
-        .wdone_valid(wdone_valid[c]),
-        .wdone_last (wdone_last),
-        .wdone_err  (dma_if.wdone_err),
-        .cancel_req (cancel_req[c]),
-        .cancel_take(cancel_take[c]),
-        .xev_req    (xev_req[c]),
-        .xev_status (xev_status[c]),
-        .xev_blk    (xev_blk[c]),
-        .xev_take   (xev_take[c])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .init         (init),
+        .halt         (ctrl_if.halt),
+        .load         (load[c]),
+        .ld_ctx       (ld_ctx),
+        .ld_write     (ld_write),
+        .ld_nblk      (ld_nblk),
+        .ld_fmt       (ld_fmt),
+        .ld_op        (ld_op),
+        .ld_tags      (ld_tags),
+        .ld_pages     (ld_pages),
+        .ld_abort     (ld_abort),
+        .ld_mbox      (ld_mbox),
+        .ld_mbox_bytes(ld_prp_bytes),
+        .busy         (busy[c]),
+        .mbox         (mbox[c]),
+        .ctx          (ctx[c]),
+        .write        (write[c]),
+        .pages        (pages[c]),
+        .seg_open     (seg_open[c]),
+        .seg_blk      (seg_blk[c]),
+        .list_fail    (list_fail[c]),
+        .list_partial (list_partial[c]),
+        .list_status  (list_status[c]),
+        .list_quiet   (list_quiet[c]),
+        .seg_left     (seg_held[c]),
+        .seg_flush    (seg_flush[c]),
+        .list_stop    (list_stop[c]),
+        .rsv_req      (rsv_req[c]),
+        .rsv_push     (rsv_push[c]),
+        .rsv_grant    (rsv_grant[c]),
+        .iss_ok       (iss_ok[c]),
+        .iss_seg      (iss_seg[c]),
+        .iss_last     (iss_last),
+        .credit_req   (credit_req[c]),
+        .credit_take  (credit_take[c]),
+        .stg_blk      (stg_blk[c]),
+        .stg_err      (stg_err[c]),
+        .job_req      (job_req[c]),
+        .job          (job[c]),
+        .job_take     (job_take[c]),
+        .res_valid    (res_valid[c]),
+        .res_blk      (pi_if.res.blk),
+        .res_dropped  (pi_if.res.dropped),
+        .res_status   (pi_if.res.status),
+        .xwr_issue    (xwr_issue[c]),
+        .xwr_last     (xwr_last),
+        .xwr_drop     (xwr_drop),
+        .wr_quiet     (wr_quiet[c]),
+        .wdone_valid  (wdone_valid[c]),
+        .wdone_last   (wdone_last),
+        .wdone_err    (dma_if.wdone_err),
+        .cancel_req   (cancel_req[c]),
+        .cancel_take  (cancel_take[c]),
+        .xev_req      (xev_req[c]),
+        .xev_status   (xev_status[c]),
+        .xev_blk      (xev_blk[c]),
+        .xev_take     (xev_take[c])
     );
   end
 
@@ -302,13 +470,13 @@ module pln_xfer
   logic [ChanW-1:0] seg_rd_chan;
   logic seg_wr_any;
   logic seg_rd_any;
-  logic [SegW-1:0] seg_rd_data;
+  logic [QueW-1:0] seg_rd_data;
 
   // WRITE STAGE
   logic wq_valid;
   logic [ChanW-1:0] wq_chan;
   logic [SegPtrW-1:0] wq_row;
-  logic [SegW-1:0] wq_data;
+  logic [QueW-1:0] wq_data;
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
@@ -359,13 +527,13 @@ module pln_xfer
     if (seg_wr_any) begin
       wq_chan <= seg_wr_chan;
       wq_row  <= seg_wr_ptr[seg_wr_chan];
-      wq_data <= emit_data[seg_wr_chan];
+      wq_data <= {emit_drop[seg_wr_chan], emit_data[seg_wr_chan]};
     end
   end
 
   pln_ram_1r1w #(
       .Depth(NumChan * SegDepth),
-      .Width(SegW)
+      .Width(QueW)
   ) u_seg_ram (
       .clk    (clk),
       .rd_en  (rst_n && seg_rd_any),
@@ -401,7 +569,7 @@ module pln_xfer
       if (seg_fetch[c]) seg_data[c] <= seg_rd_data;
     end
 
-    assign {seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
+    assign {seg_drop[c], seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
   end
 
   // SHARED PRP RING
@@ -435,6 +603,12 @@ module pln_xfer
   assign ring_wr_en   = rst_n && (ring_wr != '0);
   assign ring_wr_addr = {dma_if.lrsp_chan, ring_wr_row[dma_if.lrsp_chan]};
   assign ring_wr_sel  = ring_wr_qw[dma_if.lrsp_chan];
+
+  // The SGL walkers take the ring data a cycle later from a register, because
+  // they decode whole descriptors from it.
+  always_ff @(posedge clk) begin
+    ring_rd_q <= ring_rd_data;
+  end
 
   pln_ram_1r1w #(
       .Depth(NumChan * RingRows),
@@ -479,6 +653,8 @@ module pln_xfer
       .seg_addr   (seg_addr),
       .seg_bytes  (seg_bytes),
       .seg_last   (seg_last),
+      .seg_drop   (seg_drop),
+      .wr_quiet   (wr_quiet),
       .iss_ok     (iss_ok),
       .iss_seg    (iss_seg),
       .iss_last   (iss_last),
@@ -494,12 +670,13 @@ module pln_xfer
       .res_valid  (res_valid),
       .xwr_issue  (xwr_issue),
       .xwr_last   (xwr_last),
+      .xwr_drop   (xwr_drop),
       .wdone_valid(wdone_valid),
       .wdone_last (wdone_last),
-      .xev_req    (xev_req),
+      .xev_req    (ctx_ev_req),
       .xev_status (xev_status),
       .xev_blk    (xev_blk),
-      .xev_take   (xev_take),
+      .xev_take   (ctx_ev_take),
       .dma_if     (dma_if),
       .stage_if   (stage_if),
       .pi_if      (pi_if),

@@ -22,16 +22,22 @@ module pln_xfer_chan
     input  pi_op_e                   ld_op,
     input  pi_tags_t                 ld_tags,
     input  logic     [BlkPagesW-1:0] ld_pages,
-    input  logic                     ld_abort,     // aborted in the wait queue: cancel only
+    input  logic                     ld_mbox,
+    input  logic     [     LenW-1:0] ld_mbox_bytes,
+    input  logic                     ld_abort,       // aborted in the wait queue: cancel only
     output logic                     busy,
+    output logic                     mbox,
     output logic     [     CtxW-1:0] ctx,
     output logic                     write,
     output logic     [BlkPagesW-1:0] pages,
     // WALKER
+    input  logic                     seg_open,       // a block may be reserved
     input  logic                     seg_blk,
     input  logic                     list_fail,
+    input  status_t                  list_status,    // with list_fail
+    input  logic                     list_partial,   // with list_fail: the block is completed
     input  logic                     list_quiet,
-    input  logic                     seg_left,     // the walker still holds segments
+    input  logic                     seg_left,       // the walker still holds segments
     output logic                     seg_flush,
     output logic                     list_stop,
     // RESERVATION
@@ -47,7 +53,7 @@ module pln_xfer_chan
     input  logic                     credit_take,
     // STAGING
     input  logic                     stg_blk,
-    input  logic                     stg_err,      // the block had a failed host read
+    input  logic                     stg_err,        // the block had a failed host read
     // JOBS
     output logic                     job_req,
     output pi_job_t                  job,
@@ -59,6 +65,8 @@ module pln_xfer_chan
     // HOST WRITES
     input  logic                     xwr_issue,
     input  logic                     xwr_last,
+    input  logic                     xwr_drop,       // the request has no wdone
+    output logic                     wr_quiet,       // every host write has its wdone
     input  logic                     wdone_valid,
     input  logic                     wdone_last,
     input  logic                     wdone_err,
@@ -89,9 +97,11 @@ module pln_xfer_chan
   logic    [      15:0] lbatm;
   logic    [      31:0] reftag;
   logic    [AheadW-1:0] ahead;
+  logic    [       8:0] mbox_beats;
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
+  logic    [  CntW-1:0] open_cnt;
   logic    [  CntW-1:0] rsv_cnt;
   logic    [  CntW-1:0] iss_cnt;
   logic    [  CntW-1:0] cred_cnt;
@@ -108,6 +118,7 @@ module pln_xfer_chan
   // ERRORS
   logic                 data_stop;
   logic                 list_failed;
+  logic                 fail_partial;  // the failing block is sent with its data, flagged
   logic    [  CntW-1:0] fail_blk;
   logic                 flag_valid;
   logic    [  CntW-1:0] flag_blk;
@@ -130,60 +141,71 @@ module pln_xfer_chan
   logic                 finished;
   logic                 finished_core;
   logic                 res_fail;
+  logic                 mbox_grant;
 
   assign total = CntW'(nblk) + 1'b1;
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || aborted || !busy || halt;
 
-  assign rsv_req = busy && !halt && !aborted && !rsv_pend && !data_stop && (rsv_cnt < seg_cnt) &&
+  assign rsv_req = busy && !mbox && !halt && !aborted && !rsv_pend && !data_stop && (rsv_cnt < open_cnt) &&
       (inflight < ahead);
+  // A mailbox block has fixed pages in the region, so it is granted as soon
+  // as it may be reserved.
+  assign mbox_grant = busy && mbox && !halt && (rsv_cnt < open_cnt);
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
-  assign credit_req = busy && !halt && !write && (cred_cnt != rsv_cnt);
+  assign credit_req = busy && !mbox && !halt && !write && (cred_cnt != rsv_cnt);
 
   // Blocks reserved after a write failure whose reads never started are sent
   // to the pipe as discard jobs, so staging frees their pages unread.
-  assign in_stage = (stg_cnt > job_cnt);
+  // A mailbox block to the host is in the region already, and a mailbox block
+  // from the host ends in the region and has no job.
+  assign in_stage = mbox ? (!write && (rsv_cnt > job_cnt)) : (stg_cnt > job_cnt);
   assign drain = write && data_stop && !partial && (job_cnt >= iss_cnt) && (job_cnt < rsv_cnt);
-  assign nodata_now = write && list_failed && !data_stop && !nodata_sent &&
+  assign nodata_now = write && !mbox && list_failed && !fail_partial && !data_stop && !nodata_sent &&
       (job_cnt == fail_blk) && (rsv_cnt == fail_blk) && !rsv_pend;
   assign job_req = busy && !halt && (in_stage || drain || nodata_now);
 
   always_comb begin
-    job          = '0;
-    job.chan     = ChanW'(Index);
-    job.ctx      = ctx;
+    job = '0;
+    job.chan = ChanW'(Index);
+    job.ctx = ctx;
     job.to_media = write;
-    job.first    = (job_cnt == '0);
-    job.last     = (job_cnt == CntW'(nblk)) || nodata_now;
-    job.nodata   = nodata_now && !in_stage;
-    job.flag     = (nodata_now && !in_stage) || (write && flag_valid && (flag_blk == job_cnt));
-    job.discard  = drain;
-    job.blk      = job_cnt[BlkW-1:0];
-    job.lba4k    = lba4k;
-    job.ms       = ms;
-    job.pit      = pit;
+    job.first = (job_cnt == '0);
+    job.last = (job_cnt == CntW'(nblk)) || nodata_now;
+    job.nodata = nodata_now && !in_stage;
+    job.flag     = (nodata_now && !in_stage) || (write && flag_valid && (flag_blk == job_cnt)) ||
+        (write && fail_partial && (fail_blk == job_cnt));
+    job.discard = drain;
+    job.blk = job_cnt[BlkW-1:0];
+    job.lba4k = lba4k;
+    job.ms = ms;
+    job.pit = pit;
     job.pi_first = pi_first;
-    job.op       = op;
-    job.prchk    = prchk;
-    job.reftag   = reftag;
-    job.lbat     = lbat;
-    job.lbatm    = lbatm;
+    job.op = op;
+    job.prchk = prchk;
+    job.reftag = reftag;
+    job.lbat = lbat;
+    job.lbatm = lbatm;
+    job.mbox_beats = mbox ? mbox_beats : '0;
   end
 
   // The backend drops credited blocks that it has not started when the cancel
   // arrives, so the cancel waits until every credited block is in staging.
-  assign cancel_req = busy && !halt && (cancel_pend || abort_cancel) && !rsv_pend &&
-      (cred_cnt == rsv_cnt) && (stg_cnt == cred_cnt);
+  assign cancel_req = busy && !halt && (cancel_pend || abort_cancel) && no_more_rsv && (cred_cnt == rsv_cnt) &&
+      (stg_cnt == cred_cnt);
 
   // COMPLETION
-  assign jobs_target = (write && list_failed && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
-  assign no_more_rsv = !rsv_pend && (data_stop || list_failed || aborted || (rsv_cnt == total));
+  assign jobs_target = (mbox && write) ? '0 :
+      (write && list_failed && !fail_partial && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
+  assign no_more_rsv = !rsv_pend && (data_stop || aborted || (rsv_cnt == total) ||
+      (list_failed && (!fail_partial || (rsv_cnt > fail_blk))));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
       (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && !abort_cancel && list_quiet &&
       !partial &&
-      (write || (cred_cnt == rsv_cnt)) && !fail_flight;
+      (write || mbox || (cred_cnt == rsv_cnt)) && !(mbox && write && (stg_cnt != rsv_cnt)) &&
+      !fail_flight;
   assign finished = finished_core && !seg_left;
   assign seg_flush = finished_core && seg_left;
 
@@ -205,42 +227,48 @@ module pln_xfer_chan
     end
   end
 
+  assign wr_quiet = (xwr_out == '0);
+
   assign res_fail = res_valid && !res_dropped && (res_status != ST_SUCCESS);
 
   // COMMAND REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
-      busy     <= 1'b0;
-      ctx      <= '0;
-      write    <= 1'b0;
-      pages    <= '0;
-      nblk     <= '0;
-      lba4k    <= 1'b0;
-      ms       <= '0;
-      pit      <= '0;
-      pi_first <= 1'b0;
-      op       <= PI_OP_NONE;
-      prchk    <= '0;
-      lbat     <= '0;
-      lbatm    <= '0;
-      reftag   <= '0;
-      ahead    <= '0;
+      busy       <= 1'b0;
+      ctx        <= '0;
+      write      <= 1'b0;
+      pages      <= '0;
+      nblk       <= '0;
+      lba4k      <= 1'b0;
+      ms         <= '0;
+      pit        <= '0;
+      pi_first   <= 1'b0;
+      op         <= PI_OP_NONE;
+      prchk      <= '0;
+      lbat       <= '0;
+      lbatm      <= '0;
+      reftag     <= '0;
+      ahead      <= '0;
+      mbox       <= 1'b0;
+      mbox_beats <= '0;
     end else if (load) begin
-      busy     <= 1'b1;
-      ctx      <= ld_ctx;
-      write    <= ld_write;
-      pages    <= ld_pages;
-      nblk     <= ld_nblk;
-      lba4k    <= ld_fmt.lba4k;
-      ms       <= ld_fmt.ms;
-      pit      <= ld_fmt.pit;
-      pi_first <= ld_fmt.pi_first;
-      op       <= ld_op;
-      prchk    <= ld_tags.prchk;
-      lbat     <= ld_tags.lbat;
-      lbatm    <= ld_tags.lbatm;
-      reftag   <= ld_tags.ilbrt;
-      ahead    <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
+      busy       <= 1'b1;
+      ctx        <= ld_ctx;
+      write      <= ld_write;
+      pages      <= ld_pages;
+      nblk       <= ld_nblk;
+      lba4k      <= ld_fmt.lba4k;
+      ms         <= ld_fmt.ms;
+      pit        <= ld_fmt.pit;
+      pi_first   <= ld_fmt.pi_first;
+      op         <= ld_op;
+      prchk      <= ld_tags.prchk;
+      lbat       <= ld_tags.lbat;
+      lbatm      <= ld_tags.lbatm;
+      reftag     <= ld_tags.ilbrt;
+      ahead      <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
+      mbox       <= ld_mbox;
+      mbox_beats <= 9'((ld_mbox_bytes + LenW'(15)) >> 4);
     end else begin
       if (xev_take) busy <= 1'b0;
       // reference tags advance per block for types 1 and 2
@@ -252,6 +280,7 @@ module pln_xfer_chan
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
       seg_cnt     <= '0;
+      open_cnt    <= '0;
       rsv_cnt     <= '0;
       iss_cnt     <= '0;
       cred_cnt    <= '0;
@@ -268,11 +297,13 @@ module pln_xfer_chan
       done_q      <= 1'b0;
     end else begin
       if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
+      if (seg_open) open_cnt <= open_cnt + 1'b1;
       if (rsv_push) rsv_pend <= 1'b1;
       if (rsv_grant) begin
         rsv_pend <= 1'b0;
         rsv_cnt  <= rsv_cnt + 1'b1;
       end
+      if (mbox_grant) rsv_cnt <= rsv_cnt + 1'b1;
       if (iss_seg) begin
         partial <= !iss_last;
         if (iss_last) iss_cnt <= iss_cnt + 1'b1;
@@ -281,11 +312,13 @@ module pln_xfer_chan
       if (stg_blk) stg_cnt <= stg_cnt + 1'b1;
       if (job_take) job_cnt <= job_cnt + 1'b1;
       if (job_take && nodata_now) nodata_sent <= 1'b1;
-      inflight <= inflight + AheadW'(rsv_grant) - AheadW'(job_take && !nodata_now);
+      inflight <= inflight + AheadW'(rsv_grant || mbox_grant) - AheadW'(job_take && !nodata_now);
       xwr_blocks <= xwr_blocks + AheadW'(job_take && !write) - AheadW'(xwr_issue && xwr_last);
-      xwr_out <= xwr_out + OutW'(xwr_issue) - OutW'(wdone_valid);
+      xwr_out <= xwr_out + OutW'(xwr_issue && !xwr_drop) - OutW'(wdone_valid);
       if (res_valid) res_cnt <= res_cnt + 1'b1;
-      if (wdone_valid && wdone_last) wd_blk <= wd_blk + 1'b1;
+      if ((wdone_valid && wdone_last) || (xwr_issue && xwr_drop && xwr_last)) begin
+        wd_blk <= wd_blk + 1'b1;
+      end
       done_q <= finished && !xev_take;
     end
   end
@@ -316,10 +349,17 @@ module pln_xfer_chan
   assign derr_now = stg_err && write && busy;
   assign list_now = list_fail && busy;
 
+  // SGL errors take the place of a data transfer error of their block.
+  function automatic logic xfer_class(input status_t status);
+    return (status == ST_DATA_XFER_ERROR) || (status == ST_SGL_SEG_INVALID) ||
+        (status == ST_SGL_DATA_LEN_INVALID) || (status == ST_SGL_META_LEN_INVALID) ||
+        (status == ST_SGL_TYPE_INVALID);
+  endfunction
+
   function automatic fail_t pick(input fail_t a, input fail_t b);
     logic b_first;
     b_first = !a.valid || (b.blk < a.blk) ||
-        ((b.blk == a.blk) && (b.status == ST_DATA_XFER_ERROR) && (a.status != ST_DATA_XFER_ERROR));
+        ((b.blk == a.blk) && xfer_class(b.status) && !xfer_class(a.status));
     return (b.valid && b_first) ? b : a;
   endfunction
 
@@ -337,7 +377,7 @@ module pln_xfer_chan
       f_pair_b <= pick(f_wdone, f_res);
       f_new <= pick(f_pair_a, f_pair_b);
       f_derr <= '{valid: derr_now, status: ST_DATA_XFER_ERROR, blk: stg_cnt[BlkW-1:0]};
-      f_list <= '{valid: list_now, status: ST_DATA_XFER_ERROR, blk: seg_cnt[BlkW-1:0]};
+      f_list <= '{valid: list_now, status: list_status, blk: seg_cnt[BlkW-1:0]};
       f_wdone <= '{
           valid: wdone_valid && wdone_err,
           status: ST_DATA_XFER_ERROR,
@@ -354,15 +394,16 @@ module pln_xfer_chan
 
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
-      err_valid   <= 1'b0;
-      err_status  <= ST_SUCCESS;
-      err_blk     <= '0;
-      data_stop   <= 1'b0;
-      list_failed <= 1'b0;
-      fail_blk    <= '0;
-      flag_valid  <= 1'b0;
-      flag_blk    <= '0;
-      cancel_pend <= 1'b0;
+      err_valid    <= 1'b0;
+      err_status   <= ST_SUCCESS;
+      err_blk      <= '0;
+      data_stop    <= 1'b0;
+      list_failed  <= 1'b0;
+      fail_partial <= 1'b0;
+      fail_blk     <= '0;
+      flag_valid   <= 1'b0;
+      flag_blk     <= '0;
+      cancel_pend  <= 1'b0;
     end else begin
       err_valid  <= f_next.valid;
       err_status <= f_next.status;
@@ -373,9 +414,10 @@ module pln_xfer_chan
         flag_blk   <= stg_cnt;
       end
       if (list_now) begin
-        list_failed <= 1'b1;
-        fail_blk    <= seg_cnt;
-        if (!write) cancel_pend <= 1'b1;
+        list_failed  <= 1'b1;
+        fail_partial <= list_partial;
+        fail_blk     <= seg_cnt;
+        if (!write && !mbox) cancel_pend <= 1'b1;
       end
       if (cancel_take) cancel_pend <= 1'b0;
     end
