@@ -64,6 +64,7 @@ module pln_xfer
   logic     [  NumChan-1:0]                lrsp_valid;
   logic     [  NumChan-1:0]                list_quiet;
   logic     [  NumChan-1:0]                list_stop;
+  logic     [  NumChan-1:0]                sgl_stop;
   logic     [  NumChan-1:0]                list_fail;
   status_t  [  NumChan-1:0]                list_status;
   logic     [  NumChan-1:0]                ring_rd_req;
@@ -319,7 +320,7 @@ module pln_xfer
         .prp_bytes   (ld_prp_bytes),
         .meta_bytes  (ld_meta_bytes),
         .nblk        (ld_nblk),
-        .stop        (list_stop[c]),
+        .stop        (sgl_stop[c]),
         .lrd_req     (sgl_lrd_req[c]),
         .lrd_take    (lrd_take[c] && sgl[c]),
         .lrd_addr    (sgl_lrd_addr[c]),
@@ -398,6 +399,7 @@ module pln_xfer
         .seg_left     (seg_held[c]),
         .seg_flush    (seg_flush[c]),
         .list_stop    (list_stop[c]),
+        .sgl_stop     (sgl_stop[c]),
         .rsv_req      (rsv_req[c]),
         .rsv_push     (rsv_push[c]),
         .rsv_grant    (rsv_grant[c]),

@@ -39,6 +39,7 @@ module pln_xfer_chan
     input  logic                     seg_left,       // the walker still holds segments
     output logic                     seg_flush,
     output logic                     list_stop,
+    output logic                     sgl_stop,
     // RESERVATION
     output logic                     rsv_req,
     input  logic                     rsv_push,
@@ -144,6 +145,10 @@ module pln_xfer_chan
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || !busy || halt;
+  // An SGL block is reserved before all its segments are known, so after a
+  // write failure the SGL walker still delivers the segments of the block
+  // whose reads are under way.
+  assign sgl_stop = (data_stop && !partial) || !busy || halt;
 
   assign rsv_req = busy && !mbox && !halt && !rsv_pend && !data_stop && (rsv_cnt < open_cnt) &&
       (inflight < ahead);

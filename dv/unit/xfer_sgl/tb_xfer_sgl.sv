@@ -28,6 +28,7 @@ module tb_xfer_sgl;
   int                     want_flag  [NumIoCtx];
   longint unsigned        bad_beats  [       $];
   logic            [16:0] skip_now;
+  bit                     want_prefix[NumIoCtx];
 
   // NAMESPACES
   initial begin
@@ -330,7 +331,7 @@ module tb_xfer_sgl;
       $error("ctx %0d: cancel %0d, expected %0d", i, cancel_seen[i], want_cancel[i]);
       errors++;
     end
-    check_segs(i, 1'b0);
+    check_segs(i, want_prefix[i]);
   endfunction
 
   // SCENARIO
@@ -486,20 +487,53 @@ module tb_xfer_sgl;
     sgl_cmd(42, 1'b0, 2, 4, desc(TLast, a, 32), 1, alloc_page() + 'h7);
     sgl_cmd(43, 1'b0, 0, 2, desc(TBucket, 0, 1024));
 
+    // A failed host read in block 3 of a write whose data blocks of 374 bytes
+    // sit three to a chained segment. Block 4 is reserved and reading by
+    // then, while its later segments still wait for a segment read.
+    l.delete();
+    for (int i = 0; i < 12; i++) l.push_back(desc(TData, alloc_page() + 'h3 + 16 * i, 374));
+    begin
+      automatic logic [127:0] first = 0;
+      automatic longint unsigned prev_at = 0;
+      for (int k = 0; k < 4; k++) begin
+        automatic logic [127:0] seg[$];
+        automatic longint unsigned at = alloc_page() + 'h8;
+        automatic bit last = (k == 3);
+        for (int i = 0; i < 3; i++) seg.push_back(l[3*k+i]);
+        if (k == 0) first = desc(TSegment, at, 64);
+        else put_desc(prev_at, desc(last ? TLast : TSegment, at, last ? 48 : 64));
+        void'(put_seg(at, seg));
+        prev_at = at + 48;
+      end
+      sgl_cmd(44, 1'b1, 0, 8, first);
+    end
+    bad_data.push_back(l[5][63:0]);
+    want_status[44] = ST_DATA_XFER_ERROR;
+    want_blk[44]    = 3;
+    want_flag[44]   = 3;
+    want_prefix[44] = 1'b1;
+
     for (int unsigned i = 0; i < 44; i++) go(i);
     wait_events(44, 400000, "timeout");
     for (int unsigned i = 0; i < 44; i++) check_cmd(i);
 
+    // Slow segment reads make sure that block 4 waits for its segments.
+    ListLat = 400;
+    go(44);
+    wait_events(45, 100000, "timeout of the write with a data error");
+    check_cmd(44);
+    ListLat = 40;
+
     // A start skip, as a mailbox transfer gives it, on channel 0 with the
     // unit otherwise idle. The I/O binder always gives 0.
-    for (int unsigned c = 44; c < 48; c++) begin
+    for (int unsigned c = 45; c < 49; c++) begin
       automatic int unsigned skips[4] = '{100, 5000, 70000, 9000};
-      automatic int unsigned nb = (c == 47) ? 4 : 2;
+      automatic int unsigned nb = (c == 48) ? 4 : 2;
       l.delete();
-      random_blocks(skips[c-44] + nb * 512 + ((c == 47) ? 0 : 1), 3000, l);
-      if (c == 47) l.push_back(desc(TKeyed, 0, 0));
-      sgl_cmd(c, c[0], 0, nb, chain(l, 1 + $urandom % 6), 1, 0, skips[c-44]);
-      skip_now = 17'(skips[c-44]);
+      random_blocks(skips[c-45] + nb * 512 + ((c == 48) ? 0 : 1), 3000, l);
+      if (c == 48) l.push_back(desc(TKeyed, 0, 0));
+      sgl_cmd(c, c[0], 0, nb, chain(l, 1 + $urandom % 6), 1, 0, skips[c-45]);
+      skip_now = 17'(skips[c-45]);
       force u_dut.g_chan[0].u_sgl.start_skip = skip_now;
       go(c);
       wait (ev_seen[c]);
