@@ -16,7 +16,9 @@ module pln_xfer_sgl_chk
     input logic            list_fail,
     input logic            d_valid,
     input logic            d_small,
-    input logic [LenW-1:0] d_lo
+    input logic [LenW-1:0] d_lo,
+    input logic            dec,
+    input logic            u_step
 );
 
   default clocking cb @(posedge clk);
@@ -30,6 +32,8 @@ module pln_xfer_sgl_chk
   assert property (emit |-> g_active);
   a_meta_after_check :
   assert property (emit && g_meta && !g_fill |-> m_ready);
+  a_decode_apart_from_step :
+  assert property (!(dec && u_step));
   a_desc_not_empty :
   assert property (d_valid |-> !d_small || (d_lo != '0));
 
@@ -56,5 +60,7 @@ bind pln_xfer_sgl pln_xfer_sgl_chk u_pln_xfer_sgl_chk (
     .list_fail(list_fail),
     .d_valid  (d_valid),
     .d_small  (d_small),
-    .d_lo     (d_lo)
+    .d_lo     (d_lo),
+    .dec      (dec),
+    .u_step   (u_step)
 );

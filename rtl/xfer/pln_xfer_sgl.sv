@@ -139,8 +139,13 @@ module pln_xfer_sgl
   logic    [    LenW-1:0] g_rem;
   logic    [   SkipW-1:0] s_left;
   logic                   skipping;
-  logic                   s_sub;  // s_left takes off the step in s_cut
-  logic    [    LenW-1:0] s_cut;
+  logic                   u_step;  // the counts take off the cut of the last step
+  logic    [    LenW-1:0] u_cut;
+  logic                   u_last;
+  logic                   u_page_end;
+  logic                   u_part_end;
+  logic                   u_skip;
+  logic    [      LenW:0] lo_diff;
   logic                   s_hold;  // g_rem and s_last follow a skip step
   logic                   s_last;  // the next step ends the skip
   logic                   need_fits;
@@ -149,14 +154,6 @@ module pln_xfer_sgl
   logic                   lo_is_room;
   logic                   need_is_room;
   logic                   lo_is_need;
-  logic    [    LenW-1:0] room_less_lo;
-  logic    [    LenW-1:0] room_less_rem;
-  logic    [    LenW-1:0] lo_less_rem;
-  logic    [    LenW-1:0] lo_less_room;
-  logic    [        11:0] off_plus_lo;
-  logic    [        11:0] off_plus_rem;
-  logic    [    LenW-1:0] rem_less_lo;
-  logic    [    LenW-1:0] rem_less_room;
   logic    [    LenW-1:0] part;
   logic                   d_last_piece;
   logic    [    LenW-1:0] cut;
@@ -362,28 +359,23 @@ module pln_xfer_sgl
   // borrow into the high bits holds the generator for a cycle.
   // All compares work on flops side by side, and the cut and its end flags
   // are selected from them.
-  // While skipping, g_rem holds the bytes of the next skip step. Every
-  // result that the cut can give is formed from flops beside the compares.
+  // While skipping, g_rem holds the bytes of the next skip step. A step
+  // emits its segment in one cycle and takes its cut off the counts in the
+  // next, so no subtract follows the compares. The segment queue takes a
+  // channel's segments at most every third cycle anyway.
   assign need_fits = (g_rem <= d_room);
   assign lo_in_need = (d_lo <= g_rem);
   assign lo_in_room = (d_lo <= d_room);
   assign lo_is_room = (d_lo == d_room);
   assign need_is_room = (g_rem == d_room);
   assign lo_is_need = (d_lo == g_rem);
-  assign room_less_lo = d_room - d_lo;
-  assign room_less_rem = d_room - g_rem;
-  assign lo_less_rem = d_lo - g_rem;
-  assign lo_less_room = d_lo - d_room;
-  assign off_plus_lo = d_off + d_lo[11:0];
-  assign off_plus_rem = d_off + g_rem[11:0];
-  assign rem_less_lo = g_rem - d_lo;
-  assign rem_less_room = g_rem - d_room;
   assign part = need_fits ? g_rem : d_room;
   assign d_last_piece = d_small && (need_fits ? lo_in_need : lo_in_room);
   assign cut = d_last_piece ? d_lo : part;
   assign d_page_end = d_last_piece ? lo_is_room : (!need_fits || need_is_room);
   assign part_end = d_last_piece ? lo_is_need : need_fits;
-  assign d_hold = d_inc || d_carry || d_borrow || s_sub || s_hold;
+  assign d_hold = d_inc || d_carry || d_borrow || u_step || s_hold;
+  assign lo_diff = {1'b0, d_lo} - {1'b0, u_cut};
   assign d_go = g_active && !failed && !stop && !g_meta && !sgl1_pend && d_valid && !d_hold;
   assign d_take = d_go && (skipping || seg_ready);
 
@@ -426,8 +418,12 @@ module pln_xfer_sgl
       g_rem       <= '0;
       s_left      <= '0;
       skipping    <= 1'b0;
-      s_sub       <= 1'b0;
-      s_cut       <= '0;
+      u_step      <= 1'b0;
+      u_cut       <= '0;
+      u_last      <= 1'b0;
+      u_page_end  <= 1'b0;
+      u_part_end  <= 1'b0;
+      u_skip      <= 1'b0;
       s_hold      <= 1'b0;
       s_last      <= 1'b0;
       d_valid     <= 1'b0;
@@ -460,7 +456,7 @@ module pln_xfer_sgl
       g_rem      <= prp_bytes;
       s_left     <= start_skip;
       skipping   <= (start_skip != '0);
-      s_sub      <= 1'b0;
+      u_step     <= 1'b0;
       s_hold     <= 1'b1;
       d_valid    <= 1'b0;
       d_borrow   <= 1'b0;
@@ -515,12 +511,21 @@ module pln_xfer_sgl
         d_page[PageNumW-1:PageHalfW] <= d_page[PageNumW-1:PageHalfW] + 1'b1;
         d_carry                      <= 1'b0;
       end
-      // A skip step is taken off in the next cycle, because the 17-bit
-      // subtract does not fit behind the cut.
-      if (s_sub) begin
-        s_left <= s_left - SkipW'(s_cut);
-        s_sub  <= 1'b0;
-        s_hold <= 1'b1;
+      // counts of the last step
+      if (u_step) begin
+        u_step <= 1'b0;
+        d_off  <= u_page_end ? '0 : d_off + u_cut[11:0];
+        d_room <= u_page_end ? PageBytes : d_room - u_cut;
+        d_lo   <= lo_diff[LenW-1:0];
+        if (u_page_end && !u_last) d_inc <= 1'b1;
+        if (!u_last && lo_diff[LenW]) d_borrow <= 1'b1;
+        if (u_skip) begin
+          s_left <= s_left - SkipW'(u_cut);
+          s_hold <= 1'b1;
+          if (!skipping) g_rem <= c_prp_bytes;
+        end else begin
+          g_rem <= u_part_end ? c_prp_bytes : g_rem - u_cut;
+        end
       end
       if (s_hold) begin
         s_hold <= 1'b0;
@@ -536,25 +541,15 @@ module pln_xfer_sgl
 
       // data part or skip
       if (d_take) begin
-        d_off  <= d_page_end ? '0 : (d_last_piece ? off_plus_lo : off_plus_rem);
-        d_room <= d_page_end ? PageBytes : (d_last_piece ? room_less_lo : room_less_rem);
-        d_lo   <= d_last_piece ? '0 : (need_fits ? lo_less_rem : lo_less_room);
-        if (d_page_end && !d_last_piece) d_inc <= 1'b1;
-        if (!d_small && (need_fits ? (lo_in_need && !lo_is_need) : (lo_in_room && !lo_is_room))) begin
-          d_borrow <= 1'b1;
-        end
+        u_step     <= 1'b1;
+        u_cut      <= cut;
+        u_last     <= d_last_piece;
+        u_page_end <= d_page_end;
+        u_part_end <= part_end;
+        u_skip     <= skipping;
         if (d_last_piece) d_valid <= 1'b0;
-        if (skipping) begin
-          s_cut <= cut;
-          s_sub <= 1'b1;
-          if (part_end && s_last) begin
-            skipping <= 1'b0;
-            g_rem    <= c_prp_bytes;
-          end
-        end else begin
-          g_rem <= part_end ? c_prp_bytes : (d_last_piece ? rem_less_lo : rem_less_room);
-          if (part_end && (c_meta_bytes != '0)) g_meta <= 1'b1;
-        end
+        if (skipping && part_end && s_last) skipping <= 1'b0;
+        if (!skipping && part_end && (c_meta_bytes != '0)) g_meta <= 1'b1;
       end
 
       // metadata part
@@ -674,7 +669,8 @@ module pln_xfer_sgl
     else if (meta_fail) fail_now_status = m_status;
   end
 
-  assign fail_now = g_active && !failed && !stop && ((dec && dec_fail) || len_fail || meta_fail);
+  assign fail_now = g_active && !failed && !stop &&
+      ((dec && dec_fail) || (!u_step && (len_fail || meta_fail)));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr || load) begin
