@@ -423,7 +423,8 @@ Tests
        Compare, a bad MPTR descriptor type, a short MPTR descriptor, SLVERR
        and DECERR on a segment read, SLVERR on the MPTR descriptor, SGL1 of a
        bad type, a Keyed data block of length 0, and an error response and a
-       bad type on the last descriptor of the last segment. Faults in the
+       bad type on the last descriptor of the last segment, and an error
+       response inside a data block. Faults in the
        third segment fail a block in the middle, so the blocks before it
        must reach the media or the host. A clean command follows
    * - ``sgl_random``
@@ -431,7 +432,8 @@ Tests
        four namespaces (512 and 4,096 bytes, separate metadata, extended
        Type 1 with PRACT), random plans with both PSDTs, random page
        crossing, host latency of 10 to 400 cycles and backpressure
-       everywhere
+       everywhere. Half the seeds draw MPS and MRRS from 128 to 4,096 bytes,
+       and so do those of ``sgl_err_random``
    * - ``sgl_err_random``
      - 80 Reads and Writes over 4 queues, 40% of them with a random SGL fault
        of the list above, on 512 and 4,096-byte blocks and separate
@@ -656,6 +658,10 @@ coverage`` merges the bins over the regression (see `Coverage`_).
    * - ``cg_msix_unmask``
      - every unmask of a masked vector
      - with and without events that arrived while it was masked
+   * - ``cg_sgl``
+     - every SGL Read, Write and Compare
+     - opcode crossed with PSDT (01b, 10b) and with the number of segments
+       (SGL1 only, 1, 2, more)
 
 Besides the covergroups, the tests are written to reach these events:
 
@@ -862,8 +868,10 @@ that never runs in simulation is excluded.
 Not covered yet
 ---------------
 
-- SGL transfers, Abort, Asynchronous Event Request and forwarded firmware
-  commands, which the block does not build yet.
+- Abort, Asynchronous Event Request and forwarded firmware commands, which
+  the block does not build yet.
+- SGL data moved by the firmware mailbox, SGL commands caught by an Abort or
+  a controller reset, and a data window error and an SGL fault in one block.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the

@@ -228,6 +228,14 @@ task automatic test_sgl_meta();
   wait_idle();
 endtask
 
+// Half the seeds run with a random MPS and MRRS, set before the enable.
+function automatic void sgl_link_sizes();
+  if (!host_rng.chance(50)) return;
+  cfg_mps  = 3'(host_rng.range(0, 5));
+  cfg_mrrs = 3'(host_rng.range(0, 5));
+  $display("tb: MPS %0d bytes, MRRS %0d bytes", 128 << cfg_mps, 128 << cfg_mrrs);
+endfunction
+
 // ERRORS
 localparam int unsigned SglErrKeyed = 0;
 localparam int unsigned SglErrTransport = 1;
@@ -250,7 +258,8 @@ localparam int unsigned SglErrFirst = 17;
 localparam int unsigned SglErrEmptyKeyed = 18;
 localparam int unsigned SglErrMetaSlverr = 19;
 localparam int unsigned SglErrLastTail = 20;
-localparam int unsigned SglErrCount = 21;
+localparam int unsigned SglErrData = 21;
+localparam int unsigned SglErrCount = 22;
 
 // One command over four or more segments, broken as kind says. It has 8 to
 // 20 pieces, so a fault in the third segment fails a block in the middle.
@@ -334,6 +343,9 @@ task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int uns
     SglErrFirst: begin
       sgl_first[127:120] = SglKeyed;
     end
+    SglErrData: begin
+      window = sgl_pieces[victim].addr + host_rng.range(0, sgl_pieces[victim].len - 1);
+    end
     default: ;
   endcase
   if (window != 0) err_window(window, 16, 1);
@@ -354,6 +366,11 @@ task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int uns
   end
   if (opcode != pln_pkg::OPC_NVM_READ) media_fill(nsid, slba, blocks);
   sgl_submit(sqid, opcode, nsid, slba, blocks, PsdtSglDesc, key, mptr);
+  if (verbose)
+    $display("%0d sgl error kind %0d: piece %0d at %h of %0d bytes from byte %0d, window %h, model %s at block %0d",
+             cycle, kind, victim, sgl_pieces[victim].addr, sgl_pieces[victim].len,
+             sgl_piece_start[victim], window,
+             status_text(cmds[key].expect_status), pm_last_fail_block());
   if (cmds[key].expect_status == StSuccess)
     tb_fail($sformatf("sgl error kind %0d: the model expects success", kind));
   if (!wait_done) return;
@@ -397,6 +414,7 @@ task automatic test_sgl_err_random();
   int unsigned queues;
   int unsigned count;
   longint unsigned lba[4];
+  sgl_link_sizes();
   sgl_bring_up();
   set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
   set_namespace(2, 1 << 18, 1, 0, 0, 0, 0);
@@ -481,6 +499,7 @@ task automatic test_sgl_random();
   int unsigned queues;
   int unsigned count;
   longint unsigned lba[5];
+  sgl_link_sizes();
   sgl_bring_up();
   set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
   set_namespace(2, 1 << 18, 1, 0, 0, 0, 0);
