@@ -438,6 +438,10 @@ Tests
      - 80 Reads and Writes over 4 queues, 40% of them with a random SGL fault
        of the list above, on 512 and 4,096-byte blocks and separate
        metadata, with host latency, backpressure and SLVERR or DECERR by seed
+   * - ``sgl_data_window``
+     - an error response 76 bytes before the end of block 3 of an 8-block
+       Read and Write, with data blocks of 374, 416 and 512 bytes, three a
+       segment and all in one segment
    * - ``sgl_tiny``
      - logical blocks cut into data blocks of 1 to 16 bytes, with bit buckets
        on the reads, plain and with extended Type 1 metadata

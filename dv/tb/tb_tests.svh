@@ -89,6 +89,7 @@ initial begin
     "sgl_random": test_sgl_random();
     "sgl_err_random": test_sgl_err_random();
     "sgl_tiny": test_sgl_tiny();
+    "sgl_data_window": test_sgl_data_window();
     "sgl_r3": test_sgl_r3();
     "perf_sgl_read": test_perf_sgl(0);
     "perf_sgl_write": test_perf_sgl(1);

@@ -407,6 +407,43 @@ task automatic test_sgl_errors(bit write);
   wait_idle();
 endtask
 
+// An error response inside block 3 of a Write or Read of 8 blocks, with
+// data blocks of 374, 416 and 512 bytes in segments of 3 or in one segment.
+// The window sits 76 bytes before the end of block 3.
+task automatic test_sgl_data_window();
+  int unsigned pieces[3];
+  longint unsigned lba;
+  sgl_bring_up();
+  set_namespace(1, 65536, 0, 0, 0, 0, 0);
+  create_pair(1, 16);
+  pieces = '{374, 416, 512};
+  lba = 0;
+  for (int unsigned write = 0; write < 2; write++) begin
+    foreach (pieces[p]) begin
+      for (int unsigned per = 3; per <= 1000; per += 997) begin
+        int unsigned key;
+        longint unsigned window;
+        media_fill(1, lba, 8);
+        sgl_plan_even(8 * 512, pieces[p], per);
+        void'(sgl_build());
+        window = sgl_stream_addr(4 * 512 - 76);
+        err_window(window, 16, 1);
+        if (verbose)
+          $display("%0d sgl_data_window: %s, data blocks of %0d bytes, %0d a segment, window %h",
+                   cycle, write ? "write" : "read", pieces[p], per, window);
+        sgl_submit(1, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, 1, lba, 8,
+                   PsdtSglBuffer, key);
+        if (cmds[key].expect_status != 'h004)
+          tb_fail($sformatf("the model expects %s", status_text(cmds[key].expect_status)));
+        wait_cmd(key);
+        err_window(window, 16, 0);
+        lba += 8;
+      end
+    end
+  end
+  wait_idle();
+endtask
+
 // SGL faults at random among good commands on several queues, with 4 KiB
 // blocks and separate metadata, host latency and backpressure. Error windows
 // stay on, because each lies on descriptors of its own command.
