@@ -190,14 +190,14 @@ deletes I/O queues, and submits commands:
   and bit buckets in transfer order and the number of them in each segment.
   Data blocks are packed into runs of random pages at random byte gaps, so
   they start at any byte and cross pages, and every page of a run is checked
-  whole. Segments go to qword addresses, across a 4 KiB boundary when a test
-  asks. Every segment but the last ends in a descriptor that points to the
-  next, of type Last Segment when the next one is the last. The random plan mixes pieces of 1 byte to 9,000
-  bytes with data blocks of length 0, bit buckets on reads, a last data
-  block longer than the transfer, random segment breaks and bad descriptors
-  after the end of the transfer, which the controller must never use. A
-  test breaks a built SGL by rewriting one descriptor or placing an error
-  window on it.
+  whole. Segments go to qword addresses, across a 4 KiB boundary when a
+  test asks. Every segment but the last ends in a descriptor that points to
+  the next, of type Last Segment when the next one is the last. The random
+  plan mixes pieces of 1 byte to 9,000 bytes with data blocks of length 0,
+  bit buckets on reads, a last data block longer than the transfer, random
+  segment breaks and bad descriptors after the end of the transfer, which
+  the controller must never use. A test breaks a built SGL by rewriting one
+  descriptor or placing an error window on it.
 
 Checks
 ------
@@ -415,18 +415,18 @@ Tests
        bytes and separate Type 1 with PI first, each written with host PI or
        PRACT 1, read back with checks, and compared
    * - ``sgl_err_read``, ``sgl_err_write``
-     - one 8-block command over four segments for every SGL error: Keyed,
-       Transport, reserved and vendor types, nonzero subtypes of a data block
-       and of a segment descriptor, a segment descriptor that is not last, a
-       segment descriptor in a last segment, segment lengths of 0 and not a
-       multiple of 16, an SGL too short, a bit bucket in a Write and in a
-       Compare, a bad MPTR descriptor type, a short MPTR descriptor, SLVERR
-       and DECERR on a segment read, SLVERR on the MPTR descriptor, SGL1 of a
-       bad type, a Keyed data block of length 0, and an error response and a
-       bad type on the last descriptor of the last segment, and an error
-       response inside a data block. Faults in the
-       third segment fail a block in the middle, so the blocks before it
-       must reach the media or the host. A clean command follows
+     - one 8-block command over four or more segments for each of these
+       faults: Keyed, Transport, reserved and vendor types, nonzero subtypes
+       of a data block and of a segment descriptor, a segment descriptor that
+       is not last, a segment descriptor in a last segment, segment lengths
+       of 0 and not a multiple of 16, an SGL too short, a bit bucket in a
+       Write and in a Compare, a bad MPTR descriptor type, a short MPTR
+       descriptor, SLVERR and DECERR on a segment read, SLVERR on the MPTR
+       descriptor, SGL1 of a bad type, a Keyed data block of length 0, an
+       error response on the last descriptor of the last segment, a bad type
+       there, and an error response inside a data block. Faults in the third
+       segment fail a block in the middle, so the blocks before it must
+       reach the media or the host. A clean command follows
    * - ``sgl_random``
      - 100 random SGL and PRP Reads, Writes and Compares over 4 queues and
        four namespaces (512 and 4,096 bytes, separate metadata, extended
