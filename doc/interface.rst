@@ -440,7 +440,7 @@ When CC.EN goes from 1 to 0 the controller resets itself. In order:
 3. Every AXI transaction that was issued completes (a write burst that has
    started finishes, with WSTRB low on beats whose data was not ready), the
    backend raises ``be_abort_ack``, and the firmware acknowledges the reset
-   cause.
+   cause or its wait runs out (see `Reset handshake`_).
 4. Queue state, contexts, staging and pending interrupts are cleared. The
    MSI-X table keeps its contents, because it belongs to the PCI function.
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST fall.
@@ -493,10 +493,12 @@ Doorbell checks
 A doorbell write to a queue that does not exist is an invalid doorbell
 register. An SQ tail of the queue size or more, a CQ head of the queue size or
 more, or a CQ head that does not lie between the current head and the last
-posted entry is an invalid doorbell value. Either error ignores the write and
-reports an asynchronous event (type Error Status, information 00h for an
-invalid register and 01h for an invalid value) when an Asynchronous Event
-Request is outstanding.
+posted entry is an invalid doorbell value. Either error ignores the write,
+adds an entry to the error log and raises an asynchronous event of type Error
+Status (information 00h for an invalid register and 01h for an invalid value),
+as given in `Asynchronous Event Request`_. A doorbell write while the
+controller is not ready, or an SQ tail doorbell of an SQ that is being
+deleted, is dropped with neither.
 
 SQ head reporting
 ~~~~~~~~~~~~~~~~~
@@ -561,8 +563,8 @@ Hardware and firmware commands
      - hardware
    * - I/O
      - any other
-     - none
-     - Invalid Command Opcode
+     - Dataset Management and the rest
+     - firmware
 
 Field checks
 ~~~~~~~~~~~~
@@ -740,6 +742,8 @@ segment may lie anywhere in host memory and cross 4 KiB boundaries.
 
 - Only the last descriptor of a segment may be a Segment or Last Segment
   descriptor. A segment that a Last Segment descriptor points to holds none.
+  A segment whose last descriptor is a Data Block or Bit Bucket ends the SGL,
+  even when it was pointed to by a Segment descriptor.
 - Data blocks have any byte address and any byte length, and are used in
   order. A data block may hold part of a logical block, several logical
   blocks, or pieces of both. A length of 0 describes no bytes and is skipped.
@@ -794,6 +798,13 @@ whose PRP list read failed: a Write or Compare sends the blocks before it,
 sends it with ``be_wr_err`` and nothing after it, and a Read cancels its
 backend descriptor while the blocks already granted are still delivered to
 the host.
+
+A block can fail after part of its bytes have been moved, because a logical
+block may need any number of descriptors. The rest of such a block is still
+moved, to or from the host range of the last piece moved for that block (a
+Read writes those bytes again, a Write or Compare reads them again, and a
+piece in a Bit Bucket is dropped again). No other host address is used, and
+the contents of the command's buffers are undefined after the failure.
 
 Descriptors are read ahead of use, in 16-byte aligned reads of at most 64
 bytes that do not cross a 4 KiB boundary. A read never starts before the
@@ -1093,6 +1104,11 @@ Backend contract
 Firmware mailbox
 ----------------
 
+Firmware sees the controller through ``s_fw``. Every command that the hardware
+does not own is forwarded to it with its context as a tag, and firmware moves
+the command's data and completes it through the registers below. The host
+cannot tell a firmware completion from a hardware one.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1114,8 +1130,8 @@ Register map
    * - 0x008
      - IRQ_STATUS
      - RW1C
-     - FWD [0] forwarded command waiting, RESET [1] controller reset, XFER [2]
-       transfer done
+     - FWD [0] command forwarded, RESET [1] reset cause set, XFER [2]
+       transfer ended, DROP [3] completion or transfer dropped
    * - 0x00C
      - IRQ_ENABLE
      - RW
@@ -1123,19 +1139,20 @@ Register map
    * - 0x010
      - EPOCH
      - RO
-     - enable epoch [7:0], counts each CC.EN 0 to 1
+     - enable epoch [7:0]
    * - 0x014
      - RESET_CAUSE
-     - RO
-     - CC.EN cleared [0], shutdown [1]
+     - RW1C
+     - EN [0] CC.EN cleared, SHN [1] shutdown, TIMEOUT [2] the reset went on
+       without RESET_ACK
    * - 0x018
      - RESET_ACK
      - WO
-     - write 1 after every forwarded command was dropped
+     - ACK [0]: firmware has dropped every forwarded command
    * - 0x040
      - FWD_COUNT
      - RO
-     - forwarded commands waiting
+     - commands in the forward queue [9:0]
    * - 0x044
      - FWD_HEAD
      - RO
@@ -1143,11 +1160,11 @@ Register map
    * - 0x048
      - FWD_POP
      - WO
-     - remove the oldest forwarded command
+     - POP [0]: take the oldest command out of the queue
    * - 0x080 to 0x0BC
      - FWD_SQE
      - RO
-     - the 16 dwords of the oldest forwarded command's entry
+     - the 16 dwords of the oldest command's entry
    * - 0x0C0
      - CPL_TAG
      - RW
@@ -1159,7 +1176,7 @@ Register map
    * - 0x0C8
      - CPL_STATUS
      - WO
-     - status [14:0] (DNR, M, CRD, SCT, SC); the write completes the command
+     - SC [7:0], SCT [10:8], M [13], DNR [14]; the write completes the command
    * - 0x0D0
      - XFER_TAG
      - RW
@@ -1167,19 +1184,25 @@ Register map
    * - 0x0D4
      - XFER_OFFSET
      - RW
-     - byte offset in the command's data, a multiple of 4
+     - byte offset [16:0] in the command's data buffer, a multiple of 4
    * - 0x0D8
      - XFER_LEN
      - RW
-     - bytes, 4 to 4,096, a multiple of 4
+     - bytes [12:0], 4 to 4,096, a multiple of 4
    * - 0x0DC
      - XFER_CTRL
      - WO
-     - DIR [0] (1: to host), the write starts the transfer
+     - DIR [0] (1: region to host, 0: host to region); the write starts the
+       transfer
    * - 0x0E0
      - XFER_STATUS
      - RO
-     - BUSY [0], ERROR [1]
+     - BUSY [0], ERROR [1], REFUSED [2]
+   * - 0x0E4
+     - XFER_BUFLEN
+     - RW
+     - length [17:0] of the command's whole data buffer in bytes, 1 to
+       131,072
    * - 0x100 + 16n
      - NS n NSZE low
      - RW
@@ -1201,6 +1224,10 @@ Register map
      - AER_UNMASK
      - WO
      - event type [2:0] whose log page the host has read
+   * - 0x208
+     - ERROR_COUNT
+     - RO
+     - Error Count of the newest error log entry, 0 when the log is empty
    * - 0x400 + 64i + 4j
      - ERROR_LOG
      - RO
@@ -1209,6 +1236,19 @@ Register map
      - DATA
      - RW
      - the 4 KiB mailbox region of the staging buffer
+
+Bits that are not listed read 0 and ignore writes, and so do unmapped
+offsets. Register writes take the byte enables. A write to RESET_ACK,
+FWD_POP, CPL_STATUS, XFER_CTRL, AER_EVENT or AER_UNMASK is an action, which
+takes the written data whatever the byte enables. A DATA
+write with fewer than four byte enables is ignored. Every access gets an
+OKAY response. Reads of FWD_SQE, DATA and ERROR_LOG, and the writes that act
+on a command, hold their response for the few cycles the mailbox needs, so
+firmware never sees a value older than its last write.
+
+``rst_n`` clears the whole mailbox. The ``s_fw`` ready outputs are low while
+``rst_n`` is low and in the first cycle after it, and the first access after
+that is accepted as normal.
 
 Namespace table
 ~~~~~~~~~~~~~~~
@@ -1221,19 +1261,170 @@ are in flight, and the order between such a change and those commands is free.
 Forwarded commands
 ~~~~~~~~~~~~~~~~~~
 
-Commands for firmware enter the forward queue with their tag and the epoch.
-Firmware reads the entry, moves data with the XFER registers between the
-command's PRP buffer and the mailbox region, and completes the command by
-writing CPL_TAG, CPL_DW0 and CPL_STATUS. A completion or transfer whose epoch
-is not the current one is dropped, so nothing from before a controller reset
-reaches the host.
+The commands marked firmware under `Hardware and firmware commands`_ get no
+field checks in hardware. Decode puts each one into the forward queue, sets
+IRQ_STATUS.FWD, and the command keeps its context until firmware completes
+it. An entry whose SQ is being deleted is aborted by the hardware and never
+forwarded.
 
-The forward queue, transfers, reset acknowledgement, AER injection and error
-log reads are specified here and not yet built. Until they are, every command
-that goes to the firmware completes at once with Invalid Command Opcode
-(0h/01h), including Abort, Asynchronous Event Request, Identify and Get Log
-Page, ``fw_irq`` stays low, and a controller reset does not wait for a
-firmware acknowledgement.
+The forward queue has room for every context of both pools
+(``NumIoCtx`` + ``NumAdmCtx``), and a context is in it at most once, so it can
+never be full and decode never waits on it. A command that firmware does not
+serve only holds its own context. Hardware commands keep flowing on the
+remaining contexts, and a forwarded I/O command counts against its CQ's
+credit like any other.
+
+Firmware serves the queue in this order:
+
+1. Read FWD_HEAD. VALID 0 means the queue is empty, and FWD_HEAD, FWD_SQE and
+   FWD_COUNT then read 0. EPOCH is the current enable epoch, SQID the
+   command's queue and TAG its context.
+2. Read the entry from FWD_SQE (dword k at 0x080 + 4k, as in the SQ).
+3. Write FWD_POP. The command leaves the queue and now waits for its
+   completion. A pop of an empty queue is ignored. FWD_HEAD and FWD_SQE show
+   the next command on the next read.
+4. Move data with the transfer registers, as often as needed.
+5. Write CPL_TAG, CPL_DW0 and then CPL_STATUS.
+
+Firmware may hold any number of popped commands and complete them in any
+order.
+
+Firmware completion
+~~~~~~~~~~~~~~~~~~~
+
+A CPL_STATUS write completes the command named by CPL_TAG with CPL_DW0 and
+the written status when all of these hold:
+
+- CPL_TAG.EPOCH equals EPOCH,
+- CPL_TAG.TAG is a context that was popped from the forward queue and is not
+  yet completed,
+- the controller is ready (CSTS.RDY 1) and no controller reset has started.
+
+Otherwise the write is dropped, IRQ_STATUS.DROP is set and nothing reaches the
+host. The completion goes to the host like any other: the CQE carries the SQ
+head, the phase tag and the command identifier of the entry, CRD 0, and it
+sends the CQ's interrupt. The context is freed after the CQE is written. The
+command leaves the waiting state when the write is accepted, so a second
+completion with the same tag is dropped and every forwarded command gets
+exactly one completion. A CPL_STATUS write is held while a transfer is
+running, so a command's data writes always precede its CQE.
+
+Data transfers
+~~~~~~~~~~~~~~
+
+A transfer moves XFER_LEN bytes between the mailbox region, from its byte 0,
+and the data buffer of a popped command, from byte XFER_OFFSET of that
+buffer. The buffer is the one the command's entry describes: PRP1 and PRP2
+(with a PRP list when the buffer needs more than two pages) for PSDT 00b, or
+SGL1 for PSDT 01b or 10b, with the same rules as for I/O commands (see `PRP rules`_).
+XFER_BUFLEN gives the length of the whole buffer, which decides whether PRP2
+is a page or a list pointer. Data passes unchanged, with no protection
+information. A transfer is started by a write to XFER_CTRL and is refused,
+with XFER_STATUS.REFUSED and IRQ_STATUS.DROP set and nothing moved, when:
+
+- a transfer is running (BUSY 1),
+- XFER_TAG.EPOCH is not EPOCH, or XFER_TAG.TAG is not a popped command waiting
+  for its completion,
+- XFER_LEN is not 4 to 4,096, XFER_LEN or XFER_OFFSET is not a multiple of
+  4, XFER_BUFLEN is 0 or more than 131,072, or XFER_OFFSET + XFER_LEN is more
+  than XFER_BUFLEN,
+- the controller is not ready or a controller reset has started.
+
+An accepted start clears ERROR and REFUSED and sets BUSY. The transfer takes
+one DMA channel, issues its host requests like an I/O command, and ends when
+all of its data is in the region (DIR 0) or every host write has its write
+response (DIR 1). BUSY then falls and IRQ_STATUS.XFER is set. An SLVERR or
+DECERR on any of its host reads or writes, or an SGL error, sets ERROR, and
+firmware chooses the command's status (normally Data Transfer Error, 0h/04h).
+Longer data is moved by several transfers, one at a time. Firmware must not
+access DATA while BUSY is 1, because the bytes of the region under transfer
+are undefined until it ends. A transfer to the region writes whole 16-byte
+beats, so the region bytes from XFER_LEN up to the next multiple of 16 are
+undefined after it. Firmware must keep XFER_OFFSET + XFER_LEN
+within the buffer that the command's entry describes.
+
+The region is never cleared by either reset, and it reads undefined data
+until firmware or a transfer writes it.
+
+Reset handshake
+~~~~~~~~~~~~~~~
+
+EPOCH is 0 after ``rst_n`` and counts up by one, modulo 256, each time
+CSTS.RDY rises after CC.EN goes from 0 to 1.
+
+When CC.EN is cleared while CSTS.RDY is 1, RESET_CAUSE.EN and
+IRQ_STATUS.RESET are set, and completions and transfer starts are dropped.
+For the mailbox the reset starts two cycles after the CC write is taken on
+``s_bar``: a CPL_STATUS or XFER_CTRL write taken on ``s_fw`` in the same
+cycle as the CC write or in the cycle after is still accepted, and one taken
+later is dropped. If IRQ_ENABLE.RESET is 1 when the reset starts, CSTS.RDY
+falls only after firmware writes RESET_ACK, besides the other steps of
+`Controller reset`_. With IRQ_ENABLE.RESET 0 no firmware is taken to be
+listening, and the reset does not wait for an acknowledgement. A running transfer issues no new host request after the reset
+starts. The reset waits for its outstanding requests like for those of any
+command, so the transfer writes neither the region nor host memory after
+CSTS.RDY falls. BUSY falls with ERROR set when the reset clears the
+controller state.
+
+If firmware does not acknowledge within 65,536 cycles of the reset's start,
+the reset goes on and RESET_CAUSE.TIMEOUT is set. This is safe because the
+reset empties the forward queue and ends the waiting state of every
+forwarded command, and the epoch advances before the next command can be
+forwarded. A completion or transfer that firmware issues later therefore
+names a tag that is not waiting or a stale epoch, and is dropped with
+IRQ_STATUS.DROP. A RESET_ACK while no reset is waiting is ignored.
+
+When CC.SHN is accepted (CSTS.SHST becomes 01b), RESET_CAUSE.SHN and
+IRQ_STATUS.RESET are set. No acknowledgement is needed. Forwarded commands
+are still completed by firmware, and the shutdown waits for them like for
+every other command in flight.
+
+Interrupt
+~~~~~~~~~
+
+An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. An
+event in the same cycle as the clear wins. ``fw_irq`` is registered and
+follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+
+Register values after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - After ``rst_n``
+     - After a controller reset
+   * - IRQ_STATUS
+     - 0
+     - kept, RESET set by the reset
+   * - IRQ_ENABLE
+     - 0
+     - kept
+   * - EPOCH
+     - 0
+     - kept until CSTS.RDY rises again
+   * - RESET_CAUSE
+     - 0
+     - EN set, TIMEOUT set if the acknowledgement did not come
+   * - FWD_COUNT, FWD_HEAD, FWD_SQE
+     - 0
+     - 0
+   * - CPL_TAG, CPL_DW0
+     - 0
+     - kept
+   * - XFER_TAG, XFER_OFFSET, XFER_LEN, XFER_BUFLEN
+     - 0
+     - kept
+   * - XFER_STATUS
+     - 0
+     - BUSY 0, ERROR set if a transfer was cut short, REFUSED kept
+   * - namespace table
+     - every namespace inactive, fields 0
+     - kept
+   * - DATA
+     - undefined
+     - kept
 
 Abort, asynchronous events and the error log
 --------------------------------------------
@@ -1241,43 +1432,223 @@ Abort, asynchronous events and the error log
 Abort
 ~~~~~
 
-Abort (CDW10: SQID [15:0], CID [31:16]) arms one of 4 abort entries. A fifth
-Abort while 4 are armed completes with Abort Command Limit Exceeded (1h/03h).
-An armed entry is compared with every command of its SQ at decode and when a
-command leaves the channel wait queue. A command found there completes with
-Command Abort Requested (0h/07h), after the backend has answered the cancel of
-its descriptor. The Abort completes with DW0 bit 0 clear when it aborted its
-target, and with DW0 bit 0 set (not aborted) when its target has already
-passed both points, when every command that its SQ held at the time has
-passed decode, or when fetching stops for a shutdown or a reset. An Abort
-whose SQID is 0 completes at once as not aborted, because admin commands
-cannot be caught at either point. An Abort whose SQID does not name an
-existing SQ completes at once as not aborted. No RAM is searched for the
-target.
+Abort takes SQID from CDW10 [15:0] and CID from CDW10 [31:16]. It completes
+with Successful Completion and DW0 bit 0 clear when it aborted its target, and
+with DW0 bit 0 set when it did not. DW0 bits [31:1] are 0. An aborted target
+completes with Command Abort Requested (0h/07h, DNR clear) and is never
+executed further, so it gets exactly one completion.
+
+The checks are made in this order when the Abort reaches the error unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - SQID is 0
+     - not aborted, at once (admin commands are never caught)
+   * - SQID is above ``NumIoq``, the SQ was not created, or it is being deleted
+     - not aborted, at once
+   * - fetching has stopped for a shutdown
+     - not aborted, at once
+   * - an armed Abort already names the same SQID and CID
+     - not aborted, at once
+   * - 4 Aborts are already armed
+     - Abort Command Limit Exceeded (1h/03h, DNR set)
+   * - otherwise
+     - the Abort arms one of 4 abort entries with (SQID, CID)
+
+An armed entry is compared at two points, and a command whose SQID and CID
+match is aborted there:
+
+- at decode, with every command of its SQ that reaches the route stage,
+- where a command leaves the channel wait queue of ``pln_xfer`` for a DMA
+  channel.
+
+A command aborted at decode completes at once and sends nothing to the
+backend. A Read, Write or Compare aborted at the channel wait queue has
+already sent its backend descriptor. It is not bound to a channel, a cancel
+for its descriptor goes to the backend, and its context is held until the
+backend returns the status of that descriptor. It then completes with
+Command Abort Requested.
+
+An armed Abort waits in two steps, and completes as not aborted when both
+have passed without a match:
+
+1. Every entry that its SQ held when the Abort was armed passes decode. These
+   are the entries between the SQ's decode position and the tail written by
+   the last accepted doorbell before the arm. An SQ that holds no such entry
+   ends this step at once.
+2. Every command that is in the channel wait queue when step 1 ends, of any
+   SQ, leaves it. A target that was already waiting for a channel when the
+   Abort was armed is therefore compared before the Abort ends.
+
+The outcome for the target of an armed Abort follows from where it is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Outcome
+   * - not yet fetched, or fetched and not yet at decode
+     - aborted at decode
+   * - waiting for a DMA channel
+     - aborted when it leaves the wait queue, after the backend's status
+   * - moving data, or a Flush or Write Zeroes already sent to the backend
+     - not aborted, the target completes normally
+   * - already completed, or no command with that CID
+     - not aborted, when both steps have passed
+   * - target completes in the same cycle as the compare
+     - order free, with exactly one completion each, and DW0 bit 0 of the
+       Abort is clear exactly when the target completed with 0h/07h
+
+A command of an SQ
+that is being deleted completes with Command Aborted due to SQ Deletion and is
+never matched.
+
+Other events end an armed Abort early:
+
+- When fetching stops for a shutdown (CC.SHN written), every armed Abort
+  completes as not aborted.
+- When Delete I/O SQ names the SQ of an armed Abort, that Abort completes as
+  not aborted. The order of its completion and the Delete's completion is free.
+- A controller reset (CC.EN cleared) and ``rst_n`` drop every armed Abort with
+  no completion.
 
 Asynchronous Event Request
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Up to 4 requests are outstanding (Asynchronous Event Request Limit Exceeded,
-1h/05h, for a fifth). Outstanding requests do not reserve admin CQ entries. An
-event completes the oldest outstanding request with DW0 as the NVMe Base
-Specification defines it (event type [2:0], information [15:8], log page
-[23:16]). Events are the invalid doorbell register and invalid doorbell value
-errors of `Doorbell checks`_, and events written by firmware to AER_EVENT. An
-event that finds no request waiting is kept, one per event type, until a
-request arrives. After an event type is reported, further events of that type
-are masked until firmware writes its type to AER_UNMASK, which firmware does
-when the host has read the matching log page. A completion of an event request
-takes a CQ entry when it is written, and waits on the admin CQ's pending list
-while the CQ is full.
+Up to 4 requests are outstanding (AERL 3 in the Identify data that firmware
+returns). A fifth completes at once with Asynchronous Event Request Limit
+Exceeded (1h/05h, DNR set). An event completes the oldest outstanding request
+with Successful Completion and this DW0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [2:0]
+     - asynchronous event type
+   * - [7:3]
+     - 0
+   * - [15:8]
+     - asynchronous event information
+   * - [23:16]
+     - log page identifier
+   * - [31:24]
+     - 0
+
+The events are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Type
+     - Information
+     - Log page
+   * - invalid doorbell register (`Doorbell checks`_)
+     - 0h, Error Status
+     - 00h
+     - 01h, Error Information
+   * - invalid doorbell value (`Doorbell checks`_)
+     - 0h, Error Status
+     - 01h
+     - 01h, Error Information
+   * - firmware write to AER_EVENT
+     - bits [2:0] of the write
+     - bits [15:8]
+     - bits [23:16]
+
+Firmware may inject any type, including 0h. An event that cannot be reported
+at once is kept pending, one per event type. The first event of a type is
+kept, and later events of that type are dropped while it waits. After an event
+of a type has been reported, that type is masked: a later event of the type
+waits as the pending one until firmware writes the type to AER_UNMASK, which
+firmware does once the host has read the log page. A pending event is
+reported as soon as its type is unmasked and a request is outstanding. When
+several types are pending, the lowest type number is reported first. A write
+to AER_UNMASK for a type that is not masked has no effect.
+
+Outstanding requests are left out of the admin CQ's fetch eligibility count
+(see `Fetch eligibility and arbitration`_), so 3 outstanding requests never
+stop the admin SQ of a 4-entry admin CQ. A request that completes takes its CQ
+entry at that point. If the admin CQ is full, the completion waits on the
+admin CQ's pending list until the host frees an entry.
+
+After CC.SHN is written, outstanding requests stay outstanding and complete no
+more. Events still arrive and wait as pending ones. A controller reset and
+``rst_n`` drop outstanding requests with no completion and clear the pending
+events and the masks.
 
 Error log
 ~~~~~~~~~
 
-Every command that completes with an error, and every invalid doorbell, adds
-an entry to a ring of 16 error information entries (the 64-byte format of the
-Error Information log page). Firmware reads the ring through ERROR_LOG and
-serves Get Log Page for it.
+The error log is a ring of 16 entries in the 64-byte format of the Error
+Information log page (NVM Express Base Specification, Error Information log
+page). An entry is added for every completion whose status is not Successful
+Completion, whatever unit ends the command, at the point where the completion
+gets its CQ slot. An entry is also added for every invalid doorbell write. A
+completion that a controller reset drops before it reaches its CQ adds no
+entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Command error
+     - Invalid doorbell
+   * - 7:0
+     - Error Count
+     - the count after this entry, bits [63:32] read 0
+     - same
+   * - 9:8
+     - Submission Queue ID
+     - SQID of the command
+     - FFFFh
+   * - 11:10
+     - Command ID
+     - CID of the command
+     - FFFFh
+   * - 13:12
+     - Status Field
+     - status [15:1] as in the CQE, phase tag [0] of the CQE
+     - 0
+   * - 15:14
+     - Parameter Error Location
+     - FFFFh
+     - FFFFh
+   * - 23:16
+     - LBA
+     - 0
+     - 0
+   * - 27:24
+     - Namespace
+     - 0
+     - 0
+   * - 35:32
+     - Command Specific Information
+     - 0
+     - queue identifier [15:0], CQ doorbell [16], invalid value [17]
+   * - all others
+     - reserved
+     - 0
+     - 0
+
+The completion path carries neither the failing field, the namespace nor the
+LBA, so Parameter Error Location reads FFFFh and LBA and Namespace read 0 in
+every entry.
+
+The Error Count starts at 1 for the first entry after ``rst_n`` and keeps
+counting when the ring wraps. It is 32 bits wide and goes from FFFF_FFFFh to
+1. Entry i of ERROR_LOG holds the entry whose count modulo 16 equals i + 1
+modulo 16, so the first entry lands in entry 0. ERROR_COUNT holds the count of
+the newest entry (0 when the log is empty), and firmware finds the newest
+entry at index (ERROR_COUNT - 1) modulo 16. An entry that was never written
+reads 0 in every dword. ``rst_n`` clears the log and the count. A controller
+reset keeps them, like the log page it serves.
 
 Requests that meet
 ------------------
@@ -1309,6 +1680,18 @@ Requests that meet
      - Order free, as NVMe allows.
    * - Namespace table write and commands to that namespace
      - Order free.
+   * - Firmware completion (CPL_STATUS write) and CC.EN cleared
+     - A completion accepted before the reset starts is in flight like any
+       other, so its CQE is written within 8 cycles of the CC write or not at
+       all. A completion written after the reset starts is dropped with
+       IRQ_STATUS.DROP, and so is any later one.
+   * - Firmware completion and Delete I/O SQ of the command's SQ
+     - The Delete waits for the forwarded command like for every command
+       already fetched. The command completes once, with the firmware's
+       status, before the Delete completes.
+   * - Transfer start and CC.EN cleared
+     - A start written after the reset starts is refused. A running
+       transfer ends as described under `Reset handshake`_.
 
 Performance targets
 -------------------

@@ -13,7 +13,8 @@ module pln_xfer
           pln_dma_if.xfer   dma_if,
           pln_stage_if.xfer stage_if,
           pln_pi_if.xfer    pi_if,
-          pln_be_if.xfer    be_if
+          pln_be_if.xfer    be_if,
+          pln_err_if.xfer   err_if
 );
 
   localparam int unsigned EntW = 20;
@@ -21,6 +22,7 @@ module pln_xfer
   localparam int unsigned RowW = $clog2(RingRows);
   localparam int unsigned SegDepth = 8;  // segments per channel, a power of two
   localparam int unsigned SegW = AddrW + LenW + 1;
+  localparam int unsigned QueW = SegW + 1;  // queued segment with its drop flag
   localparam int unsigned JobsW = 4;  // jobs sent to the pipe without a result
 
   logic                                    init;
@@ -38,6 +40,8 @@ module pln_xfer
   logic     [    AddrW-1:0]                ld_prp2;
   logic     [    AddrW-1:0]                ld_mptr;
   logic     [          1:0]                ld_psdt;
+  logic                                    ld_mbox;
+  logic     [         16:0]                ld_skip;
   logic     [     EntW-1:0]                ld_entries;
   logic     [     LenW-1:0]                ld_prp_bytes;
   logic     [          6:0]                ld_meta_bytes;
@@ -45,6 +49,7 @@ module pln_xfer
 
   // CHANNEL STATE
   logic     [  NumChan-1:0]                busy;
+  logic     [  NumChan-1:0]                mbox;
   logic     [  NumChan-1:0][     CtxW-1:0] ctx;
   logic     [  NumChan-1:0]                write;
   logic     [  NumChan-1:0][BlkPagesW-1:0] pages;
@@ -73,7 +78,10 @@ module pln_xfer
   logic     [  NumChan-1:0]                emit_ready;
   logic     [  NumChan-1:0][     SegW-1:0] emit_data;
   logic     [  NumChan-1:0]                seg_held;
-  logic     [  NumChan-1:0][     SegW-1:0] seg_data;
+  logic     [  NumChan-1:0][     QueW-1:0] seg_data;
+  logic     [  NumChan-1:0]                seg_drop;
+  logic     [  NumChan-1:0]                emit_drop;
+  logic     [  NumChan-1:0]                wr_quiet;
   logic     [  NumChan-1:0]                seg_valid;
   logic     [  NumChan-1:0]                seg_pop;
   logic     [  NumChan-1:0]                seg_flush;
@@ -135,6 +143,7 @@ module pln_xfer
   logic     [  NumChan-1:0]                res_valid;
   logic     [  NumChan-1:0]                xwr_issue;
   logic                                    xwr_last;
+  logic                                    xwr_drop;
   logic     [  NumChan-1:0]                wdone_valid;
   logic                                    wdone_last;
   logic     [  NumChan-1:0]                xev_req;
@@ -169,7 +178,32 @@ module pln_xfer
   // side is covered by dma_idle, and every return is taken without condition.
   assign ctrl_if.xfer_idle = bind_idle && (jobs_out == '0) && ((busy == '0) || ctrl_if.halt);
   assign xfer_if.chan_busy = busy;
-  assign xfer_if.chan_ctx  = ctx;
+
+  // MAILBOX TRANSFER
+  // One mailbox job runs at a time. Its channel ends toward pln_mbox instead
+  // of pln_ctx, and staging places its block in the mailbox region.
+  logic [NumChan-1:0] mbox_end;
+  logic [NumChan-1:0] ctx_ev_req;
+  logic [NumChan-1:0] ctx_ev_take;
+  logic [  ChanW-1:0] mbox_chan;
+
+  assign mbox_end   = xev_req & mbox;
+  assign ctx_ev_req = xev_req & ~mbox;
+  assign xev_take   = ctx_ev_take | mbox_end;
+
+  always_comb begin
+    mbox_chan = '0;
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      if (mbox[c]) mbox_chan = ChanW'(c);
+    end
+  end
+
+  assign mbox_if.xres_valid = (mbox_end != '0);
+  assign mbox_if.xres_err = (xev_status[mbox_chan] != ST_SUCCESS);
+  assign stage_if.mbx_active = ((busy & mbox) != '0);
+  assign stage_if.mbx_chan = mbox_chan;
+  assign stage_if.mbx_start = ld_mbox && (load != '0);
+  assign xfer_if.chan_ctx = ctx;
 
   // WAIT QUEUE AND BINDING
   pln_xfer_bind #(
@@ -182,6 +216,13 @@ module pln_xfer
       .cmd_valid    (xfer_if.cmd_valid),
       .cmd_ready    (xfer_if.cmd_ready),
       .cmd_ctx      (xfer_if.cmd_ctx),
+      .mjob_valid   (mbox_if.xjob_valid),
+      .mjob_ready   (mbox_if.xjob_ready),
+      .mjob_ctx     (mbox_if.xjob_ctx),
+      .mjob_to_host (mbox_if.xjob_to_host),
+      .mjob_skip    (mbox_if.xjob_skip),
+      .mjob_len     (mbox_if.xjob_len),
+      .mjob_buflen  (mbox_if.xjob_buflen),
       .xrd_valid    (ctx_if.xrd_valid),
       .xrd_ready    (ctx_if.xrd_ready),
       .xrd_ctx      (ctx_if.xrd_ctx),
@@ -204,8 +245,16 @@ module pln_xfer
       .ld_entries   (ld_entries),
       .ld_prp_bytes (ld_prp_bytes),
       .ld_meta_bytes(ld_meta_bytes),
+      .ld_mbox      (ld_mbox),
+      .ld_skip      (ld_skip),
       .idle         (bind_idle)
   );
+
+  // ABORT COMPARE
+  // The binder loads a channel in the cycle it pops the wait queue.
+  assign err_if.xfer_pop = load != '0;
+  assign err_if.xfer_hit_valid = 1'b0;
+  assign err_if.xfer_hit_idx = '0;
 
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
@@ -232,6 +281,7 @@ module pln_xfer
         .meta_bytes  (ld_meta_bytes),
         .nblk        (ld_nblk),
         .stop        (list_stop[c]),
+        .start_skip  (ld_skip),
         .lrd_req     (prp_lrd_req[c]),
         .lrd_take    (lrd_take[c] && !sgl[c]),
         .lrd_addr    (prp_lrd_addr[c]),
@@ -265,7 +315,7 @@ module pln_xfer
         .mptr        (ld_mptr),
         .meta_desc   (ld_psdt == 2'b10),
         .write       (ld_write),
-        .start_skip  ('0),
+        .start_skip  (ld_skip),
         .prp_bytes   (ld_prp_bytes),
         .meta_bytes  (ld_meta_bytes),
         .nblk        (ld_nblk),
@@ -309,6 +359,7 @@ module pln_xfer
     assign ring_wr_qw[c]   = sgl[c] ? 2'b11 : prp_ring_wr_qw[c];
     assign emit_valid[c]   = sgl[c] ? sgl_seg_valid[c] : prp_seg_valid[c];
     assign emit_data[c]    = sgl[c] ? sgl_seg_data[c] : prp_seg_data[c];
+    assign emit_drop[c]    = sgl[c] && sgl_seg_bucket[c];
     assign seg_blk[c]      = sgl[c] ? sgl_seg_blk[c] : prp_seg_blk[c];
 
     // A PRP block is reserved once all its segments are queued. An SGL block
@@ -319,59 +370,64 @@ module pln_xfer
     pln_xfer_chan #(
         .Index(c)
     ) u_chan (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .init        (init),
-        .halt        (ctrl_if.halt),
-        .load        (load[c]),
-        .ld_ctx      (ld_ctx),
-        .ld_write    (ld_write),
-        .ld_nblk     (ld_nblk),
-        .ld_fmt      (ld_fmt),
-        .ld_op       (ld_op),
-        .ld_tags     (ld_tags),
-        .ld_pages    (ld_pages),
-        .busy        (busy[c]),
-        .ctx         (ctx[c]),
-        .write       (write[c]),
-        .pages       (pages[c]),
-        .seg_open    (seg_open[c]),
-        .seg_blk     (seg_blk[c]),
-        .list_fail   (list_fail[c]),
-        .list_partial(list_partial[c]),
-        .list_status (list_status[c]),
-        .list_quiet  (list_quiet[c]),
-        .seg_left    (seg_held[c]),
-        .seg_flush   (seg_flush[c]),
-        .list_stop   (list_stop[c]),
-        .rsv_req     (rsv_req[c]),
-        .rsv_push    (rsv_push[c]),
-        .rsv_grant   (rsv_grant[c]),
-        .iss_ok      (iss_ok[c]),
-        .iss_seg     (iss_seg[c]),
-        .iss_last    (iss_last),
-        .credit_req  (credit_req[c]),
-        .credit_take (credit_take[c]),
-        .stg_blk     (stg_blk[c]),
-        .stg_err     (stg_err[c]),
-        .job_req     (job_req[c]),
-        .job         (job[c]),
-        .job_take    (job_take[c]),
-        .res_valid   (res_valid[c]),
-        .res_blk     (pi_if.res.blk),
-        .res_dropped (pi_if.res.dropped),
-        .res_status  (pi_if.res.status),
-        .xwr_issue   (xwr_issue[c]),
-        .xwr_last    (xwr_last),
-        .wdone_valid (wdone_valid[c]),
-        .wdone_last  (wdone_last),
-        .wdone_err   (dma_if.wdone_err),
-        .cancel_req  (cancel_req[c]),
-        .cancel_take (cancel_take[c]),
-        .xev_req     (xev_req[c]),
-        .xev_status  (xev_status[c]),
-        .xev_blk     (xev_blk[c]),
-        .xev_take    (xev_take[c])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .init         (init),
+        .halt         (ctrl_if.halt),
+        .load         (load[c]),
+        .ld_ctx       (ld_ctx),
+        .ld_write     (ld_write),
+        .ld_nblk      (ld_nblk),
+        .ld_fmt       (ld_fmt),
+        .ld_op        (ld_op),
+        .ld_tags      (ld_tags),
+        .ld_pages     (ld_pages),
+        .ld_mbox      (ld_mbox),
+        .ld_mbox_bytes(ld_prp_bytes),
+        .busy         (busy[c]),
+        .mbox         (mbox[c]),
+        .ctx          (ctx[c]),
+        .write        (write[c]),
+        .pages        (pages[c]),
+        .seg_open     (seg_open[c]),
+        .seg_blk      (seg_blk[c]),
+        .list_fail    (list_fail[c]),
+        .list_partial (list_partial[c]),
+        .list_status  (list_status[c]),
+        .list_quiet   (list_quiet[c]),
+        .seg_left     (seg_held[c]),
+        .seg_flush    (seg_flush[c]),
+        .list_stop    (list_stop[c]),
+        .rsv_req      (rsv_req[c]),
+        .rsv_push     (rsv_push[c]),
+        .rsv_grant    (rsv_grant[c]),
+        .iss_ok       (iss_ok[c]),
+        .iss_seg      (iss_seg[c]),
+        .iss_last     (iss_last),
+        .credit_req   (credit_req[c]),
+        .credit_take  (credit_take[c]),
+        .stg_blk      (stg_blk[c]),
+        .stg_err      (stg_err[c]),
+        .job_req      (job_req[c]),
+        .job          (job[c]),
+        .job_take     (job_take[c]),
+        .res_valid    (res_valid[c]),
+        .res_blk      (pi_if.res.blk),
+        .res_dropped  (pi_if.res.dropped),
+        .res_status   (pi_if.res.status),
+        .xwr_issue    (xwr_issue[c]),
+        .xwr_last     (xwr_last),
+        .xwr_drop     (xwr_drop),
+        .wr_quiet     (wr_quiet[c]),
+        .wdone_valid  (wdone_valid[c]),
+        .wdone_last   (wdone_last),
+        .wdone_err    (dma_if.wdone_err),
+        .cancel_req   (cancel_req[c]),
+        .cancel_take  (cancel_take[c]),
+        .xev_req      (xev_req[c]),
+        .xev_status   (xev_status[c]),
+        .xev_blk      (xev_blk[c]),
+        .xev_take     (xev_take[c])
     );
   end
 
@@ -397,13 +453,13 @@ module pln_xfer
   logic [ChanW-1:0] seg_rd_chan;
   logic seg_wr_any;
   logic seg_rd_any;
-  logic [SegW-1:0] seg_rd_data;
+  logic [QueW-1:0] seg_rd_data;
 
   // WRITE STAGE
   logic wq_valid;
   logic [ChanW-1:0] wq_chan;
   logic [SegPtrW-1:0] wq_row;
-  logic [SegW-1:0] wq_data;
+  logic [QueW-1:0] wq_data;
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
@@ -454,13 +510,13 @@ module pln_xfer
     if (seg_wr_any) begin
       wq_chan <= seg_wr_chan;
       wq_row  <= seg_wr_ptr[seg_wr_chan];
-      wq_data <= emit_data[seg_wr_chan];
+      wq_data <= {emit_drop[seg_wr_chan], emit_data[seg_wr_chan]};
     end
   end
 
   pln_ram_1r1w #(
       .Depth(NumChan * SegDepth),
-      .Width(SegW)
+      .Width(QueW)
   ) u_seg_ram (
       .clk    (clk),
       .rd_en  (rst_n && seg_rd_any),
@@ -496,7 +552,7 @@ module pln_xfer
       if (seg_fetch[c]) seg_data[c] <= seg_rd_data;
     end
 
-    assign {seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
+    assign {seg_drop[c], seg_addr[c], seg_bytes[c], seg_last[c]} = seg_data[c];
   end
 
   // SHARED PRP RING
@@ -580,6 +636,8 @@ module pln_xfer
       .seg_addr   (seg_addr),
       .seg_bytes  (seg_bytes),
       .seg_last   (seg_last),
+      .seg_drop   (seg_drop),
+      .wr_quiet   (wr_quiet),
       .iss_ok     (iss_ok),
       .iss_seg    (iss_seg),
       .iss_last   (iss_last),
@@ -595,12 +653,13 @@ module pln_xfer
       .res_valid  (res_valid),
       .xwr_issue  (xwr_issue),
       .xwr_last   (xwr_last),
+      .xwr_drop   (xwr_drop),
       .wdone_valid(wdone_valid),
       .wdone_last (wdone_last),
-      .xev_req    (xev_req),
+      .xev_req    (ctx_ev_req),
       .xev_status (xev_status),
       .xev_blk    (xev_blk),
-      .xev_take   (xev_take),
+      .xev_take   (ctx_ev_take),
       .dma_if     (dma_if),
       .stage_if   (stage_if),
       .pi_if      (pi_if),

@@ -18,7 +18,7 @@ module pln_xfer_sgl
     input logic [AddrW-1:0] mptr,
     input logic meta_desc,  // MPTR points to a descriptor (PSDT 10b)
     input logic write,  // data moves to the media
-    input logic [SkipW-1:0] start_skip,  // buffer bytes passed over before the first one moved
+    input logic [SkipW-1:0] start_skip,  // buffer bytes skipped before the first one
     input logic [LenW-1:0] prp_bytes,  // bytes of a block in the data stream
     input logic [6:0] meta_bytes,  // bytes of a block in the metadata buffer, 0 if none
     input logic [BlkW-1:0] nblk,  // blocks minus one
@@ -53,7 +53,6 @@ module pln_xfer_sgl
 
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
   localparam int unsigned PageHalfW = PageNumW / 2;
-  localparam int unsigned BeatsW = 29;  // beats of one segment, 16-byte aligned
   localparam int unsigned DescW = 28;  // descriptors of one segment
 
   localparam logic [3:0] TypeData = 4'h0;
@@ -65,35 +64,23 @@ module pln_xfer_sgl
   logic    [    LenW-1:0] c_prp_bytes;
   logic    [         6:0] c_meta_bytes;
   logic    [    BlkW-1:0] c_nblk;
+  logic    [      BlkW:0] c_blocks;
   logic                   c_write;
   logic    [        23:0] c_meta_total;
+  logic    [        18:0] c_meta_low;  // blocks x MS[3:2]
+  logic    [        19:0] c_meta_high;  // blocks x MS[6:4]
 
-  // PREFETCH PLANNER
-  logic                   f_active;
-  logic                   f_meta;  // the planned beats hold the MPTR descriptor
-  logic    [PageNumW-1:0] f_page;
-  logic    [        11:4] f_beat;
-  logic    [  BeatsW-1:0] f_left;
-  logic                   f_inc;
-  logic                   f_carry;
-  logic                   lr_valid;
-  logic    [   AddrW-1:0] lr_addr;
-  logic    [         2:0] lr_beats;
-  logic                   plan;
-  logic    [         8:0] p_span;
-  logic    [         2:0] p_beats;
-  logic    [      RowW:0] free_rows;
-  logic    [      RowW:0] rows_used;
-  logic    [      RowW:0] outstanding;
+  // DESCRIPTOR FETCH
   logic                   f_idle;
-  logic    [         1:0] md_left;  // MPTR descriptor beats still to return
-  logic                   md_two;  // the MPTR descriptor spans two beats
+  logic                   md_beat;  // a beat of the MPTR descriptor returns
+  logic                   md_first;  // the first of its two beats
+  logic                   md_two;
   logic                   md_err;
+  logic                   next_seg;
+  logic                   row_full;
+  logic                   row_err;
 
-  // RING
-  logic    [RingRows-1:0] q_full;
-  logic    [RingRows-1:0] q_err;
-  logic    [    RowW-1:0] wr_row;
+  // RING READS
   logic    [    RowW-1:0] rd_row;
   logic                   rd_one;  // granted row, data next cycle
   logic                   rd_two;  // granted row, registered data this cycle
@@ -152,7 +139,24 @@ module pln_xfer_sgl
   logic    [    LenW-1:0] g_rem;
   logic    [   SkipW-1:0] s_left;
   logic                   skipping;
-  logic    [    LenW-1:0] need;
+  logic                   s_sub;  // s_left takes off the step in s_cut
+  logic    [    LenW-1:0] s_cut;
+  logic                   s_hold;  // g_rem and s_last follow a skip step
+  logic                   s_last;  // the next step ends the skip
+  logic                   need_fits;
+  logic                   lo_in_need;
+  logic                   lo_in_room;
+  logic                   lo_is_room;
+  logic                   need_is_room;
+  logic                   lo_is_need;
+  logic    [    LenW-1:0] room_less_lo;
+  logic    [    LenW-1:0] room_less_rem;
+  logic    [    LenW-1:0] lo_less_rem;
+  logic    [    LenW-1:0] lo_less_room;
+  logic    [        11:0] off_plus_lo;
+  logic    [        11:0] off_plus_rem;
+  logic    [    LenW-1:0] rem_less_lo;
+  logic    [    LenW-1:0] rem_less_room;
   logic    [    LenW-1:0] part;
   logic                   d_last_piece;
   logic    [    LenW-1:0] cut;
@@ -205,133 +209,68 @@ module pln_xfer_sgl
       c_prp_bytes  <= '0;
       c_meta_bytes <= '0;
       c_nblk       <= '0;
+      c_blocks     <= '0;
       c_write      <= 1'b0;
+      c_meta_low   <= '0;
+      c_meta_high  <= '0;
       c_meta_total <= '0;
     end else if (load) begin
       c_prp_bytes  <= prp_bytes;
       c_meta_bytes <= meta_bytes;
       c_nblk       <= nblk;
+      c_blocks     <= (BlkW + 1)'(nblk) + 1'b1;
       c_write      <= write;
     end else begin
-      c_meta_total <= 24'(c_nblk + 1'b1) * 24'(c_meta_bytes);
+      // The product is formed in two partial products and a sum, a cycle
+      // each. MS is a multiple of 4, so its low two bits are not used.
+      c_meta_low   <= 19'(c_blocks) * 19'(c_meta_bytes[3:2]);
+      c_meta_high  <= 20'(c_blocks) * 20'(c_meta_bytes[6:4]);
+      c_meta_total <= {22'(c_meta_low) + {c_meta_high, 2'b00}, 2'b00};
     end
   end
 
-  // PREFETCH PLANNING
-  // Reads are cut at four beats, at the page end and at the segment end, and
-  // take ring rows when planned so that every returned beat has a row.
-  assign free_rows = (RowW + 1)'(RingRows) - rows_used;
-  assign p_span = 9'd256 - {1'b0, f_beat};
+  // DESCRIPTOR FETCH
+  assign next_seg = dec && is_seg && seg_ok && !raw_err;
 
-  always_comb begin
-    p_beats = 3'd4;
-    if (p_span < 9'd4) p_beats = p_span[2:0];
-    if (f_left < BeatsW'(p_beats)) p_beats = f_left[2:0];
-    if (!f_meta && ((RowW + 1)'(p_beats) > free_rows)) p_beats = free_rows[2:0];
-  end
-
-  assign plan = f_active && !f_inc && !f_carry && !lr_valid && !stop && !failed && g_active &&
-      (f_meta || (free_rows != '0));
-  assign f_idle = !f_active && !f_inc && !f_carry;
-
-  assign lrd_req = lr_valid && !stop;
-  assign lrd_addr = lr_addr;
-  assign lrd_bytes = LenW'({lr_beats, 4'b0000});
-  assign quiet = (outstanding == '0) && !lrd_req;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      f_active    <= 1'b0;
-      f_meta      <= 1'b0;
-      f_page      <= '0;
-      f_beat      <= '0;
-      f_left      <= '0;
-      f_inc       <= 1'b0;
-      f_carry     <= 1'b0;
-      lr_valid    <= 1'b0;
-      lr_addr     <= '0;
-      lr_beats    <= '0;
-      rows_used   <= '0;
-      outstanding <= '0;
-    end else if (load) begin
-      f_active <= meta_desc && (meta_bytes != '0);
-      f_meta   <= 1'b1;
-      f_page   <= mptr[AddrW-1:12];
-      f_beat   <= mptr[11:4];
-      f_left   <= BeatsW'(mptr[3]) + 1'b1;
-    end else begin
-      if (plan) begin
-        lr_valid <= 1'b1;
-        lr_addr  <= {f_page, f_beat, 4'b0000};
-        lr_beats <= p_beats;
-        f_beat   <= f_beat + 8'(p_beats);
-        f_left   <= f_left - BeatsW'(p_beats);
-        if ((p_span == 9'(p_beats)) && (f_left != BeatsW'(p_beats))) f_inc <= 1'b1;
-        if (f_left == BeatsW'(p_beats)) f_active <= 1'b0;
-      end
-      if (lrd_req && lrd_take) lr_valid <= 1'b0;
-
-      // The page number steps in two halves, a cycle each.
-      if (f_inc) begin
-        f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
-        f_carry               <= &f_page[PageHalfW-1:0];
-        f_inc                 <= 1'b0;
-      end
-      if (f_carry) begin
-        f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
-        f_carry                      <= 1'b0;
-      end
-
-      // next segment
-      if (dec && is_seg && seg_ok && !raw_err) begin
-        f_active <= 1'b1;
-        f_meta   <= 1'b0;
-        f_page   <= raw_addr[63:12];
-        f_beat   <= raw_addr[11:4];
-        f_left   <= BeatsW'(raw_len[31:4]) + BeatsW'(raw_addr[3]);
-      end
-
-      rows_used <= rows_used + ((plan && !f_meta) ? (RowW + 1)'(p_beats) : '0) -
-          (RowW + 1)'(ring_rd_gnt);
-      outstanding <= outstanding + ((lrd_req && lrd_take) ? (RowW + 1)'(lr_beats) : '0) -
-          (RowW + 1)'(lrsp_valid);
-    end
-  end
-
-  // RETURNS
-  // The MPTR descriptor is read before any segment, so its beats are the
-  // first to return after a load. Segment beats are stored as they arrive and
-  // realigned when they are read from the ring.
-  assign ring_wr = lrsp_valid && (md_left == '0);
-  assign ring_wr_row = wr_row;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      md_left <= '0;
-      md_two  <= 1'b0;
-      wr_row  <= '0;
-      q_full  <= '0;
-      q_err   <= '0;
-    end else if (load) begin
-      md_left <= (meta_desc && (meta_bytes != '0)) ? 2'(mptr[3]) + 2'd1 : 2'd0;
-      md_two  <= mptr[3];
-    end else begin
-      if (lrsp_valid && (md_left != '0)) md_left <= md_left - 1'b1;
-      if (ring_wr) begin
-        wr_row         <= wr_row + 1'b1;
-        q_full[wr_row] <= 1'b1;
-        q_err[wr_row]  <= lrsp_err;
-      end
-      if (ring_rd_gnt) q_full[rd_row] <= 1'b0;
-    end
-  end
+  pln_xfer_sgl_fetch #(
+      .RingRows(RingRows)
+  ) u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (clr),
+      .load       (load),
+      .mptr       (mptr),
+      .meta_desc  (meta_desc && (meta_bytes != '0)),
+      .stop       (stop),
+      .run        (g_active && !failed),
+      .next_seg   (next_seg),
+      .next_addr  (raw_addr),
+      .next_len   (raw_len),
+      .idle       (f_idle),
+      .lrd_req    (lrd_req),
+      .lrd_take   (lrd_take),
+      .lrd_addr   (lrd_addr),
+      .lrd_bytes  (lrd_bytes),
+      .lrsp_valid (lrsp_valid),
+      .lrsp_err   (lrsp_err),
+      .quiet      (quiet),
+      .md_beat    (md_beat),
+      .md_first   (md_first),
+      .md_two     (md_two),
+      .ring_wr    (ring_wr),
+      .ring_wr_row(ring_wr_row),
+      .ring_rd_gnt(ring_rd_gnt),
+      .rd_row     (rd_row),
+      .row_full   (row_full),
+      .row_err    (row_err)
+  );
 
   // RING READS
   // A row is read only when the generator needs the next descriptor for data
   // bytes, so a descriptor error always belongs to the block being cut.
   assign want_row = !sgl1_pend && !d_valid && !sgl_done && !failed && g_active && !g_meta &&
       !stop && !rd_one && !rd_two && (c_seg_left != '0);
-  assign ring_rd_req = want_row && q_full[rd_row];
+  assign ring_rd_req = want_row && row_full;
   assign ring_rd_row = rd_row;
 
   always_ff @(posedge clk) begin
@@ -344,7 +283,7 @@ module pln_xfer_sgl
     end else begin
       rd_one     <= ring_rd_gnt;
       rd_two     <= rd_one;
-      rd_err_one <= q_err[rd_row];
+      rd_err_one <= row_err;
       rd_err_two <= rd_err_one;
       if (ring_rd_gnt) rd_row <= rd_row + 1'b1;
     end
@@ -421,14 +360,30 @@ module pln_xfer_sgl
   // at the page end and at the descriptor end. Descriptor lengths keep their
   // low 13 bits apart, so only narrow subtracts follow the compares, and a
   // borrow into the high bits holds the generator for a cycle.
-  assign skipping = (s_left != '0);
-  assign need = !skipping ? g_rem : ((s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]));
-  assign part = (need <= d_room) ? need : d_room;
-  assign d_last_piece = d_small && (d_lo <= part);
+  // All compares work on flops side by side, and the cut and its end flags
+  // are selected from them.
+  // While skipping, g_rem holds the bytes of the next skip step. Every
+  // result that the cut can give is formed from flops beside the compares.
+  assign need_fits = (g_rem <= d_room);
+  assign lo_in_need = (d_lo <= g_rem);
+  assign lo_in_room = (d_lo <= d_room);
+  assign lo_is_room = (d_lo == d_room);
+  assign need_is_room = (g_rem == d_room);
+  assign lo_is_need = (d_lo == g_rem);
+  assign room_less_lo = d_room - d_lo;
+  assign room_less_rem = d_room - g_rem;
+  assign lo_less_rem = d_lo - g_rem;
+  assign lo_less_room = d_lo - d_room;
+  assign off_plus_lo = d_off + d_lo[11:0];
+  assign off_plus_rem = d_off + g_rem[11:0];
+  assign rem_less_lo = g_rem - d_lo;
+  assign rem_less_room = g_rem - d_room;
+  assign part = need_fits ? g_rem : d_room;
+  assign d_last_piece = d_small && (need_fits ? lo_in_need : lo_in_room);
   assign cut = d_last_piece ? d_lo : part;
-  assign d_page_end = (cut == d_room);
-  assign part_end = (cut == need);
-  assign d_hold = d_inc || d_carry || d_borrow;
+  assign d_page_end = d_last_piece ? lo_is_room : (!need_fits || need_is_room);
+  assign part_end = d_last_piece ? lo_is_need : need_fits;
+  assign d_hold = d_inc || d_carry || d_borrow || s_sub || s_hold;
   assign d_go = g_active && !failed && !stop && !g_meta && !sgl1_pend && d_valid && !d_hold;
   assign d_take = d_go && (skipping || seg_ready);
 
@@ -470,6 +425,11 @@ module pln_xfer_sgl
       g_blk       <= '0;
       g_rem       <= '0;
       s_left      <= '0;
+      skipping    <= 1'b0;
+      s_sub       <= 1'b0;
+      s_cut       <= '0;
+      s_hold      <= 1'b0;
+      s_last      <= 1'b0;
       d_valid     <= 1'b0;
       d_bucket    <= 1'b0;
       d_page      <= '0;
@@ -499,6 +459,9 @@ module pln_xfer_sgl
       g_blk      <= '0;
       g_rem      <= prp_bytes;
       s_left     <= start_skip;
+      skipping   <= (start_skip != '0);
+      s_sub      <= 1'b0;
+      s_hold     <= 1'b1;
       d_valid    <= 1'b0;
       d_borrow   <= 1'b0;
       d_inc      <= 1'b0;
@@ -552,6 +515,19 @@ module pln_xfer_sgl
         d_page[PageNumW-1:PageHalfW] <= d_page[PageNumW-1:PageHalfW] + 1'b1;
         d_carry                      <= 1'b0;
       end
+      // A skip step is taken off in the next cycle, because the 17-bit
+      // subtract does not fit behind the cut.
+      if (s_sub) begin
+        s_left <= s_left - SkipW'(s_cut);
+        s_sub  <= 1'b0;
+        s_hold <= 1'b1;
+      end
+      if (s_hold) begin
+        s_hold <= 1'b0;
+        s_last <= (s_left <= SkipW'(4096));
+        if (skipping) g_rem <= (s_left[SkipW-1:12] != '0) ? PageBytes : LenW'(s_left[11:0]);
+      end
+
       if (d_borrow) begin
         d_hi     <= d_hi - 1'b1;
         d_small  <= (d_hi == 19'd1);
@@ -560,16 +536,23 @@ module pln_xfer_sgl
 
       // data part or skip
       if (d_take) begin
-        d_off  <= d_page_end ? '0 : d_off + cut[11:0];
-        d_room <= d_page_end ? PageBytes : d_room - cut;
-        d_lo   <= d_lo - cut;
+        d_off  <= d_page_end ? '0 : (d_last_piece ? off_plus_lo : off_plus_rem);
+        d_room <= d_page_end ? PageBytes : (d_last_piece ? room_less_lo : room_less_rem);
+        d_lo   <= d_last_piece ? '0 : (need_fits ? lo_less_rem : lo_less_room);
         if (d_page_end && !d_last_piece) d_inc <= 1'b1;
-        if (!d_small && (d_lo < cut)) d_borrow <= 1'b1;
+        if (!d_small && (need_fits ? (lo_in_need && !lo_is_need) : (lo_in_room && !lo_is_room))) begin
+          d_borrow <= 1'b1;
+        end
         if (d_last_piece) d_valid <= 1'b0;
         if (skipping) begin
-          s_left <= s_left - SkipW'(cut);
+          s_cut <= cut;
+          s_sub <= 1'b1;
+          if (part_end && s_last) begin
+            skipping <= 1'b0;
+            g_rem    <= c_prp_bytes;
+          end
         end else begin
-          g_rem <= part_end ? c_prp_bytes : g_rem - cut;
+          g_rem <= part_end ? c_prp_bytes : (d_last_piece ? rem_less_lo : rem_less_room);
           if (part_end && (c_meta_bytes != '0)) g_meta <= 1'b1;
         end
       end
@@ -622,9 +605,9 @@ module pln_xfer_sgl
       m_check <= 1'b0;
 
       // descriptor beats
-      if (lrsp_valid && (md_left != '0)) begin
+      if (md_beat) begin
         if (lrsp_err) md_err <= 1'b1;
-        if (md_left == 2'd2) begin
+        if (md_first) begin
           m_page <= lrsp_data[127:76];
           m_off  <= lrsp_data[75:64];
         end else if (md_two) begin
