@@ -123,11 +123,13 @@ The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
 stays outstanding (an Asynchronous Event Request with no event for it, an
 armed Abort, and firmware commands when the ``mbox`` switch is set).
 
+Every switch is 0 after ``pm_reset`` except ``sgl``, which starts at 1.
+
 .. list-table::
    :header-rows: 1
 
    * - Switch
-     - 0 (after reset)
+     - 0
      - 1
    * - ``sgl``
      - PSDT 01b and 10b complete with Invalid Field in Command

@@ -329,6 +329,7 @@ void pm_reset(void)
   pm.num_io_ctx = num_io_ctx;
   pm.num_vec = num_vec;
   pm.num_ns = num_ns;
+  pm.sw.sgl = 1;
 
   pm.sq[0].exists = 1;
   pm.sq[0].size = 2;

@@ -66,9 +66,9 @@ void pm_controller_reset(void);
  * The default is the large build (64, 256, 65, 16). */
 void pm_config(int num_ioq, int num_io_ctx, int num_vec, int num_ns);
 
-/* Model switches, all 0 after pm_reset:
- *   "sgl"        1: execute SGL transfers (PSDT 01b and 10b) instead of
- *                completing them with Invalid Field in Command.
+/* Model switches, all 0 after pm_reset except "sgl":
+ *   "sgl"        1 (after reset): execute SGL transfers (PSDT 01b and 10b).
+ *                0: complete them with Invalid Field in Command.
  *   "mdts_meta"  1: count extended metadata in the MDTS check, as the NVMe
  *                Base Specification does, instead of data bytes alone.
  *   "mbox"       1: firmware commands are not answered by the model

@@ -285,7 +285,9 @@ static void test_io_checks(void)
   expect("psdt 11b", io(sqe), 0x4002);
   sqe[0] &= ~(3 << 14);
   sqe[0] |= 1 << 14;
+  pm_feature("sgl", 0);
   expect("sgl off", io(sqe), 0x4002);
+  pm_feature("sgl", 1);
   sqe[0] &= ~(3 << 14);
   sqe[6] = (int)READ_BUF + 2;
   sqe[10] = 1000;
