@@ -229,14 +229,14 @@ deletes I/O queues, and submits commands:
   and bit buckets in transfer order and the number of them in each segment.
   Data blocks are packed into runs of random pages at random byte gaps, so
   they start at any byte and cross pages, and every page of a run is checked
-  whole. Segments go to qword addresses, across a 4 KiB boundary when a test
-  asks. Every segment but the last ends in a descriptor that points to the
-  next, of type Last Segment when the next one is the last. The random plan mixes pieces of 1 byte to 9,000
-  bytes with data blocks of length 0, bit buckets on reads, a last data
-  block longer than the transfer, random segment breaks and bad descriptors
-  after the end of the transfer, which the controller must never use. A
-  test breaks a built SGL by rewriting one descriptor or placing an error
-  window on it.
+  whole. Segments go to qword addresses, across a 4 KiB boundary when a
+  test asks. Every segment but the last ends in a descriptor that points to
+  the next, of type Last Segment when the next one is the last. The random
+  plan mixes pieces of 1 byte to 9,000 bytes with data blocks of length 0,
+  bit buckets on reads, a last data block longer than the transfer, random
+  segment breaks and bad descriptors after the end of the transfer, which
+  the controller must never use. A test breaks a built SGL by rewriting one
+  descriptor or placing an error window on it.
 
 Checks
 ------
@@ -510,27 +510,33 @@ Tests
        bytes and separate Type 1 with PI first, each written with host PI or
        PRACT 1, read back with checks, and compared
    * - ``sgl_err_read``, ``sgl_err_write``
-     - one 8-block command over four segments for every SGL error: Keyed,
-       Transport, reserved and vendor types, nonzero subtypes of a data block
-       and of a segment descriptor, a segment descriptor that is not last, a
-       segment descriptor in a last segment, segment lengths of 0 and not a
-       multiple of 16, an SGL too short, a bit bucket in a Write and in a
-       Compare, a bad MPTR descriptor type, a short MPTR descriptor, SLVERR
-       and DECERR on a segment read, SLVERR on the MPTR descriptor, SGL1 of a
-       bad type, a Keyed data block of length 0, and an error response and a
-       bad type on the last descriptor of the last segment. Faults in the
-       third segment fail a block in the middle, so the blocks before it
-       must reach the media or the host. A clean command follows
+     - one 8-block command over four or more segments for each of these
+       faults: Keyed, Transport, reserved and vendor types, nonzero subtypes
+       of a data block and of a segment descriptor, a segment descriptor that
+       is not last, a segment descriptor in a last segment, segment lengths
+       of 0 and not a multiple of 16, an SGL too short, a bit bucket in a
+       Write and in a Compare, a bad MPTR descriptor type, a short MPTR
+       descriptor, SLVERR and DECERR on a segment read, SLVERR on the MPTR
+       descriptor, SGL1 of a bad type, a Keyed data block of length 0, an
+       error response on the last descriptor of the last segment, a bad type
+       there, and an error response inside a data block. Faults in the third
+       segment fail a block in the middle, so the blocks before it must
+       reach the media or the host. A clean command follows
    * - ``sgl_random``
      - 100 random SGL and PRP Reads, Writes and Compares over 4 queues and
        four namespaces (512 and 4,096 bytes, separate metadata, extended
        Type 1 with PRACT), random plans with both PSDTs, random page
        crossing, host latency of 10 to 400 cycles and backpressure
-       everywhere
+       everywhere. Half the seeds draw MPS and MRRS from 128 to 4,096 bytes,
+       and so do those of ``sgl_err_random``
    * - ``sgl_err_random``
      - 80 Reads and Writes over 4 queues, 40% of them with a random SGL fault
        of the list above, on 512 and 4,096-byte blocks and separate
        metadata, with host latency, backpressure and SLVERR or DECERR by seed
+   * - ``sgl_data_window``
+     - an error response 76 bytes before the end of block 3 of an 8-block
+       Read and Write, with data blocks of 374, 416 and 512 bytes, three a
+       segment and all in one segment
    * - ``sgl_tiny``
      - logical blocks cut into data blocks of 1 to 16 bytes, with bit buckets
        on the reads, plain and with extended Type 1 metadata
@@ -775,6 +781,10 @@ coverage`` merges the bins over the regression (see `Coverage`_).
    * - ``cg_msix_unmask``
      - every unmask of a masked vector
      - with and without events that arrived while it was masked
+   * - ``cg_sgl``
+     - every SGL Read, Write and Compare
+     - opcode crossed with PSDT (01b, 10b) and with the number of segments
+       (SGL1 only, 1, 2, more)
 
 Besides the covergroups, the tests are written to reach these events:
 
@@ -981,10 +991,12 @@ that never runs in simulation is excluded.
 Not covered yet
 ---------------
 
-- SGL transfers, Abort and Asynchronous Event Request, which the block does
-  not build yet.
+- Abort and Asynchronous Event Request, which the block does not build
+  yet.
 - The error log contents in ``mbox_get_log`` are checked only for the queue,
   identifier and status of the failed commands.
+- SGL data moved by the firmware mailbox, SGL commands caught by an Abort or
+  a controller reset, and a data window error and an SGL fault in one block.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the
