@@ -136,8 +136,11 @@ The SGL walker cuts the host byte stream of each block at 4 KiB pages and at
 the ends of data blocks, in the same segment format as the PRP walker plus a
 drop flag for Bit Bucket bytes. It keeps one current data descriptor (page
 number, page offset and a 32-bit length kept as 13 low and 19 high bits) and
-forms the next cut from compares that all work on flops. A borrow into the
-high length bits or a page step holds the generator for one or two cycles.
+forms the next cut from compares that all work on flops. The segment leaves
+in that cycle and the counts take off the cut in the next, so a channel gives
+an SGL segment every second cycle at most, which the segment queue's rate of
+one every third cycle hides. A borrow into the high length bits or a page
+step holds the generator for one or two more cycles.
 
 - SGL1 is decoded the cycle after the load, like a descriptor read from a
   one-entry segment that is not a last segment.
@@ -172,6 +175,10 @@ walker completes the block with filler segments at the address and length of
 its last segment, so that staging and the pipe see a whole block. The channel
 then flags a write block and stops reservations after it, and a read block is
 delivered and followed by the backend cancel.
+
+After a data error of a write the SGL walker keeps delivering segments while
+a block is partway through its reads, because that block may have been
+reserved before its last segment was known. The PRP walker stops at once.
 
 Shared storage
 --------------
