@@ -10,7 +10,7 @@ module pln_xfer_chan_chk
     input logic               busy,
     input logic               write,
     input logic    [CntW-1:0] seg_cnt,
-    input logic    [CntW-1:0] open_cnt,
+    input logic               seg_open,
     input logic    [CntW-1:0] rsv_cnt,
     input logic    [CntW-1:0] cred_cnt,
     input logic    [CntW-1:0] stg_cnt,
@@ -30,6 +30,14 @@ module pln_xfer_chan_chk
 );
 
   // MODEL
+  // Blocks that the walker has opened for reservation.
+  logic [CntW-1:0] open_cnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init || !busy) open_cnt <= '0;
+    else if (seg_open) open_cnt <= open_cnt + 1'b1;
+  end
+
   // The first block that staging reports with a failed host read.
   logic            err_seen;
   logic [CntW-1:0] err_blk;
@@ -83,7 +91,7 @@ bind pln_xfer_chan pln_xfer_chan_chk u_pln_xfer_chan_chk (
     .busy        (busy),
     .write       (write),
     .seg_cnt     (seg_cnt),
-    .open_cnt    (open_cnt),
+    .seg_open    (seg_open),
     .rsv_cnt     (rsv_cnt),
     .cred_cnt    (cred_cnt),
     .stg_cnt     (stg_cnt),

@@ -101,7 +101,7 @@ module pln_xfer_chan
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
-  logic    [  CntW-1:0] open_cnt;
+  logic    [  CntW-1:0] open_left;  // blocks that may be reserved and are not yet
   logic    [  CntW-1:0] rsv_cnt;
   logic    [  CntW-1:0] iss_cnt;
   logic    [  CntW-1:0] cred_cnt;
@@ -150,11 +150,11 @@ module pln_xfer_chan
   // whose reads are under way.
   assign sgl_stop = (data_stop && !partial) || !busy || halt;
 
-  assign rsv_req = busy && !mbox && !halt && !rsv_pend && !data_stop && (rsv_cnt < open_cnt) &&
+  assign rsv_req = busy && !mbox && !halt && !rsv_pend && !data_stop && (open_left != '0) &&
       (inflight < ahead);
   // A mailbox block has fixed pages in the region, so it is granted as soon
   // as it may be reserved.
-  assign mbox_grant = busy && mbox && !halt && (rsv_cnt < open_cnt);
+  assign mbox_grant = busy && mbox && !halt && (open_left != '0);
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
   assign credit_req = busy && !mbox && !halt && !write && (cred_cnt != rsv_cnt);
 
@@ -267,7 +267,7 @@ module pln_xfer_chan
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
       seg_cnt     <= '0;
-      open_cnt    <= '0;
+      open_left   <= '0;
       rsv_cnt     <= '0;
       iss_cnt     <= '0;
       cred_cnt    <= '0;
@@ -284,7 +284,7 @@ module pln_xfer_chan
       done_q      <= 1'b0;
     end else begin
       if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
-      if (seg_open) open_cnt <= open_cnt + 1'b1;
+      open_left <= open_left + CntW'(seg_open) - CntW'(rsv_grant || mbox_grant);
       if (rsv_push) rsv_pend <= 1'b1;
       if (rsv_grant) begin
         rsv_pend <= 1'b0;

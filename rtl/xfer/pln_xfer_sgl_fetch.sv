@@ -58,6 +58,7 @@ module pln_xfer_sgl_fetch
   logic                f_small;  // f_left is below 8
   logic [  BeatsW-1:0] f_left_next;
   logic                f_inc;
+  logic                f_odd;  // f_left still lacks the beat of an odd segment start
   logic                f_carry;
   logic                lr_valid;
   logic [   AddrW-1:0] lr_addr;
@@ -105,9 +106,9 @@ module pln_xfer_sgl_fetch
     endcase
   end
 
-  assign plan = f_active && !f_inc && !f_carry && !lr_valid && !stop && run &&
+  assign plan = f_active && !f_inc && !f_carry && !f_odd && !lr_valid && !stop && run &&
       (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
-  assign idle = !f_active && !f_inc && !f_carry;
+  assign idle = !f_active && !f_inc && !f_carry && !f_odd;
 
   assign lrd_req = lr_valid && !stop;
   assign lrd_addr = lr_addr;
@@ -123,6 +124,7 @@ module pln_xfer_sgl_fetch
       f_left      <= '0;
       f_inc       <= 1'b0;
       f_carry     <= 1'b0;
+      f_odd       <= 1'b0;
       lr_valid    <= 1'b0;
       lr_addr     <= '0;
       lr_beats    <= '0;
@@ -134,7 +136,14 @@ module pln_xfer_sgl_fetch
       f_page   <= mptr[AddrW-1:12];
       f_beat   <= mptr[11:4];
       f_left   <= BeatsW'(mptr[3]) + 1'b1;
+      f_odd    <= 1'b0;
     end else begin
+      // An odd segment start adds a beat, a cycle after the segment load.
+      if (f_odd) begin
+        f_left <= f_left + 1'b1;
+        f_odd  <= 1'b0;
+      end
+
       if (plan) begin
         lr_valid <= 1'b1;
         lr_addr  <= {f_page, f_beat, 4'b0000};
@@ -163,7 +172,8 @@ module pln_xfer_sgl_fetch
         f_meta   <= 1'b0;
         f_page   <= next_addr[63:12];
         f_beat   <= next_addr[11:4];
-        f_left   <= BeatsW'(next_len[31:4]) + BeatsW'(next_addr[3]);
+        f_left   <= BeatsW'(next_len[31:4]);
+        f_odd    <= next_addr[3];
       end
 
       rows_used <= rows_used + ((plan && !f_meta) ? (RowW + 1)'(p_beats) : '0) -
