@@ -1,4 +1,4 @@
-// SGL walker of one DMA channel: segment prefetch into the shared ring and host segment generation.
+// SGL walker of one DMA channel: descriptor checks and host segment generation.
 module pln_xfer_sgl
   import pln_pkg::*;
 #(
@@ -353,16 +353,13 @@ module pln_xfer_sgl
   end
 
   // GENERATOR
-  // The byte count is the block part, or the skip in pieces of a page, cut
-  // at the page end and at the descriptor end. Descriptor lengths keep their
-  // low 13 bits apart, so only narrow subtracts follow the compares, and a
-  // borrow into the high bits holds the generator for a cycle.
-  // All compares work on flops side by side, and the cut and its end flags
-  // are selected from them.
-  // While skipping, g_rem holds the bytes of the next skip step. A step
-  // emits its segment in one cycle and takes its cut off the counts in the
-  // next, so no subtract follows the compares. The segment queue takes a
-  // channel's segments at most every third cycle anyway.
+  // Each step cuts the block part, or a skip step of at most a page, at the
+  // page end and at the descriptor end. The compares all work on flops, and
+  // the step takes its cut off the counts in the next cycle, so no subtract
+  // follows them. The segment queue takes a channel's segments every third
+  // cycle at most, which hides the extra cycle. While skipping, g_rem holds
+  // the bytes of the next skip step. Descriptor lengths keep their low 13 bits
+  // apart, and a borrow into the high bits holds the generator for a cycle.
   assign need_fits = (g_rem <= d_room);
   assign lo_in_need = (d_lo <= g_rem);
   assign lo_in_room = (d_lo <= d_room);
