@@ -56,6 +56,8 @@ module pln_xfer_chan_chk
   endclocking
   default disable iff (!rst_n || init); a_rsv_after_seg :
   assert property (busy |-> rsv_cnt <= open_cnt);
+  a_open_bound :
+  assert property (busy |-> open_cnt - rsv_cnt <= CntW'(9));
   a_open_ahead_one :
   assert property (busy |-> (open_cnt == seg_cnt) || (open_cnt == seg_cnt + 1'b1));
   a_seg_bound :

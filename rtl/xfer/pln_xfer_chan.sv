@@ -83,6 +83,9 @@ module pln_xfer_chan
   localparam int unsigned CntW = BlkW + 1;
   localparam int unsigned AheadW = 5;
   localparam int unsigned OutW = 7;
+  // An opened block keeps a segment in the channel's queue until it is
+  // reserved, so at most eight blocks are open and not reserved.
+  localparam int unsigned OpenW = 5;
 
   // COMMAND
   logic    [  BlkW-1:0] nblk;
@@ -101,7 +104,7 @@ module pln_xfer_chan
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
-  logic    [  CntW-1:0] open_left;  // blocks that may be reserved and are not yet
+  logic    [ OpenW-1:0] open_left;  // blocks that may be reserved and are not yet
   logic    [  CntW-1:0] rsv_cnt;
   logic    [  CntW-1:0] iss_cnt;
   logic    [  CntW-1:0] cred_cnt;
@@ -284,7 +287,7 @@ module pln_xfer_chan
       done_q      <= 1'b0;
     end else begin
       if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
-      open_left <= open_left + CntW'(seg_open) - CntW'(rsv_grant || mbox_grant);
+      open_left <= open_left + OpenW'(seg_open) - OpenW'(rsv_grant || mbox_grant);
       if (rsv_push) rsv_pend <= 1'b1;
       if (rsv_grant) begin
         rsv_pend <= 1'b0;
