@@ -557,6 +557,42 @@ completion. A queue with 8 commands in flight completes one about every
 1,000 cycles at the full rate, so 4,000 cycles allows a stall of a few
 blocks and no more.
 
+We measured the SGL figures on both builds with the seeds of
+``dv/tests.list``, and the throughput figures again with 2,000 commands
+from ``dv/tests_long.list``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Large build
+     - Small build
+     - Bound
+   * - ``sgl_r3`` whole mix
+     - 96.5%
+     - 96.5%
+     - at least 85% of 16 bytes a cycle
+   * - ``sgl_r3`` longest wait of a streaming queue
+     - 2,903 cycles
+     - 3,175 cycles
+     - at most 4,000 cycles
+   * - ``sgl_r3`` slowest R3 read, submission to completion
+     - 11,802 cycles
+     - 14,859 cycles
+     - none
+   * - ``perf_sgl_read``, 2,000 commands
+     - 99.5%
+     - 99.5%
+     - at least 85% of 16 bytes a cycle
+   * - ``perf_sgl_write``, 2,000 commands
+     - 90.1%
+     - 90.1%
+     - at least 85% of 16 bytes a cycle
+
+Besides the listed seeds, ``sgl_random`` and ``sgl_err_random`` passed 8
+more seeds each on both builds, and ``sgl_err_read`` and ``sgl_err_write``
+2 more.
+
 The bound of ``stage_starvation`` assumes that staging pages are granted in
 the order they were requested. A 4,104-byte block then waits at most for the
 112 staging pages of 16 beats ahead of it and for its own 257 beats, which
