@@ -537,6 +537,11 @@ Tests
      - an error response 76 bytes before the end of block 3 of an 8-block
        Read and Write, with data blocks of 374, 416 and 512 bytes, three a
        segment and all in one segment
+   * - ``sgl_cc_reset``
+     - CC.EN cleared with up to 100 SGL Reads and Writes in flight on chains
+       of short data blocks at 100 to 400 cycles of host latency, checked as
+       in ``cc_reset_traffic``, then 40 SGL commands after the new enable,
+       each checked in full
    * - ``sgl_tiny``
      - logical blocks cut into data blocks of 1 to 16 bytes, with bit buckets
        on the reads, plain and with extended Type 1 metadata
@@ -1032,7 +1037,7 @@ Not covered yet
 - The error log contents in ``mbox_get_log`` are checked only for the queue,
   identifier and status of the failed commands.
 - SGL data moved by the firmware mailbox, SGL commands caught by an Abort or
-  a controller reset, and a data window error and an SGL fault in one block.
+  by ``rst_n`` alone, and a data window error and an SGL fault in one block.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the

@@ -95,6 +95,7 @@ initial begin
     "sgl_err_random": test_sgl_err_random();
     "sgl_tiny": test_sgl_tiny();
     "sgl_data_window": test_sgl_data_window();
+    "sgl_cc_reset": test_sgl_cc_reset();
     "sgl_r3": test_sgl_r3();
     "perf_sgl_read": test_perf_sgl(0);
     "perf_sgl_write": test_perf_sgl(1);

@@ -529,6 +529,73 @@ task automatic test_sgl_tiny();
   wait_idle();
 endtask
 
+// CC.EN cleared while SGL commands walk long chains with segment reads in
+// flight, then SGL traffic again, which must not see any old walker state.
+task automatic sgl_traffic(int unsigned queues, int unsigned count, longint unsigned lba_base);
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned key;
+    int unsigned blocks;
+    longint unsigned lba;
+    int unsigned opcode;
+    lba = lba_base + 8 * i;
+    blocks = host_rng.range(1, 8);
+    opcode = (i % 3 == 0) ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ;
+    media_fill(1, lba, 8);
+    if (host_rng.chance(50)) begin
+      sgl_plan_even(blocks * 512, host_rng.range(16, 200), host_rng.range(1, 4));
+      sgl_io(1 + i % queues, opcode, 1, lba, blocks, key, PsdtSglBuffer, 0);
+    end else begin
+      sgl_io(1 + i % queues, opcode, 1, lba, blocks, key);
+    end
+  end
+endtask
+
+task automatic test_sgl_cc_reset();
+  int unsigned queues;
+  int unsigned cc;
+  int unsigned csts;
+  int unsigned waited;
+  longint unsigned quiet;
+  sgl_bring_up();
+  set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
+  queues = (NumIoq < 4) ? NumIoq : 4;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 64);
+  u_mem.read_latency_min = 100;
+  u_mem.read_latency_max = 400;
+  sgl_traffic(queues, (NumIoCtx < 100) ? NumIoCtx + 16 : 100, 0);
+  wait_cycles(host_rng.range(50, 600));
+
+  reg_read(RegCc, cc);
+  u_be.abort_seen = 0;
+  reg_write(RegCc, cc & ~32'h1);
+  quiet = u_bar.cycle - u_bar.w_accept_cycle;
+  u_mem.quiet_cycle = u_mem.cycle - quiet + ResetStopCycles;
+  u_msix.quiet_cycle = u_msix.cycle - quiet + ResetStopCycles;
+  waited = 0;
+  do begin
+    reg_read(RegCsts, csts);
+    waited++;
+  end while (csts[0] && waited < 5000);
+  if (csts[0]) tb_fail("CSTS.RDY still set after CC.EN cleared");
+  if (!u_be.abort_seen) tb_fail("no backend abort during the controller reset");
+  foreach (cq_live[q]) begin
+    cq_live[q] = 0;
+    sq_live[q] = 0;
+  end
+  u_mem.quiet_cycle  = '1;
+  u_msix.quiet_cycle = '1;
+  $display("tb: %0d commands in flight at the reset", outstanding);
+  forget_outstanding();
+  pm_controller_reset();
+  controller_enable(16, 16);
+  fork
+    cq_reaper(0);
+  join_none
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 32);
+  sgl_traffic(queues, 40, 1 << 19);
+  wait_idle();
+endtask
+
 // RANDOM MIX
 // SGL and PRP commands on several queues with host backpressure and random
 // latency, disjoint buffers and LBAs for everything in flight.
