@@ -76,7 +76,7 @@ module pln_xfer_sgl
   logic                   md_first;  // the first of its two beats
   logic                   md_two;
   logic                   md_err;
-  logic                   next_seg;
+  logic                   next_seg;  // the segment in d_page, d_off and c_seg_left is read next
   logic                   row_full;
   logic                   row_err;
 
@@ -227,7 +227,6 @@ module pln_xfer_sgl
   end
 
   // DESCRIPTOR FETCH
-  assign next_seg = dec && is_seg && seg_ok && !raw_err;
 
   pln_xfer_sgl_fetch #(
       .RingRows(RingRows)
@@ -241,8 +240,9 @@ module pln_xfer_sgl
       .stop       (stop),
       .run        (g_active && !failed),
       .next_seg   (next_seg),
-      .next_addr  (raw_addr),
-      .next_len   (raw_len),
+      .next_addr  ({d_page, d_off}),
+      .next_descs (c_seg_left),
+      .next_odd   (c_odd),
       .idle       (f_idle),
       .lrd_req    (lrd_req),
       .lrd_take   (lrd_take),
@@ -436,6 +436,7 @@ module pln_xfer_sgl
       d_carry     <= 1'b0;
       seg_blk     <= 1'b0;
       seg_open    <= 1'b0;
+      next_seg    <= 1'b0;
       g_open      <= 1'b0;
       g_fill      <= 1'b0;
       fill_rem    <= '0;
@@ -487,11 +488,17 @@ module pln_xfer_sgl
       end
 
       // descriptor load
+      // A segment pointer also passes through the data descriptor registers,
+      // which are free while a descriptor is decoded, and reaches the
+      // prefetch a cycle later.
+      next_seg <= dec && !dec_fail && is_seg;
+      if (dec && !dec_fail) begin
+        d_page <= raw_addr[63:12];
+        d_off  <= raw_addr[11:0];
+      end
       if (dec && !dec_fail && is_data) begin
         d_valid  <= (raw_len != '0);
         d_bucket <= (raw_type == TypeBucket);
-        d_page   <= raw_addr[63:12];
-        d_off    <= raw_addr[11:0];
         d_room   <= PageBytes - LenW'(raw_addr[11:0]);
         d_lo     <= raw_len[LenW-1:0];
         d_hi     <= raw_len[31:LenW];

@@ -20,11 +20,12 @@ module pln_xfer_sgl_fetch
     input  logic             run,          // the walker still needs descriptors
     // NEXT SEGMENT
     input  logic             next_seg,
-    // Segment addresses are qword aligned and lengths a multiple of 16.
+    // The beat address of a segment and its odd qword are enough.
     // verilator lint_off UNUSEDSIGNAL
     input  logic [     63:0] next_addr,
-    input  logic [     31:0] next_len,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic [     27:0] next_descs,   // 16-byte descriptors of the segment
+    input  logic             next_odd,     // the segment starts on an odd qword
     output logic             idle,         // no segment left to plan
     // DESCRIPTOR READS
     output logic             lrd_req,
@@ -172,8 +173,8 @@ module pln_xfer_sgl_fetch
         f_meta   <= 1'b0;
         f_page   <= next_addr[63:12];
         f_beat   <= next_addr[11:4];
-        f_left   <= BeatsW'(next_len[31:4]);
-        f_odd    <= next_addr[3];
+        f_left   <= BeatsW'(next_descs);
+        f_odd    <= next_odd;
       end
 
       rows_used <= rows_used + ((plan && !f_meta) ? (RowW + 1)'(p_beats) : '0) -
