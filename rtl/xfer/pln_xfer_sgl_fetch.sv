@@ -65,6 +65,10 @@ module pln_xfer_sgl_fetch
   logic [   AddrW-1:0] lr_addr;
   logic [         2:0] lr_beats;
   logic                plan;
+  logic                plan_q;  // the planned read updates the counts
+  logic [         2:0] p_beats_q;
+  logic                seg_end_q;
+  logic [         8:0] beat_sum_q;
   logic                span_short;  // fewer than four beats to the page end
   logic [         8:0] beat_sum;
   logic                seg_end;
@@ -93,13 +97,13 @@ module pln_xfer_sgl_fetch
     if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
   end
 
-  // The end flags come from narrow sums and compares, and the segment's wide
-  // beat count is only decremented by one of four values formed beside them.
+  // A read is planned in one cycle and taken off the counts in the next, so
+  // the wide count and the many flops behind the plan do not share a cycle.
   assign beat_sum = {1'b0, f_beat} + 9'(p_beats);
   assign seg_end  = f_small && (f_left[2:0] == p_beats);
 
   always_comb begin
-    unique case (p_beats)
+    unique case (p_beats_q)
       3'd1: f_left_next = f_left - BeatsW'(1);
       3'd2: f_left_next = f_left - BeatsW'(2);
       3'd3: f_left_next = f_left - BeatsW'(3);
@@ -107,9 +111,9 @@ module pln_xfer_sgl_fetch
     endcase
   end
 
-  assign plan = f_active && !f_inc && !f_carry && !f_odd && !lr_valid && !stop && run &&
+  assign plan = f_active && !f_inc && !f_carry && !f_odd && !plan_q && !lr_valid && !stop && run &&
       (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
-  assign idle = !f_active && !f_inc && !f_carry && !f_odd;
+  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !plan_q;
 
   assign lrd_req = lr_valid && !stop;
   assign lrd_addr = lr_addr;
@@ -126,6 +130,10 @@ module pln_xfer_sgl_fetch
       f_inc       <= 1'b0;
       f_carry     <= 1'b0;
       f_odd       <= 1'b0;
+      plan_q      <= 1'b0;
+      p_beats_q   <= '0;
+      seg_end_q   <= 1'b0;
+      beat_sum_q  <= '0;
       lr_valid    <= 1'b0;
       lr_addr     <= '0;
       lr_beats    <= '0;
@@ -138,6 +146,7 @@ module pln_xfer_sgl_fetch
       f_beat   <= mptr[11:4];
       f_left   <= BeatsW'(mptr[3]) + 1'b1;
       f_odd    <= 1'b0;
+      plan_q   <= 1'b0;
     end else begin
       // An odd segment start adds a beat, a cycle after the segment load.
       if (f_odd) begin
@@ -145,14 +154,18 @@ module pln_xfer_sgl_fetch
         f_odd  <= 1'b0;
       end
 
-      if (plan) begin
+      plan_q     <= plan;
+      p_beats_q  <= p_beats;
+      seg_end_q  <= seg_end;
+      beat_sum_q <= beat_sum;
+      if (plan_q) begin
         lr_valid <= 1'b1;
         lr_addr  <= {f_page, f_beat, 4'b0000};
-        lr_beats <= p_beats;
-        f_beat   <= beat_sum[7:0];
+        lr_beats <= p_beats_q;
+        f_beat   <= beat_sum_q[7:0];
         f_left   <= f_left_next;
-        if (beat_sum[8] && !seg_end) f_inc <= 1'b1;
-        if (seg_end) f_active <= 1'b0;
+        if (beat_sum_q[8] && !seg_end_q) f_inc <= 1'b1;
+        if (seg_end_q) f_active <= 1'b0;
       end
       if (lrd_req && lrd_take) lr_valid <= 1'b0;
 
@@ -177,7 +190,7 @@ module pln_xfer_sgl_fetch
         f_odd    <= next_odd;
       end
 
-      rows_used <= rows_used + ((plan && !f_meta) ? (RowW + 1)'(p_beats) : '0) -
+      rows_used <= rows_used + ((plan_q && !f_meta) ? (RowW + 1)'(p_beats_q) : '0) -
           (RowW + 1)'(ring_rd_gnt);
       outstanding <= outstanding + ((lrd_req && lrd_take) ? (RowW + 1)'(lr_beats) : '0) -
           (RowW + 1)'(lrsp_valid);
