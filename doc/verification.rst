@@ -236,14 +236,14 @@ deletes I/O queues, and submits commands:
   and bit buckets in transfer order and the number of them in each segment.
   Data blocks are packed into runs of random pages at random byte gaps, so
   they start at any byte and cross pages, and every page of a run is checked
-  whole. Segments go to qword addresses, across a 4 KiB boundary when a test
-  asks. Every segment but the last ends in a descriptor that points to the
-  next, of type Last Segment when the next one is the last. The random plan mixes pieces of 1 byte to 9,000
-  bytes with data blocks of length 0, bit buckets on reads, a last data
-  block longer than the transfer, random segment breaks and bad descriptors
-  after the end of the transfer, which the controller must never use. A
-  test breaks a built SGL by rewriting one descriptor or placing an error
-  window on it.
+  whole. Segments go to qword addresses, across a 4 KiB boundary when a
+  test asks. Every segment but the last ends in a descriptor that points to
+  the next, of type Last Segment when the next one is the last. The random
+  plan mixes pieces of 1 byte to 9,000 bytes with data blocks of length 0,
+  bit buckets on reads, a last data block longer than the transfer, random
+  segment breaks and bad descriptors after the end of the transfer, which
+  the controller must never use. A test breaks a built SGL by rewriting one
+  descriptor or placing an error window on it.
 
 Checks
 ------
@@ -587,27 +587,38 @@ Tests
        bytes and separate Type 1 with PI first, each written with host PI or
        PRACT 1, read back with checks, and compared
    * - ``sgl_err_read``, ``sgl_err_write``
-     - one 8-block command over four segments for every SGL error: Keyed,
-       Transport, reserved and vendor types, nonzero subtypes of a data block
-       and of a segment descriptor, a segment descriptor that is not last, a
-       segment descriptor in a last segment, segment lengths of 0 and not a
-       multiple of 16, an SGL too short, a bit bucket in a Write and in a
-       Compare, a bad MPTR descriptor type, a short MPTR descriptor, SLVERR
-       and DECERR on a segment read, SLVERR on the MPTR descriptor, SGL1 of a
-       bad type, a Keyed data block of length 0, and an error response and a
-       bad type on the last descriptor of the last segment. Faults in the
-       third segment fail a block in the middle, so the blocks before it
-       must reach the media or the host. A clean command follows
+     - one 8-block command over four or more segments for each of these
+       faults: Keyed, Transport, reserved and vendor types, nonzero subtypes
+       of a data block and of a segment descriptor, a segment descriptor that
+       is not last, a segment descriptor in a last segment, segment lengths
+       of 0 and not a multiple of 16, an SGL too short, a bit bucket in a
+       Write and in a Compare, a bad MPTR descriptor type, a short MPTR
+       descriptor, SLVERR and DECERR on a segment read, SLVERR on the MPTR
+       descriptor, SGL1 of a bad type, a Keyed data block of length 0, an
+       error response on the last descriptor of the last segment, a bad type
+       there, and an error response inside a data block. Faults in the third
+       segment fail a block in the middle, so the blocks before it must
+       reach the media or the host. A clean command follows
    * - ``sgl_random``
      - 100 random SGL and PRP Reads, Writes and Compares over 4 queues and
        four namespaces (512 and 4,096 bytes, separate metadata, extended
        Type 1 with PRACT), random plans with both PSDTs, random page
        crossing, host latency of 10 to 400 cycles and backpressure
-       everywhere
+       everywhere. Half the seeds draw MPS and MRRS from 128 to 4,096 bytes,
+       and so do those of ``sgl_err_random``
    * - ``sgl_err_random``
      - 80 Reads and Writes over 4 queues, 40% of them with a random SGL fault
        of the list above, on 512 and 4,096-byte blocks and separate
        metadata, with host latency, backpressure and SLVERR or DECERR by seed
+   * - ``sgl_data_window``
+     - an error response 76 bytes before the end of block 3 of an 8-block
+       Read and Write, with data blocks of 374, 416 and 512 bytes, three a
+       segment and all in one segment
+   * - ``sgl_cc_reset``
+     - CC.EN cleared with up to 100 SGL Reads and Writes in flight on chains
+       of short data blocks at 100 to 400 cycles of host latency, checked as
+       in ``cc_reset_traffic``, then 40 SGL commands after the new enable,
+       each checked in full
    * - ``sgl_tiny``
      - logical blocks cut into data blocks of 1 to 16 bytes, with bit buckets
        on the reads, plain and with extended Type 1 metadata
@@ -627,6 +638,42 @@ queue with commands outstanding may go more than 4,000 cycles without a
 completion. A queue with 8 commands in flight completes one about every
 1,000 cycles at the full rate, so 4,000 cycles allows a stall of a few
 blocks and no more.
+
+We measured the SGL figures on both builds with the seeds of
+``dv/tests.list``, and the throughput figures again with 2,000 commands
+from ``dv/tests_long.list``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Large build
+     - Small build
+     - Bound
+   * - ``sgl_r3`` whole mix
+     - 96.5%
+     - 96.5%
+     - at least 85% of 16 bytes a cycle
+   * - ``sgl_r3`` longest wait of a streaming queue
+     - 2,903 cycles
+     - 3,175 cycles
+     - at most 4,000 cycles
+   * - ``sgl_r3`` slowest R3 read, submission to completion
+     - 11,802 cycles
+     - 14,859 cycles
+     - none
+   * - ``perf_sgl_read``, 2,000 commands
+     - 99.5%
+     - 99.5%
+     - at least 85% of 16 bytes a cycle
+   * - ``perf_sgl_write``, 2,000 commands
+     - 90.1%
+     - 90.1%
+     - at least 85% of 16 bytes a cycle
+
+Besides the listed seeds, ``sgl_random`` and ``sgl_err_random`` passed 8
+more seeds each on both builds, and ``sgl_err_read`` and ``sgl_err_write``
+2 more.
 
 The bound of ``stage_starvation`` assumes that staging pages are granted in
 the order they were requested. A 4,104-byte block then waits at most for the
@@ -886,6 +933,10 @@ coverage`` merges the bins over the regression (see `Coverage`_).
    * - ``cg_msix_unmask``
      - every unmask of a masked vector
      - with and without events that arrived while it was masked
+   * - ``cg_sgl``
+     - every SGL Read, Write and Compare
+     - opcode crossed with PSDT (01b, 10b) and with the number of segments
+       (SGL1 only, 1, 2, more)
 
 Besides the covergroups, the tests are written to reach these events:
 
@@ -1092,11 +1143,11 @@ that never runs in simulation is excluded.
 Not covered yet
 ---------------
 
-- SGL transfers, Abort and Asynchronous Event Request, which the block does
-  not build yet.
 - The error log contents in ``mbox_get_log`` are checked only for the queue,
   identifier, status and parameter error location of the failed commands.
   The error unit's own tests cover the rest of each entry.
+- SGL commands caught by an Abort or by ``rst_n`` alone, and a data window
+  error and an SGL fault in one block.
 - Invalid doorbell events, which need an outstanding Asynchronous Event
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the

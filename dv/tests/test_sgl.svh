@@ -228,6 +228,14 @@ task automatic test_sgl_meta();
   wait_idle();
 endtask
 
+// Half the seeds run with a random MPS and MRRS, set before the enable.
+function automatic void sgl_link_sizes();
+  if (!host_rng.chance(50)) return;
+  cfg_mps  = 3'(host_rng.range(0, 5));
+  cfg_mrrs = 3'(host_rng.range(0, 5));
+  $display("tb: MPS %0d bytes, MRRS %0d bytes", 128 << cfg_mps, 128 << cfg_mrrs);
+endfunction
+
 // ERRORS
 localparam int unsigned SglErrKeyed = 0;
 localparam int unsigned SglErrTransport = 1;
@@ -250,7 +258,8 @@ localparam int unsigned SglErrFirst = 17;
 localparam int unsigned SglErrEmptyKeyed = 18;
 localparam int unsigned SglErrMetaSlverr = 19;
 localparam int unsigned SglErrLastTail = 20;
-localparam int unsigned SglErrCount = 21;
+localparam int unsigned SglErrData = 21;
+localparam int unsigned SglErrCount = 22;
 
 // One command over four or more segments, broken as kind says. It has 8 to
 // 20 pieces, so a fault in the third segment fails a block in the middle.
@@ -334,6 +343,9 @@ task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int uns
     SglErrFirst: begin
       sgl_first[127:120] = SglKeyed;
     end
+    SglErrData: begin
+      window = sgl_pieces[victim].addr + host_rng.range(0, sgl_pieces[victim].len - 1);
+    end
     default: ;
   endcase
   if (window != 0) err_window(window, 16, 1);
@@ -354,6 +366,11 @@ task automatic sgl_error_command(int unsigned kind, int unsigned opcode, int uns
   end
   if (opcode != pln_pkg::OPC_NVM_READ) media_fill(nsid, slba, blocks);
   sgl_submit(sqid, opcode, nsid, slba, blocks, PsdtSglDesc, key, mptr);
+  if (verbose)
+    $display("%0d sgl error kind %0d: piece %0d at %h of %0d bytes from byte %0d, window %h, model %s at block %0d",
+             cycle, kind, victim, sgl_pieces[victim].addr, sgl_pieces[victim].len,
+             sgl_piece_start[victim], window,
+             status_text(cmds[key].expect_status), pm_last_fail_block());
   if (cmds[key].expect_status == StSuccess)
     tb_fail($sformatf("sgl error kind %0d: the model expects success", kind));
   if (!wait_done) return;
@@ -390,6 +407,43 @@ task automatic test_sgl_errors(bit write);
   wait_idle();
 endtask
 
+// An error response inside block 3 of a Write or Read of 8 blocks, with
+// data blocks of 374, 416 and 512 bytes in segments of 3 or in one segment.
+// The window sits 76 bytes before the end of block 3.
+task automatic test_sgl_data_window();
+  int unsigned pieces[3];
+  longint unsigned lba;
+  sgl_bring_up();
+  set_namespace(1, 65536, 0, 0, 0, 0, 0);
+  create_pair(1, 16);
+  pieces = '{374, 416, 512};
+  lba = 0;
+  for (int unsigned write = 0; write < 2; write++) begin
+    foreach (pieces[p]) begin
+      for (int unsigned per = 3; per <= 1000; per += 997) begin
+        int unsigned key;
+        longint unsigned window;
+        media_fill(1, lba, 8);
+        sgl_plan_even(8 * 512, pieces[p], per);
+        void'(sgl_build());
+        window = sgl_stream_addr(4 * 512 - 76);
+        err_window(window, 16, 1);
+        if (verbose)
+          $display("%0d sgl_data_window: %s, data blocks of %0d bytes, %0d a segment, window %h",
+                   cycle, write ? "write" : "read", pieces[p], per, window);
+        sgl_submit(1, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, 1, lba, 8,
+                   PsdtSglBuffer, key);
+        if (cmds[key].expect_status != 'h004)
+          tb_fail($sformatf("the model expects %s", status_text(cmds[key].expect_status)));
+        wait_cmd(key);
+        err_window(window, 16, 0);
+        lba += 8;
+      end
+    end
+  end
+  wait_idle();
+endtask
+
 // SGL faults at random among good commands on several queues, with 4 KiB
 // blocks and separate metadata, host latency and backpressure. Error windows
 // stay on, because each lies on descriptors of its own command.
@@ -397,6 +451,7 @@ task automatic test_sgl_err_random();
   int unsigned queues;
   int unsigned count;
   longint unsigned lba[4];
+  sgl_link_sizes();
   sgl_bring_up();
   set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
   set_namespace(2, 1 << 18, 1, 0, 0, 0, 0);
@@ -474,6 +529,73 @@ task automatic test_sgl_tiny();
   wait_idle();
 endtask
 
+// CC.EN cleared while SGL commands walk long chains with segment reads in
+// flight, then SGL traffic again, which must not see any old walker state.
+task automatic sgl_traffic(int unsigned queues, int unsigned count, longint unsigned lba_base);
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned key;
+    int unsigned blocks;
+    longint unsigned lba;
+    int unsigned opcode;
+    lba = lba_base + 8 * i;
+    blocks = host_rng.range(1, 8);
+    opcode = (i % 3 == 0) ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ;
+    media_fill(1, lba, 8);
+    if (host_rng.chance(50)) begin
+      sgl_plan_even(blocks * 512, host_rng.range(16, 200), host_rng.range(1, 4));
+      sgl_io(1 + i % queues, opcode, 1, lba, blocks, key, PsdtSglBuffer, 0);
+    end else begin
+      sgl_io(1 + i % queues, opcode, 1, lba, blocks, key);
+    end
+  end
+endtask
+
+task automatic test_sgl_cc_reset();
+  int unsigned queues;
+  int unsigned cc;
+  int unsigned csts;
+  int unsigned waited;
+  longint unsigned quiet;
+  sgl_bring_up();
+  set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
+  queues = (NumIoq < 4) ? NumIoq : 4;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 64);
+  u_mem.read_latency_min = 100;
+  u_mem.read_latency_max = 400;
+  sgl_traffic(queues, (NumIoCtx < 100) ? NumIoCtx + 16 : 100, 0);
+  wait_cycles(host_rng.range(50, 600));
+
+  reg_read(RegCc, cc);
+  u_be.abort_seen = 0;
+  reg_write(RegCc, cc & ~32'h1);
+  quiet = u_bar.cycle - u_bar.w_accept_cycle;
+  u_mem.quiet_cycle = u_mem.cycle - quiet + ResetStopCycles;
+  u_msix.quiet_cycle = u_msix.cycle - quiet + ResetStopCycles;
+  waited = 0;
+  do begin
+    reg_read(RegCsts, csts);
+    waited++;
+  end while (csts[0] && waited < 5000);
+  if (csts[0]) tb_fail("CSTS.RDY still set after CC.EN cleared");
+  if (!u_be.abort_seen) tb_fail("no backend abort during the controller reset");
+  foreach (cq_live[q]) begin
+    cq_live[q] = 0;
+    sq_live[q] = 0;
+  end
+  u_mem.quiet_cycle  = '1;
+  u_msix.quiet_cycle = '1;
+  $display("tb: %0d commands in flight at the reset", outstanding);
+  forget_outstanding();
+  pm_controller_reset();
+  controller_enable(16, 16);
+  fork
+    cq_reaper(0);
+  join_none
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 32);
+  sgl_traffic(queues, 40, 1 << 19);
+  wait_idle();
+endtask
+
 // RANDOM MIX
 // SGL and PRP commands on several queues with host backpressure and random
 // latency, disjoint buffers and LBAs for everything in flight.
@@ -481,6 +603,7 @@ task automatic test_sgl_random();
   int unsigned queues;
   int unsigned count;
   longint unsigned lba[5];
+  sgl_link_sizes();
   sgl_bring_up();
   set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
   set_namespace(2, 1 << 18, 1, 0, 0, 0, 0);

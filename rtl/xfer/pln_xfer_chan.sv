@@ -40,6 +40,7 @@ module pln_xfer_chan
     input  logic                     seg_left,       // the walker still holds segments
     output logic                     seg_flush,
     output logic                     list_stop,
+    output logic                     sgl_stop,
     // RESERVATION
     output logic                     rsv_req,
     input  logic                     rsv_push,
@@ -83,6 +84,9 @@ module pln_xfer_chan
   localparam int unsigned CntW = BlkW + 1;
   localparam int unsigned AheadW = 5;
   localparam int unsigned OutW = 7;
+  // An opened block keeps a segment in the channel's queue until it is
+  // reserved, so at most eight blocks are open and not reserved.
+  localparam int unsigned OpenW = 5;
 
   // COMMAND
   logic    [  BlkW-1:0] nblk;
@@ -101,7 +105,7 @@ module pln_xfer_chan
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
-  logic    [  CntW-1:0] open_cnt;
+  logic    [ OpenW-1:0] open_left;  // blocks that may be reserved and are not yet
   logic    [  CntW-1:0] rsv_cnt;
   logic    [  CntW-1:0] iss_cnt;
   logic    [  CntW-1:0] cred_cnt;
@@ -147,12 +151,16 @@ module pln_xfer_chan
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || aborted || !busy || halt;
+  // An SGL block is reserved before all its segments are known, so after a
+  // write failure the SGL walker still delivers the segments of the block
+  // whose reads are under way.
+  assign sgl_stop = (data_stop && !partial) || aborted || !busy || halt;
 
-  assign rsv_req = busy && !mbox && !halt && !aborted && !rsv_pend && !data_stop && (rsv_cnt < open_cnt) &&
+  assign rsv_req = busy && !mbox && !halt && !aborted && !rsv_pend && !data_stop && (open_left != '0) &&
       (inflight < ahead);
   // A mailbox block has fixed pages in the region, so it is granted as soon
   // as it may be reserved.
-  assign mbox_grant = busy && mbox && !halt && (rsv_cnt < open_cnt);
+  assign mbox_grant = busy && mbox && !halt && (open_left != '0);
   assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
   assign credit_req = busy && !mbox && !halt && !write && (cred_cnt != rsv_cnt);
 
@@ -280,7 +288,7 @@ module pln_xfer_chan
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
       seg_cnt     <= '0;
-      open_cnt    <= '0;
+      open_left   <= '0;
       rsv_cnt     <= '0;
       iss_cnt     <= '0;
       cred_cnt    <= '0;
@@ -297,7 +305,7 @@ module pln_xfer_chan
       done_q      <= 1'b0;
     end else begin
       if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
-      if (seg_open) open_cnt <= open_cnt + 1'b1;
+      open_left <= open_left + OpenW'(seg_open) - OpenW'(rsv_grant || mbox_grant);
       if (rsv_push) rsv_pend <= 1'b1;
       if (rsv_grant) begin
         rsv_pend <= 1'b0;
