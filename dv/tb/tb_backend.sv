@@ -131,6 +131,7 @@ module tb_backend #(
   int unsigned errors;
   bit abort_seen;
   bit abort_hold;  // a test keeps abort_ack low while set
+  bit status_hold;  // a test keeps statuses back while set, except during an abort
 
   initial begin
     rng = new(plusarg_int("seed", 1), 41);
@@ -545,8 +546,8 @@ module tb_backend #(
       end
 
       // status offered
-      if (!status_busy && statuses.size() != 0 && (statuses[0].due <= cycle || abort_req) &&
-          rng.chance(valid_percent)) begin
+      if (!status_busy && statuses.size() != 0 &&
+          (abort_req || (statuses[0].due <= cycle && !status_hold)) && rng.chance(valid_percent)) begin
         status_t status;
         status = statuses.pop_front();
         status_busy = 1;
@@ -581,6 +582,8 @@ module tb_backend #(
       );
   endfunction
 
+  // Commands whose descriptor was accepted on be_desc and whose status has
+  // not been taken, which is also the count of distinct live tags.
   function automatic int unsigned active_count();
     int unsigned count;
     count = 0;

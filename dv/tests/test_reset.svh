@@ -35,28 +35,45 @@ endtask
 
 // CC.EN cleared with as many commands in flight as the build allows.
 localparam int unsigned ResetStopCycles = 8;
+localparam int unsigned ResetInFlight = (NumIoCtx < 200) ? NumIoCtx : 200;
 
+// The backend holds every status, so a command whose descriptor was accepted
+// keeps its context until the reset. Fetched entries minus CQEs would also
+// count entries that wait for a context, so the count is taken on be_desc.
 task automatic test_cc_reset_traffic();
   int unsigned queues;
   int unsigned cc;
   int unsigned csts;
   int unsigned waited;
+  int unsigned in_flight;
   longint unsigned quiet;
   bring_up();
   set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
   queues = (NumIoq < 4) ? NumIoq : 4;
   for (int unsigned q = 1; q <= queues; q++) create_pair(q, 64);
-  start_traffic(queues, (NumIoCtx < 200) ? NumIoCtx + 16 : 200, 0);
-  wait_cycles(host_rng.range(50, 400));
+  u_be.status_hold = 1;
+  start_traffic(queues, ResetInFlight + 16, 0);
+  waited = 0;
+  while (u_be.active_count() < ResetInFlight && waited < 200_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(host_rng.range(0, 100));
 
+  // With every status held the count can only grow until the write is taken.
   reg_read(RegCc, cc);
   u_be.abort_seen = 0;
+  in_flight = u_be.active_count();
   reg_write(RegCc, cc & ~32'h1);
   // Writes and messages may still start up to ResetStopCycles after the CC
   // write is taken.
   quiet = u_bar.cycle - u_bar.w_accept_cycle;
   u_mem.quiet_cycle = u_mem.cycle - quiet + ResetStopCycles;
   u_msix.quiet_cycle = u_msix.cycle - quiet + ResetStopCycles;
+  $display("tb: %0d commands hold a context at the reset (descriptors minus statuses)", in_flight);
+  if (in_flight < ResetInFlight)
+    tb_fail($sformatf("%0d commands in flight at the reset, expected at least %0d", in_flight,
+                      ResetInFlight));
   waited = 0;
   do begin
     reg_read(RegCsts, csts);
@@ -64,13 +81,13 @@ task automatic test_cc_reset_traffic();
   end while (csts[0] && waited < 5000);
   if (csts[0]) tb_fail("CSTS.RDY still set after CC.EN cleared");
   if (!u_be.abort_seen) tb_fail("no backend abort during the controller reset");
+  u_be.status_hold = 0;
   foreach (cq_live[q]) begin
     cq_live[q] = 0;
     sq_live[q] = 0;
   end
   u_mem.quiet_cycle  = '1;
   u_msix.quiet_cycle = '1;
-  $display("tb: %0d commands in flight at the reset", outstanding);
   forget_outstanding();
   pm_controller_reset();
   controller_enable(16, 16);
