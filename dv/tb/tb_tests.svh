@@ -15,6 +15,7 @@
 `include "test_config.svh"
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
+`include "test_reset_enable.svh"
 
 // TEST SELECTION
 initial begin
@@ -79,6 +80,7 @@ initial begin
     "ns_table": test_ns_table();
     "doorbell_invalid": test_doorbell_invalid();
     "shutdown_cancel": test_shutdown_cancel();
+    "reset_enable_early": test_reset_enable_early();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
