@@ -1073,13 +1073,23 @@ task automatic check_media();
   if (mismatches != 0) tb_fail($sformatf("%0d media bytes differ from the model", mismatches));
 endtask
 
+function automatic bit vector_deliverable(int unsigned vector);
+  return cfg_msix_en && !cfg_msix_fmask && !u_msix.table_mask[vector];
+endfunction
+
 // Every CQ with interrupts enabled that received CQEs must have had a message
 // on its vector whose AW rose after the write response of its last CQE, or
-// have the vector's pending bit set. Events that come while a message waits
-// share it, so the count of messages is not checked.
+// have the vector's pending bit set while the vector cannot deliver. Events
+// that come while a message waits share it, so the count of messages is not
+// checked. A pending bit that is still set on a deliverable vector at the end
+// is a message the controller never sent.
 task automatic check_interrupts();
   int unsigned pba[3];
   for (int w = 0; w < (NumVec + 31) / 32; w++) reg_read(RegMsixPba + 4 * w, pba[w]);
+  for (int unsigned v = 0; v < NumVec; v++) begin
+    if (pba[v/32][v%32] && vector_deliverable(v))
+      tb_fail($sformatf("vector %0d is pending although it can deliver", v));
+  end
   for (int unsigned q = 0; q < NumQ; q++) begin
     int unsigned vector;
     if (!cq_ien[q] || !u_mem.cqe_write_count.exists(q)) continue;
@@ -1090,7 +1100,7 @@ task automatic check_interrupts();
     end
     if (u_msix.count[vector] != 0 && u_msix.last_issue[vector] > u_mem.cqe_resp_cycle[q])
       continue;
-    if (pba[vector/32][vector%32]) continue;
+    if (pba[vector/32][vector%32] && !vector_deliverable(vector)) continue;
     tb_fail($sformatf("CQ %0d: no message on vector %0d after its last CQE", q, vector));
   end
 endtask
