@@ -145,6 +145,10 @@ descriptors:
   ``be_abort_ack`` rises once the wire is quiet, unless a test holds it. In
   half of the aborts the backend first finishes the block on ``be_rd`` and
   offers every queued status, which the controller must take and drop.
+- A test can hold every status back (``status_hold``) except during an abort.
+  The tags whose descriptor was accepted and whose status was not yet taken
+  (``active_count``) are then the commands that hold a context, because a
+  context is freed only after the command's status.
 - ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
   write data ready, so a test can slow the write path alone.
 
@@ -210,8 +214,12 @@ Checks
      - ``check_host_memory``, ``check_media``
    * - every CQ with IEN that received CQEs got a message on its vector whose
        AW rose after the write response of its last CQE, or the vector's PBA
-       bit is set (events that arrive before a message is issued share it, so
+       bit is set while the vector is masked, the function is masked or MSI-X
+       is disabled (events that arrive before a message is issued share it, so
        the number of messages is not checked)
+     - ``check_interrupts``
+   * - no PBA bit is set on a vector that can deliver (vector and function
+       unmasked, MSI-X enabled) at the end of the test
      - ``check_interrupts``
    * - every command submitted has completed at the end of the test
      - ``final_checks``
@@ -312,10 +320,23 @@ Tests
      - Type 2 write with a mismatching reference tag and LBATM clearing bits,
        Type 1 ILBRT not equal to SLBA, guard over metadata before a last PI
    * - ``cc_reset_traffic``
-     - CC.EN cleared with up to 200 commands in flight: no CQE, data write or
-       message starts after both halves of the write are accepted, the
-       backend is aborted, CSTS.RDY falls, and traffic runs again after a new
-       enable
+     - CC.EN cleared while the backend holds every status, with at least 200
+       commands holding a context in the large build and all 32 in the small
+       one (the test fails below that). They are counted on the backend
+       port as descriptors accepted minus statuses returned. Fetched entries
+       minus CQEs would also count entries that wait for a context. No CQE,
+       data write or message starts
+       after both halves of the write are accepted, the backend is aborted,
+       CSTS.RDY falls, and traffic runs again after a new enable
+   * - ``reset_enable_early``
+     - CC.EN 1 written during a controller reset while the backend holds its
+       abort acknowledgement for 1,200 cycles. The write is taken 3 to 2,100
+       cycles after the write of CC.EN 0, from back to back through the hold
+       and the release to the clearing of the units and past the end of the
+       reset. CC must read back as written, and CSTS must read RDY 1 and CFS 0
+       1,020 cycles after the acknowledgement (or 20 cycles after the write,
+       if later). The new admin queues must serve, and I/O queue 1 must be
+       created again
    * - ``block_reset``
      - ``rst_n`` alone in mid-traffic while the peers keep their state, the
        flush and abort handshakes, a register read in the first cycle after
@@ -497,9 +518,9 @@ it ends:
      - ``block_reset``, ``reset_rst_hold``
      - ``reset_first_access``, ``block_reset``, ``reset_rst_hold``
    * - CC.EN cleared
-     - ``enable_disable``
+     - ``enable_disable``, ``reset_enable_early``
      - ``cc_reset_traffic``, ``reset_cc_sweep``
-     - ``reset_first_access``, ``reset_cc_sweep``
+     - ``reset_first_access``, ``reset_cc_sweep``, ``reset_enable_early``
    * - CC.SHN 01b
      - ``reset_shutdown_idle``
      - ``shutdown``, ``shutdown_delete_sq``
@@ -798,7 +819,5 @@ Not covered yet
   Request.
 - The DNR bit of Command Sequence Error is now specified as set, and the
   test still accepts either value.
-- A write of CC.EN 1 while RDY is still 1 during a controller reset. The
-  specification does not say whether the write acts once the reset ends.
 - Abort against the completion of its target, which waits for the error
   unit.
