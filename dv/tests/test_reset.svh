@@ -72,8 +72,9 @@ task automatic test_cc_reset_traffic();
   u_msix.quiet_cycle = u_msix.cycle - quiet + ResetStopCycles;
   $display("tb: %0d commands hold a context at the reset (descriptors minus statuses)", in_flight);
   if (in_flight < ResetInFlight)
-    tb_fail($sformatf("%0d commands in flight at the reset, expected at least %0d", in_flight,
-                      ResetInFlight));
+    tb_fail($sformatf(
+            "%0d commands in flight at the reset, expected at least %0d", in_flight, ResetInFlight
+            ));
   waited = 0;
   do begin
     reg_read(RegCsts, csts);

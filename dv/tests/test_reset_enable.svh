@@ -1,8 +1,4 @@
 // CC.EN 1 WRITTEN DURING A CONTROLLER RESET
-// The backend holds its abort acknowledgement, so the reset cannot end before
-// the release. The write of CC.EN 1 is swept from right behind the write of
-// CC.EN 0, through the hold and the release, to the clearing of the units.
-// It must read back at once and be acted on when the reset ends.
 localparam int unsigned EnableHoldCycles = 1200;
 localparam int unsigned EnableResetBound = 1000;  // idle reset without the peers' answers
 localparam int unsigned EnableRdyBound = 20;
@@ -52,23 +48,29 @@ task automatic reset_enable_round(int unsigned cc, int unsigned offset, output b
       u_bar.read_now(RegCc, value, waited);
       u_bar.busy = 0;
       during = csts[0] || enable_ack_rise == '1 || enabled <= enable_ack_rise;
-      if (value != (cc | 32'h1)) tb_fail($sformatf("CC %h right after CC.EN 1, expected %h", value, cc | 32'h1));
+      if (value != (cc | 32'h1))
+        tb_fail($sformatf("CC %h right after CC.EN 1, expected %h", value, cc | 32'h1));
     end
   join
 
   // RDY stays 1 until the reset ends and rises again soon after, so it is
   // read once, at the latest cycle the enable may take.
   while (enable_ack_rise == '1 && cycle < cleared + EnableHoldCycles + 10_000) @(posedge clk);
-  if (!u_be.abort_seen || enable_ack_rise == '1) tb_fail("no backend abort during the controller reset");
+  if (!u_be.abort_seen || enable_ack_rise == '1)
+    tb_fail("no backend abort during the controller reset");
   bound = enable_ack_rise + EnableResetBound + EnableRdyBound;
   if (enabled + EnableRdyBound > bound) bound = enabled + EnableRdyBound;
   while (cycle < bound) @(posedge clk);
   reg_read(RegCsts, csts);
   if (!csts[0] || csts[1])
-    tb_fail($sformatf("CSTS %h %0d cycles after the acknowledgement, CC.EN 1 written %0d cycles after CC.EN 0",
-                      csts, cycle - enable_ack_rise, enabled - cleared));
-  $display("tb: CC.EN 1 taken %0d cycles after CC.EN 0, acknowledgement after %0d%s", enabled - cleared,
-           enable_ack_rise - cleared, during ? ", during the reset" : "");
+    tb_fail($sformatf(
+            "CSTS %h %0d cycles after the acknowledgement, CC.EN 1 written %0d cycles after CC.EN 0",
+            csts,
+            cycle - enable_ack_rise,
+            enabled - cleared
+            ));
+  $display("tb: CC.EN 1 taken %0d cycles after CC.EN 0, acknowledgement after %0d%s",
+           enabled - cleared, enable_ack_rise - cleared, during ? ", during the reset" : "");
 
   // The new admin queues serve, and I/O queue 1 is created again, so the reset took place.
   pm_controller_reset();
@@ -82,6 +84,10 @@ task automatic reset_enable_round(int unsigned cc, int unsigned offset, output b
   wait_idle();
 endtask
 
+// The backend holds its abort acknowledgement, so the reset cannot end before
+// the release. The write of CC.EN 1 is swept from right behind the write of
+// CC.EN 0, through the hold and the release, to the clearing of the units.
+// It must read back at once and be acted on when the reset ends.
 task automatic test_reset_enable_early();
   int unsigned cc;
   int unsigned offsets[$];
@@ -94,10 +100,24 @@ task automatic test_reset_enable_early();
   wait_idle();
   reg_read(RegCc, cc);
 
-  offsets = '{0, 6, 12, 40, 300, EnableHoldCycles - 10, EnableHoldCycles, EnableHoldCycles + 10,
-              EnableHoldCycles + 30, EnableHoldCycles + 60, EnableHoldCycles + 120,
-              EnableHoldCycles + 180, EnableHoldCycles + 250, EnableHoldCycles + 350,
-              EnableHoldCycles + 500, EnableHoldCycles + 900};
+  offsets = '{
+      0,
+      6,
+      12,
+      40,
+      300,
+      EnableHoldCycles - 10,
+      EnableHoldCycles,
+      EnableHoldCycles + 10,
+      EnableHoldCycles + 30,
+      EnableHoldCycles + 60,
+      EnableHoldCycles + 120,
+      EnableHoldCycles + 180,
+      EnableHoldCycles + 250,
+      EnableHoldCycles + 350,
+      EnableHoldCycles + 500,
+      EnableHoldCycles + 900
+  };
   count = 0;
   foreach (offsets[i]) begin
     reset_enable_round(cc, offsets[i], during);
