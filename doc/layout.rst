@@ -109,10 +109,11 @@ packs the other sides close.
 Results
 -------
 
-Every figure below was measured by ``make pnr`` on commit ``04f4826``, with
-the netlists that it synthesized from the same tree. Each build takes 7 to 13
-minutes on 3 threads, synthesis included, depending on the load of the
-machine. Two runs of the same tree gave the same figures.
+The figures of the small build were measured by ``make pnr-small`` and those
+of the large build by ``make pnr-large``, both on commit ``f559848`` with the
+netlist that the target synthesized from the same tree. With the machine
+heavily loaded, the small build took about 20 minutes on 3 threads,
+synthesis included, and the large build about 28 minutes.
 
 .. list-table:: After routing
    :header-rows: 1
@@ -121,35 +122,35 @@ machine. Two runs of the same tree gave the same figures.
      - Small
      - Large
    * - Worst setup slack (WC)
-     - 419.5 ps
-     - 336.4 ps
+     - 421.9 ps
+     - 438.7 ps
    * - Setup total negative slack
      - 0 ps
      - 0 ps
    * - Worst hold slack (BC)
-     - 15.9 ps
-     - 18.0 ps
+     - 11.4 ps
+     - 15.0 ps
    * - Hold total negative slack
      - 0 ps
      - 0 ps
    * - Core area
      - 97,503 um2
-     - 158,087 um2
+     - 158,066 um2
    * - Utilization (fill excluded)
-     - 42.1%
-     - 42.1%
+     - 41.5%
+     - 41.9%
    * - Standard-cell area
-     - 24,209 um2
-     - 28,806 um2
+     - 23,652 um2
+     - 28,447 um2
    * - Macro area
      - 16,859 um2
      - 37,731 um2
    * - Clock skew (WC)
      - 43 ps
-     - 55 ps
+     - 32 ps
    * - Routed wire length
-     - 1.14 m
-     - 1.74 m
+     - 1.08 m
+     - 1.70 m
    * - DRC violations after detailed route
      - 0
      - 0
@@ -157,22 +158,143 @@ machine. Two runs of the same tree gave the same figures.
      - 0
      - 0
 
-The standard-cell area grows 9% (small) and 13% (large) over synthesis with
-the clock tree, the taps, the tie cells and the buffers of timing repair.
+The standard-cell area grows 6.5% (small) and 11% (large) over synthesis
+with the clock tree, the taps, the tie cells and the buffers of timing
+repair.
 
-Both builds keep more than 330 ps of setup slack at WC after routing. The
-worst hold path at BC ends on
-a completion record register file of ``u_cpl`` in both builds, where the
-Liberty asks for 50 ps of hold time.
+Both builds keep more than 420 ps of setup slack at WC after routing. The
+worst hold path at BC ends on a register file in both builds,
+a completion record file of ``u_cpl`` in the small build and a CQ state file
+of ``u_queue`` in the large one. The Liberty of these files asks for 50 ps of
+hold time.
 
-Hold repair inserts 7,705 buffers in the small build (4,687 after the clock
-tree and 3,018 after global routing) and 10,663 in the large one (6,413 and
-4,250). On the earlier run of commit ``ef376dd``, about two thirds of them
-sat on paths that leave an input port through at most one gate. The port budgets count from the ideal clock edge (40 ps
-early), while the registers behind the ports see a clock tree of 190 to
-230 ps at BC, so each such path is delayed by about that much. The
-constraints hold no clock latency for the ports, and we have left them as
-they are.
+Port timing and hold repair
+---------------------------
+
+A neighbour of the block runs on the same clock and sees it after a tree
+like our own, so it launches an input and captures an output that much
+after the ideal edge. The constraints count the early side of every port
+from the clock at a register of ``u_ctrl`` (the controller state), 30 ps
+after it on the inputs and 20 ps of hold on the outputs. In the routed
+small build that pin sees the clock 164 ps after the edge at BC and 283 ps
+at WC. The late side of the ports still counts from the ideal edge, with a
+fifth of the period, as before.
+
+With the early side counted from the ideal edge (40 ps on the inputs),
+every short input path was delayed by about the whole tree in hold repair.
+We first tried a fixed figure instead, the shortest insertion delay at BC
+of the earlier routed tree (190 ps) plus 30 ps on the inputs and plus 20 ps
+on the outputs. That removed the padding at BC, but the tree takes 331 to
+350 ps at WC, where the same input paths then failed hold by up to 88 ps
+and were padded again. A fixed figure fits one corner only, so we count
+from a clock pin of the tree.
+
+.. list-table:: Hold repair in the small build
+   :header-rows: 1
+
+   * - Figure
+     - Ideal edge (``04f4826``)
+     - Fixed 220 ps
+     - Register clock (``f559848``)
+   * - Hold buffers after the clock tree
+     - 4,687
+     - 2,373
+     - 381
+   * - Hold buffers after global routing
+     - 3,018
+     - 2,952
+     - 810
+   * - Hold buffers in all
+     - 7,705
+     - 5,325
+     - 1,191
+   * - Of these, behind an input port
+     - about two thirds
+     - 919
+     - 1
+   * - Worst setup slack
+     - 419.5 ps
+     - 422.5 ps
+     - 421.9 ps
+   * - Worst hold slack
+     - 15.9 ps
+     - 11.8 ps
+     - 11.4 ps
+
+A buffer counts as behind an input port when its input traces back to the
+port through buffers and at most one single-input gate. The share in the
+first column comes from the earlier run of commit ``ef376dd``, counted by
+paths that leave an input port through at most one gate.
+
+In the run of ``f559848``, 73 endpoints failed hold after the clock tree,
+the worst on the data pins of the context entry RAM and the completion
+record register files, whose Liberty asks for 50 ps of hold time. After
+global routing no endpoint failed hold, and the 810 buffers of that step
+pad 950 endpoints that met it by a narrow margin. The worst port slacks of
+the routed small build are these:
+
+.. list-table:: Worst hold slack at the ports, small build
+   :header-rows: 1
+
+   * - Ports
+     - BC
+     - WC
+   * - Inputs
+     - 23.1 ps
+     - 30.7 ps
+   * - Outputs
+     - 31.0 ps
+     - 81.5 ps
+
+In the large build the pin sees the clock 225 ps after the edge at BC and
+401 ps at WC. At WC that is later than the late input budget (375 ps from
+the edge), and static timing then also takes 375 ps as the early arrival of
+the inputs, which is the safer side for hold.
+
+.. list-table:: Hold repair in the large build
+   :header-rows: 1
+
+   * - Figure
+     - Ideal edge (``04f4826``)
+     - Register clock (``f559848``)
+   * - Hold buffers after the clock tree
+     - 6,413
+     - 715
+   * - Hold buffers after global routing
+     - 4,250
+     - 4,791
+   * - Hold buffers in all
+     - 10,663
+     - 5,506
+   * - Of these, behind an input port
+     -
+     - 385
+   * - Worst setup slack
+     - 336.4 ps
+     - 438.7 ps
+   * - Worst hold slack
+     - 18.0 ps
+     - 15.0 ps
+
+After the clock tree, 400 endpoints of the large build failed hold by up to
+57 ps, the worst on a write address register of the firmware port
+(``u_mbox``), which is fed by an input. After global routing 144
+endpoints failed by up to 21 ps. The first 1,509 buffers of that step fixed
+them, and the other 3,282 raised the worst hold slack from 6 ps to 18 ps.
+The worst port slacks of the routed large build are these:
+
+.. list-table:: Worst hold slack at the ports, large build
+   :header-rows: 1
+
+   * - Ports
+     - BC
+     - WC
+   * - Inputs
+     - 77.3 ps
+     - 109.7 ps
+   * - Outputs
+     - 34.8 ps
+     - 83.4 ps
 
 Not covered
 -----------
