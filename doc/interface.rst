@@ -452,7 +452,7 @@ polls CSTS until RDY and CFS are both 0.
 Commands in flight get no completion. Doorbell writes during the reset are
 accepted on the bus and ignored. A write of CC.EN = 1 while CSTS.RDY is still 1
 is stored, and CC reads back as written. It is acted on once the reset has
-finished: CSTS.RDY falls at step 5 as usual, and the controller then enables
+finished. CSTS.RDY falls at step 5 as usual, and the controller then enables
 as described under `Enable`_, with AQA, ASQ and ACQ as they are at that time.
 CSTS.RDY rises again at most 20 cycles after it fell, so a host that polls
 CSTS may never read RDY as 0.

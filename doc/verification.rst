@@ -322,12 +322,12 @@ Tests
    * - ``cc_reset_traffic``
      - CC.EN cleared while the backend holds every status, with at least 200
        commands holding a context in the large build and all 32 in the small
-       one (the test fails below that). They are counted on the backend
-       port as descriptors accepted minus statuses returned. Fetched entries
-       minus CQEs would also count entries that wait for a context. No CQE,
-       data write or message starts
-       after both halves of the write are accepted, the backend is aborted,
-       CSTS.RDY falls, and traffic runs again after a new enable
+       one (the test fails below that). They are counted on the backend port
+       as descriptors accepted minus statuses returned. Fetched entries minus
+       CQEs would also count entries that wait for a context. No CQE, data
+       write or message starts after both halves of the write are accepted,
+       the backend is aborted, CSTS.RDY falls, and traffic runs again after a
+       new enable
    * - ``reset_enable_early``
      - CC.EN 1 written during a controller reset while the backend holds its
        abort acknowledgement for 1,200 cycles. The write is taken 3 to 2,100
@@ -336,7 +336,8 @@ Tests
        reset. CC must read back as written, and CSTS must read RDY 1 and CFS 0
        1,020 cycles after the acknowledgement (or 20 cycles after the write,
        if later). The new admin queues must serve, and I/O queue 1 must be
-       created again
+       created again. At least 6 of the 16 writes must come while CSTS.RDY
+       still reads 1
    * - ``block_reset``
      - ``rst_n`` alone in mid-traffic while the peers keep their state, the
        flush and abort handshakes, a register read in the first cycle after
