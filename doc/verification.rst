@@ -336,8 +336,8 @@ Tests
        reset. CC must read back as written, and CSTS must read RDY 1 and CFS 0
        1,020 cycles after the acknowledgement (or 20 cycles after the write,
        if later). The new admin queues must serve, and I/O queue 1 must be
-       created again. At least 6 of the 16 writes must come while CSTS.RDY
-       still reads 1
+       created again. At least 6 of the 16 writes must be taken before the
+       acknowledgement or right after a read of RDY 1, so during the reset
    * - ``block_reset``
      - ``rst_n`` alone in mid-traffic while the peers keep their state, the
        flush and abort handshakes, a register read in the first cycle after
