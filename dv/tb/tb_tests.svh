@@ -19,6 +19,7 @@
 `include "test_mbox_smoke.svh"
 `include "test_err.svh"
 `include "test_mbox.svh"
+`include "test_reset_enable.svh"
 
 // TEST SELECTION
 initial begin
@@ -128,6 +129,7 @@ initial begin
     "meet_fw_cpl_reset": test_meet_fw_cpl_reset();
     "meet_fw_cpl_delete_sq": test_meet_fw_cpl_delete_sq();
     "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
+    "reset_enable_early": test_reset_enable_early();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
