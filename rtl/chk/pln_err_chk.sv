@@ -101,7 +101,7 @@ bind pln_err pln_err_chk u_pln_err_chk (
     .xfer_hit_valid(err_if.xfer_hit_valid),
     .xfer_hit_idx  (err_if.xfer_hit_idx),
     .pass_q        (pass_q),
-    .pass_held     (held_at(held, pass_sqid)),
+    .pass_held     (row_at(rung, pass_sqid) - row_at(taken, pass_sqid)),
     .aer_count     (aer_count),
     .out_valid     (cpl_if.err_valid),
     .out_ready     (cpl_if.err_ready),

@@ -381,12 +381,21 @@ module pln_cpl
 
   // ERROR LOG
   // Every completion with an error status is logged as its CQ slot is known, with the slot's phase.
-  assign err_if.log_valid = queue_if.post_rsp_valid &&
-      ({wait_out.rec.status.sct, wait_out.rec.status.sc} != '0);
-  assign err_if.log_sqid = wait_out.rec.sqid;
-  assign err_if.log_cid = wait_out.rec.cid;
-  assign err_if.log_status = wait_out.rec.status;
-  assign err_if.log_phase = queue_if.post_rsp_phase;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      err_if.log_valid <= 1'b0;
+    end else begin
+      err_if.log_valid <= queue_if.post_rsp_valid &&
+          ({wait_out.rec.status.sct, wait_out.rec.status.sc} != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_if.log_sqid   <= wait_out.rec.sqid;
+    err_if.log_cid    <= wait_out.rec.cid;
+    err_if.log_status <= wait_out.rec.status;
+    err_if.log_phase  <= queue_if.post_rsp_phase;
+  end
 
   // CQE WRITE
   logic       cqe_valid;

@@ -73,18 +73,20 @@ module pln_err
   assign wait_in_next = wait_in + WaitW'(pass_wait);
 
   // ENTRIES HELD BEFORE DECODE, PER SQ
-  // A doorbell adds the entries it rings and decode takes them one at a
-  // time, so the count of an SQ is what an Abort armed now must wait for.
-  // Both can change one row each cycle and an arm reads one, which is why
-  // the rows are flops.
-  logic [ NumQ-1:0][QIdxW-1:0] held;
+  // Doorbells count the entries they ring and decode counts the entries it
+  // takes, so the difference for an SQ is what an Abort armed now must wait
+  // for. Each count changes one row a cycle and an arm reads both, which is
+  // why the rows are flops. Both wrap at 4,096, as an SQ never holds more.
+  logic [ NumQ-1:0][QIdxW-1:0] rung;
+  logic [ NumQ-1:0][QIdxW-1:0] taken;
   logic                        db_hit;
-  logic                        db_same;
-  logic [QIdxW-1:0]            db_sum;
-  logic [QIdxW-1:0]            pass_less;
+  logic                        db_q;
+  logic [ QidW-1:0]            db_qid_q;
+  logic [QIdxW-1:0]            db_sum_q;
+  logic [QIdxW-1:0]            db_base;
 
-  function automatic logic [QIdxW-1:0] held_at(input logic [NumQ-1:0][QIdxW-1:0] rows,
-                                               input logic [QidW-1:0] qid);
+  function automatic logic [QIdxW-1:0] row_at(input logic [NumQ-1:0][QIdxW-1:0] rows,
+                                              input logic [QidW-1:0] qid);
     logic [QIdxW-1:0] value;
     value = '0;
     for (int unsigned q = 1; q < NumQ; q++) begin
@@ -93,18 +95,36 @@ module pln_err
     return value;
   endfunction
 
-  assign db_hit    = err_if.sqdb_valid && (err_if.sqdb_qid != '0);
-  assign db_same   = db_hit && pass_q && (err_if.sqdb_qid == pass_sqid);
-  assign db_sum    = held_at(held, err_if.sqdb_qid) + err_if.sqdb_added - QIdxW'(db_same);
-  assign pass_less = held_at(held, pass_sqid) - 1'b1;
+  // The doorbell sum is registered before its row is written, and a second
+  // doorbell of the same SQ in the next cycle takes the sum in flight.
+  assign db_hit = err_if.sqdb_valid && (err_if.sqdb_qid != '0);
+  assign db_base = (db_q && (db_qid_q == err_if.sqdb_qid)) ? db_sum_q : row_at(
+      rung, err_if.sqdb_qid
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
-      held <= '0;
+      db_q <= 1'b0;
+    end else begin
+      db_q <= db_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (db_hit) begin
+      db_qid_q <= err_if.sqdb_qid;
+      db_sum_q <= db_base + err_if.sqdb_added;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      rung  <= '0;
+      taken <= '0;
     end else begin
       for (int unsigned q = 1; q < NumQ; q++) begin
-        if (db_hit && (err_if.sqdb_qid == QidW'(q))) held[q] <= db_sum;
-        else if (pass_q && (pass_sqid == QidW'(q))) held[q] <= pass_less;
+        if (db_q && (db_qid_q == QidW'(q))) rung[q] <= db_sum_q;
+        if (pass_q && (pass_sqid == QidW'(q))) taken[q] <= taken[q] + 1'b1;
       end
     end
   end
@@ -130,7 +150,6 @@ module pln_err
   logic                   aer_full;
   logic     [  QIdxW-1:0] held_arm;
   logic                   pass_same;
-  logic                   held_none;
   logic                   cmd_quick;  // completes at once
   cpl_req_t               cmd_cpl;
   logic                   cmd_take;
@@ -174,11 +193,15 @@ module pln_err
   end
 
   // An arm copies the count of its SQ less a pass of this cycle. A doorbell
-  // of the same cycle counts as later than the arm, which keeps the doorbell
-  // path off the entry state.
-  assign held_arm  = held_at(held, abort_sqid[QidW-1:0]);
+  // still on its way to the count is taken as later than the arm. An entry
+  // armed with nothing to wait for leaves A_DECODE in the next cycle, which
+  // keeps the counts off the entry state.
   assign pass_same = pass_q && (pass_sqid == abort_sqid[QidW-1:0]);
-  assign held_none = (held_arm == '0) || ((held_arm == QIdxW'(1)) && pass_same);
+  assign held_arm = row_at(
+      rung, abort_sqid[QidW-1:0]
+  ) + ~row_at(
+      taken, abort_sqid[QidW-1:0]
+  ) + QIdxW'(!pass_same);
 
   // COMPLETION SELECT
   // Finished aborts go first, then event reports, then commands that
@@ -273,7 +296,7 @@ module pln_err
         unique case (state[e])
           A_FREE: begin
             if (arm_now && free_pick[e]) begin
-              state[e]   <= held_none ? A_WAITQ : A_DECODE;
+              state[e]   <= A_DECODE;
               aborted[e] <= 1'b0;
             end
           end
@@ -284,7 +307,10 @@ module pln_err
             end else if (stop || !live_at(err_if.sq_live, entry[e].sqid)) begin
               state[e] <= A_DONE;
             end else if (state[e] == A_DECODE) begin
-              if (pass_q && (pass_sqid == entry[e].sqid) && (entry[e].remaining == QIdxW'(1))) begin
+              if (entry[e].remaining == '0) begin
+                state[e] <= A_WAITQ;
+              end else if (pass_q && (pass_sqid == entry[e].sqid) &&
+                           (entry[e].remaining == QIdxW'(1))) begin
                 state[e] <= A_WAITQ;
               end
             end else if (wait_out == entry[e].mark) begin
@@ -306,9 +332,10 @@ module pln_err
         entry[e].cid       <= err_if.cmd_cid;
         entry[e].sqid      <= abort_sqid[QidW-1:0];
         entry[e].tcid      <= abort_tcid;
-        entry[e].remaining <= held_arm - QIdxW'(pass_same);
+        entry[e].remaining <= held_arm;
         entry[e].mark      <= wait_in_next;
-      end else if (pass_q && (pass_sqid == entry[e].sqid) && (state[e] == A_DECODE)) begin
+      end else if (pass_q && (pass_sqid == entry[e].sqid) && (state[e] == A_DECODE) &&
+                   (entry[e].remaining != '0)) begin
         entry[e].remaining <= entry[e].remaining - 1'b1;
         entry[e].mark      <= wait_in_next;
       end
