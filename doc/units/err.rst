@@ -81,12 +81,16 @@ No RAM is searched. pln_queue reports every accepted SQ tail doorbell with
 the number of entries it adds (``sqdb_added``, the ring distance from the old
 tail), and decode reports every command of an I/O SQ that leaves stage 3
 (``dec_pass``), with a flag when it joins the channel wait queue. The unit
-keeps a count per SQ of entries rung and not yet decoded, in flops, because
-a doorbell and a pass can change two rows and an arm reads a third in one
-cycle (65 x 12 bits in the large build). An Abort copies the count of its SQ
-at the arm, less a decode pass of that cycle. A doorbell of the same cycle
-counts as later than the arm, which keeps the doorbell path off the entry
-state.
+keeps two counts per SQ, entries rung and entries taken by decode, both
+modulo 4,096. Their difference is the number of entries before decode. They
+are flops (two arrays of 65 x 12 bits in the large build) because each can
+change one row a cycle and an arm reads both. The doorbell sum is registered
+before its row is written, so each update is one adder behind a row select.
+
+An Abort copies the difference for its SQ at the arm, less a decode pass of
+that cycle. A doorbell whose sum is still on its way counts as later than the
+arm. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
+cycle, which keeps the counts off the entry state.
 
 Note that a command leaves the wait queue only when a channel is free, so an
 Abort of a command waiting for a channel can take as long as the transfers
@@ -129,8 +133,9 @@ the admin CQ's pending list in pln_cpl like any other if the CQ is full.
 Error log
 ---------
 
-pln_cpl reports every completion whose SCT or SC is not 0 in the cycle of its
-``post_rsp``, with the phase tag of the slot (``log_valid``). That path has no
+pln_cpl reports every completion whose SCT or SC is not 0 from a register,
+one cycle after its ``post_rsp``, with the phase tag of the slot
+(``log_valid``). That path has no
 back pressure, so the log writes one entry every cycle if needed. Invalid
 doorbell events from pln_queue wait in a 2-entry FIFO for a cycle without a
 command error.

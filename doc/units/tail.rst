@@ -46,7 +46,7 @@ independently, and the entry retires when both are done.
 
 When the post response of a completion whose SCT or SC is not 0 arrives, its
 SQID, CID, status and the phase tag of its slot go to the error log of
-``pln_err`` (``err_if.log_*``). The log takes one entry every cycle, so this
+``pln_err`` (``err_if.log_*``) from a register in the next cycle. The log takes one entry every cycle, so this
 port has no ready.
 
 The CQE is built as follows.
