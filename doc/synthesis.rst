@@ -506,3 +506,43 @@ from a reset path into the PRP walker to a channel count path (``rsv_cnt``
 to ``iss_cnt``), whose RTL did not change, as the notes above describe for
 runs of nearly the same RTL. The tables above this section still hold the
 figures of commit ``1f16d17``.
+
+Error unit
+----------
+
+We ran ``make synth`` on commit ``3c3eb85``, which adds ``pln_err`` and its
+ports in decode, the queue, the completion unit and the channel binder, on
+top of the queue split and the macro FIFOs (commit ``c04552d``, whose figures
+are the "after" columns above).
+
+.. list-table:: Area in um2 and worst setup slack with the error unit
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Standard-cell area
+     - 25,456
+     - 23,300
+   * - ``pln_err`` cells
+     - 2,144
+     - 1,230
+   * - Slack by the layout estimate
+     - 26.8 ps
+     - 39.4 ps
+   * - Slack at an ideal clock
+     - 14.6 ps
+     - 69.4 ps
+
+Most of the unit's area in the large build is the two per-SQ counts of
+entries rung and taken by decode (65 x 12 bits each). The large build's
+worst path at an ideal clock is the claim arithmetic of ``pln_queue_flow``
+into the CQ credits, which now carry a sign bit. Two earlier runs on the way
+to this commit failed at an ideal clock and were fixed at their cause:
+
+- -30.2 ps at ``pln_cpl`` (``app_cq`` to ``head``, RTL unchanged) with the
+  error log port driven combinationally from the post response. With that
+  port registered the same path has 96 ps.
+- -24.8 ps from the doorbell event through one per-SQ count with a
+  three-input add into the count rows. Splitting it into a doorbell count and
+  a decode count, each with one adder, removed the path.
