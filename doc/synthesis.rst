@@ -541,8 +541,9 @@ into the CQ credits, which now carry a sign bit. Two earlier runs on the way
 to this commit failed at an ideal clock and were fixed at their cause:
 
 - -30.2 ps at ``pln_cpl`` (``app_cq`` to ``head``, RTL unchanged) with the
-  error log port driven combinationally from the post response. With that
-  port registered the same path has 96 ps.
+  error log port driven combinationally from the post response. After the
+  port was registered, that path had 102.6 ps in the next run and 96.3 ps in
+  the run above.
 - -24.8 ps from the doorbell event through one per-SQ count with a
   three-input add into the count rows. Splitting it into a doorbell count and
   a decode count, each with one adder, removed the path.
