@@ -436,7 +436,7 @@ When CC.EN goes from 1 to 0 the controller resets itself. In order:
 1. Fetching stops, and no CQE, data write or MSI-X message is started later
    than 8 cycles after the write data of CC is accepted.
 2. ``be_abort_req`` rises, and the firmware is told through the reset cause
-   (see `Firmware mailbox`_).
+   (see `Reset handshake`_).
 3. Every AXI transaction that was issued completes (a write burst that has
    started finishes, with WSTRB low on beats whose data was not ready), the
    backend raises ``be_abort_ack``, and the firmware acknowledges the reset

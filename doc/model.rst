@@ -329,6 +329,7 @@ both outcomes where it does.
 The testbench tells the model of an event or unmask just before it writes
 the register, so a request that the controller completes at once is already
 expected when its CQE lands.
+
 Firmware commands
 -----------------
 
