@@ -70,6 +70,7 @@ module pln_mbox
   logic        wr_valid;
   logic        wr_ready;
   logic        wr_fire;
+  logic        wr_plain;
   logic [13:2] wr_addr;
   logic [31:0] wr_data;
   logic [ 3:0] wr_strb;
@@ -116,7 +117,11 @@ module pln_mbox
     for (int unsigned b = 0; b < 4; b++) wr_mask[8*b+:8] = {8{wr_strb[b]}};
   end
 
-  assign wr_fire = wr_valid && wr_ready;
+  assign wr_fire  = wr_valid && wr_ready;
+
+  // Registers that never hold a write take it from wr_valid, which keeps the
+  // completion and pop checks behind wr_ready off their write enables.
+  assign wr_plain = wr_valid;
 
   // ADDRESS DECODE
   function automatic logic at(input logic [13:2] addr, input logic [13:0] offset);
@@ -158,8 +163,8 @@ module pln_mbox
       .adm_load    (ctrl_if.adm_load),
       .shutdown    (ctrl_if.shutdown),
       .listen      (irq_enable[1]),
-      .ack_write   (wr_fire && at(wr_addr, RegResetAck) && wr_data[0]),
-      .cause_clear (wr_fire && at(wr_addr, RegResetCause)),
+      .ack_write   (wr_plain && at(wr_addr, RegResetAck) && wr_data[0]),
+      .cause_clear (wr_plain && at(wr_addr, RegResetCause)),
       .cause_bits  (wr_data[2:0] & wr_mask[2:0]),
       .epoch       (epoch),
       .cause       (reset_cause),
@@ -222,7 +227,7 @@ module pln_mbox
     if (!rst_n) begin
       cpl_tag <= '0;
       cpl_dw0 <= '0;
-    end else if (wr_fire) begin
+    end else if (wr_plain) begin
       if (at(wr_addr, RegCplTag))
         cpl_tag <= ((cpl_tag & ~wr_mask) | (wr_data & wr_mask)) & CplTagBits;
       if (at(wr_addr, RegCplDw0)) cpl_dw0 <= (cpl_dw0 & ~wr_mask) | (wr_data & wr_mask);
@@ -272,13 +277,13 @@ module pln_mbox
       .clk          (clk),
       .rst_n        (rst_n),
       .clr          (ctrl_if.init_req),
-      .wr_tag       (wr_fire && at(wr_addr, RegXferTag)),
-      .wr_offset    (wr_fire && at(wr_addr, RegXferOffset)),
-      .wr_len       (wr_fire && at(wr_addr, RegXferLen)),
-      .wr_buflen    (wr_fire && at(wr_addr, RegXferBufLen)),
+      .wr_tag       (wr_plain && at(wr_addr, RegXferTag)),
+      .wr_offset    (wr_plain && at(wr_addr, RegXferOffset)),
+      .wr_len       (wr_plain && at(wr_addr, RegXferLen)),
+      .wr_buflen    (wr_plain && at(wr_addr, RegXferBufLen)),
       .wr_data      (wr_data),
       .wr_mask      (wr_mask),
-      .start        (wr_fire && at(wr_addr, RegXferCtrl)),
+      .start        (wr_plain && at(wr_addr, RegXferCtrl)),
       .start_to_host(wr_data[0]),
       .tag_reg      (xfer_tag),
       .offset_reg   (xfer_offset),
@@ -303,7 +308,7 @@ module pln_mbox
   ) u_ns (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr     (wr_fire && wr_ns),
+      .wr     (wr_plain && wr_ns),
       .wr_word(wr_addr[7:2]),
       .wr_data(wr_data),
       .wr_mask(wr_mask),
@@ -318,7 +323,7 @@ module pln_mbox
   logic [3:0] irq_clear;
 
   assign irq_set   = {cpl_drop || xfer_refused, xfer_ended, cause_set, fwd_taken};
-  assign irq_clear = (wr_fire && at(wr_addr, RegIrqStatus)) ? wr_data[3:0] & wr_mask[3:0] : '0;
+  assign irq_clear = (wr_plain && at(wr_addr, RegIrqStatus)) ? wr_data[3:0] & wr_mask[3:0] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -327,7 +332,7 @@ module pln_mbox
       fw_irq     <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_set;
-      if (wr_fire && at(wr_addr, RegIrqEnable)) begin
+      if (wr_plain && at(wr_addr, RegIrqEnable)) begin
         irq_enable <= (irq_enable & ~wr_mask[3:0]) | (wr_data[3:0] & wr_mask[3:0]);
       end
       fw_irq <= |(irq_status & irq_enable);
@@ -337,7 +342,7 @@ module pln_mbox
   // ERROR UNIT ACCESS
   assign err_if.fw_ev_valid     = wr_valid && at(wr_addr, RegAerEvent);
   assign err_if.fw_ev_dw0       = wr_data;
-  assign err_if.fw_unmask_valid = wr_fire && at(wr_addr, RegAerUnmask);
+  assign err_if.fw_unmask_valid = wr_plain && at(wr_addr, RegAerUnmask);
   assign err_if.fw_unmask_type  = wr_data[2:0];
 
   // MAILBOX REGION
