@@ -467,8 +467,8 @@ The slowest write took about 21,000 cycles on both builds.
 
 Each error unit test was seen to fail. Against the first RTL of the error
 unit, ``abort_states`` and ``abort_write_cancel`` saw a Write waiting for a
-channel complete normally, ``aer_admin_cq`` hung with three AERs on an admin
-CQ of 4 entries, and ``abort_limit`` saw the DW0 of a refused Abort differ
+channel complete normally, ``aer_admin_cq`` hung at Create I/O CQ with AERs
+outstanding on an admin CQ of 2 entries, and ``abort_limit`` saw the DW0 of a refused Abort differ
 from the model. Against copies of the model with one change each,
 ``aer_limit`` (a limit of 5), ``abort_admin`` (an Abort with SQID 0 armed),
 ``aer_firmware`` (the highest pending type first), ``aer_doorbell`` and
