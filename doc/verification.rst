@@ -416,7 +416,8 @@ Tests
        statuses 3,000 cycles late and 40 Flushes claim contexts. One cancel,
        no data of the Write, no descriptor on its tag before its status, and
        the Write completes with 0h/07h only after that status (plan review
-       case R2)
+       case R2). Only the small build, with 32 contexts, is sure to hand the
+       Write's context to a Flush if it were freed early
    * - ``aer_limit``
      - four AERs wait, a fifth gets Asynchronous Event Request Limit
        Exceeded, events of four types complete the four in order
