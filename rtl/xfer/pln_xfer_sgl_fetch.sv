@@ -48,18 +48,23 @@ module pln_xfer_sgl_fetch
 );
 
   localparam int unsigned PageHalfW = PageNumW / 2;
-  localparam int unsigned BeatsW = 29;  // beats of one segment, 16-byte aligned
+  localparam int unsigned HighW = 23;  // high bits of a segment's beat count
 
   // PLANNER
   logic                f_active;
   logic                f_meta;  // the planned beats hold the MPTR descriptor
   logic [PageNumW-1:0] f_page;
   logic [        11:4] f_beat;
-  logic [  BeatsW-1:0] f_left;
-  logic                f_small;  // f_left is below 8
-  logic [  BeatsW-1:0] f_left_next;
+  // The segment's beat count is kept as 6 low and 23 high bits. A borrow or
+  // carry into the high bits is taken in a cycle of its own.
+  logic [         5:0] f_lo;
+  logic [   HighW-1:0] f_hi;
+  logic                f_hi_dec;
+  logic                f_hi_inc;
+  logic                f_small;  // fewer than 8 beats are left
+  logic [         6:0] f_lo_diff;
   logic                f_inc;
-  logic                f_odd;  // f_left still lacks the beat of an odd segment start
+  logic                f_odd;  // the count still lacks the beat of an odd segment start
   logic                f_carry;
   logic                lr_valid;
   logic [   AddrW-1:0] lr_addr;
@@ -89,31 +94,24 @@ module pln_xfer_sgl_fetch
   // waits until all its rows are free, which keeps reads long.
   assign free_rows = (RowW + 1)'(RingRows) - rows_used;
   assign span_short = (f_beat > 8'd252);
-  assign f_small = (f_left[BeatsW-1:3] == '0);
+  assign f_small = (f_hi == '0) && (f_lo[5:3] == '0);
 
   always_comb begin
     p_beats = 3'd4;
     if (span_short) p_beats = 3'd0 - f_beat[6:4];
-    if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
+    if (f_small && (f_lo[2:0] < p_beats)) p_beats = f_lo[2:0];
   end
 
   // A read is planned in one cycle and taken off the counts in the next, so
   // the wide count and the many flops behind the plan do not share a cycle.
   assign beat_sum = {1'b0, f_beat} + 9'(p_beats);
-  assign seg_end  = f_small && (f_left[2:0] == p_beats);
+  assign seg_end = f_small && (f_lo[2:0] == p_beats);
+  assign f_lo_diff = {1'b0, f_lo} - 7'(p_beats_q);
 
-  always_comb begin
-    unique case (p_beats_q)
-      3'd1: f_left_next = f_left - BeatsW'(1);
-      3'd2: f_left_next = f_left - BeatsW'(2);
-      3'd3: f_left_next = f_left - BeatsW'(3);
-      default: f_left_next = f_left - BeatsW'(4);
-    endcase
-  end
 
-  assign plan = f_active && !f_inc && !f_carry && !f_odd && !plan_q && !lr_valid && !stop && run &&
+  assign plan = f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !f_hi_inc && !plan_q && !lr_valid && !stop && run &&
       (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
-  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !plan_q;
+  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !f_hi_inc && !plan_q;
 
   assign lrd_req = lr_valid && !stop;
   assign lrd_addr = lr_addr;
@@ -126,7 +124,10 @@ module pln_xfer_sgl_fetch
       f_meta      <= 1'b0;
       f_page      <= '0;
       f_beat      <= '0;
-      f_left      <= '0;
+      f_lo        <= '0;
+      f_hi        <= '0;
+      f_hi_dec    <= 1'b0;
+      f_hi_inc    <= 1'b0;
       f_inc       <= 1'b0;
       f_carry     <= 1'b0;
       f_odd       <= 1'b0;
@@ -144,14 +145,26 @@ module pln_xfer_sgl_fetch
       f_meta   <= 1'b1;
       f_page   <= mptr[AddrW-1:12];
       f_beat   <= mptr[11:4];
-      f_left   <= BeatsW'(mptr[3]) + 1'b1;
+      f_lo     <= 6'(mptr[3]) + 6'd1;
+      f_hi     <= '0;
+      f_hi_dec <= 1'b0;
+      f_hi_inc <= 1'b0;
       f_odd    <= 1'b0;
       plan_q   <= 1'b0;
     end else begin
       // An odd segment start adds a beat, a cycle after the segment load.
       if (f_odd) begin
-        f_left <= f_left + 1'b1;
-        f_odd  <= 1'b0;
+        f_lo  <= f_lo + 1'b1;
+        f_odd <= 1'b0;
+        if (&f_lo) f_hi_inc <= 1'b1;
+      end
+      if (f_hi_inc) begin
+        f_hi     <= f_hi + 1'b1;
+        f_hi_inc <= 1'b0;
+      end
+      if (f_hi_dec) begin
+        f_hi     <= f_hi - 1'b1;
+        f_hi_dec <= 1'b0;
       end
 
       plan_q     <= plan;
@@ -163,7 +176,8 @@ module pln_xfer_sgl_fetch
         lr_addr  <= {f_page, f_beat, 4'b0000};
         lr_beats <= p_beats_q;
         f_beat   <= beat_sum_q[7:0];
-        f_left   <= f_left_next;
+        f_lo     <= f_lo_diff[5:0];
+        if (f_lo_diff[6]) f_hi_dec <= 1'b1;
         if (beat_sum_q[8] && !seg_end_q) f_inc <= 1'b1;
         if (seg_end_q) f_active <= 1'b0;
       end
@@ -186,7 +200,8 @@ module pln_xfer_sgl_fetch
         f_meta   <= 1'b0;
         f_page   <= next_addr[63:12];
         f_beat   <= next_addr[11:4];
-        f_left   <= BeatsW'(next_descs);
+        f_lo     <= next_descs[5:0];
+        f_hi     <= HighW'(next_descs[27:6]);
         f_odd    <= next_odd;
       end
 

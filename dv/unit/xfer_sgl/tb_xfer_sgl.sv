@@ -469,6 +469,16 @@ module tb_xfer_sgl;
       sgl_cmd(c, c[0], ns, nb, chain(l, 1 + $urandom % 12), 1 + c[1], a);
     end
 
+    // long segments whose beat counts pass 64, one with the odd start carried
+    l.delete();
+    for (int i = 0; i < 130; i++) l.push_back(desc(TData, alloc_page() + 'h7 + i, 32));
+    a = put_seg(alloc_page() + 'h8, l);
+    sgl_cmd(49, 1'b0, 0, 8, desc(TLast, a, 16 * 130));
+    l.delete();
+    for (int i = 0; i < 63; i++) l.push_back(desc(TData, alloc_page() + 'h5 + 2 * i, 66));
+    a = put_seg(alloc_page() + 'hC08, l);
+    sgl_cmd(50, 1'b1, 0, 8, desc(TLast, a, 16 * 63));
+
     // Bit Buckets in reads: inside a block, at a block end, over whole blocks
     l.delete();
     l.push_back(desc(TData, alloc_page() + 1, 100));
@@ -514,8 +524,21 @@ module tb_xfer_sgl;
     want_prefix[44] = 1'b1;
 
     for (int unsigned i = 0; i < 44; i++) go(i);
+    go(49);
+    go(50);
     wait_events(44, 400000, "timeout");
+    fork
+      wait (ev_seen[49] && ev_seen[50]);
+      begin
+        repeat (100000) @(posedge clk);
+        $error("timeout of the long segments");
+        errors++;
+      end
+    join_any
+    disable fork;
     for (int unsigned i = 0; i < 44; i++) check_cmd(i);
+    check_cmd(49);
+    check_cmd(50);
 
     // Slow segment reads make sure that block 4 waits for its segments.
     ListLat = 400;
