@@ -471,13 +471,13 @@ module pln_xfer_sgl
       end
 
       // failure and filler
-      if (fail_now) begin
-        if (g_open) begin
-          g_fill   <= 1'b1;
-          fill_rem <= g_meta ? m_rem : g_rem + LenW'(c_meta_bytes);
-        end else begin
-          g_active <= 1'b0;
-        end
+      // The filler starts a cycle after the failure, from the registered
+      // pulse, which keeps the failure decode off fill_rem. The counts stay
+      // still in between, because the generator has stopped.
+      if (fail_now && !g_open) g_active <= 1'b0;
+      if (list_fail && fail_partial) begin
+        g_fill   <= 1'b1;
+        fill_rem <= g_meta ? m_rem : g_rem + LenW'(c_meta_bytes);
       end
       if (g_fill && emit) begin
         fill_rem <= fill_rem - fill_cut;
