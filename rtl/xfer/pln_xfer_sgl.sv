@@ -318,10 +318,8 @@ module pln_xfer_sgl
       c_odd      <= 1'b0;
       c_first    <= 1'b0;
       c_last_seg <= 1'b0;
-      held       <= '0;
       held_err   <= 1'b0;
       sgl1_pend  <= 1'b0;
-      sgl1_q     <= '0;
       sgl_done   <= 1'b0;
     end else if (load) begin
       c_seg_left <= '0;
@@ -330,11 +328,9 @@ module pln_xfer_sgl
       c_last_seg <= 1'b0;
       held_err   <= 1'b0;
       sgl1_pend  <= 1'b1;
-      sgl1_q     <= sgl1;
       sgl_done   <= 1'b0;
     end else begin
       if (rd_two) begin
-        held     <= ring_rd_q[127:64];
         held_err <= rd_err_two;
         c_first  <= 1'b0;
       end
@@ -408,41 +404,33 @@ module pln_xfer_sgl
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
-      g_active    <= 1'b0;
-      g_meta      <= 1'b0;
-      g_last_blk  <= 1'b0;
-      g_blk       <= '0;
-      g_rem       <= '0;
-      s_left      <= '0;
-      skipping    <= 1'b0;
-      u_step      <= 1'b0;
-      u_cut       <= '0;
-      u_last      <= 1'b0;
-      u_page_end  <= 1'b0;
-      u_part_end  <= 1'b0;
-      u_skip      <= 1'b0;
-      s_hold      <= 1'b0;
-      s_last      <= 1'b0;
-      d_valid     <= 1'b0;
-      d_bucket    <= 1'b0;
-      d_page      <= '0;
-      d_off       <= '0;
-      d_room      <= '0;
-      d_lo        <= '0;
-      d_hi        <= '0;
-      d_small     <= 1'b1;
-      d_borrow    <= 1'b0;
-      d_inc       <= 1'b0;
-      d_carry     <= 1'b0;
-      seg_blk     <= 1'b0;
-      seg_open    <= 1'b0;
-      next_seg    <= 1'b0;
-      g_open      <= 1'b0;
-      g_fill      <= 1'b0;
-      fill_rem    <= '0;
-      last_addr   <= '0;
-      last_len    <= '0;
-      last_bucket <= 1'b0;
+      g_active   <= 1'b0;
+      g_meta     <= 1'b0;
+      g_last_blk <= 1'b0;
+      g_blk      <= '0;
+      g_rem      <= '0;
+      s_left     <= '0;
+      skipping   <= 1'b0;
+      u_step     <= 1'b0;
+      u_cut      <= '0;
+      u_last     <= 1'b0;
+      u_page_end <= 1'b0;
+      u_part_end <= 1'b0;
+      u_skip     <= 1'b0;
+      s_hold     <= 1'b0;
+      s_last     <= 1'b0;
+      d_valid    <= 1'b0;
+      d_bucket   <= 1'b0;
+      d_small    <= 1'b1;
+      d_borrow   <= 1'b0;
+      d_inc      <= 1'b0;
+      d_carry    <= 1'b0;
+      seg_blk    <= 1'b0;
+      seg_open   <= 1'b0;
+      next_seg   <= 1'b0;
+      g_open     <= 1'b0;
+      g_fill     <= 1'b0;
+      fill_rem   <= '0;
     end else if (load) begin
       g_active   <= 1'b1;
       g_open     <= 1'b0;
@@ -464,11 +452,6 @@ module pln_xfer_sgl
     end else begin
       seg_blk  <= emit && blk_end;
       seg_open <= emit && !g_open;
-      if (emit && !g_fill) begin
-        last_addr   <= seg_data[SegW-1-:AddrW];
-        last_len    <= seg_data[LenW:1];
-        last_bucket <= seg_bucket;
-      end
 
       // failure and filler
       // The filler starts a cycle after the failure, from the registered
@@ -492,35 +475,21 @@ module pln_xfer_sgl
       // which are free while a descriptor is decoded, and reaches the
       // prefetch a cycle later.
       next_seg <= dec && !dec_fail && is_seg;
-      if (dec && !dec_fail) begin
-        d_page <= raw_addr[63:12];
-        d_off  <= raw_addr[11:0];
-      end
       if (dec && !dec_fail && is_data) begin
         d_valid  <= (raw_len != '0);
         d_bucket <= (raw_type == TypeBucket);
-        d_room   <= PageBytes - LenW'(raw_addr[11:0]);
-        d_lo     <= raw_len[LenW-1:0];
-        d_hi     <= raw_len[31:LenW];
         d_small  <= (raw_len[31:LenW] == '0);
       end
 
       // The page number steps in two halves, a cycle each.
       if (d_inc) begin
-        d_page[PageHalfW-1:0] <= d_page[PageHalfW-1:0] + 1'b1;
-        d_carry               <= &d_page[PageHalfW-1:0];
-        d_inc                 <= 1'b0;
+        d_carry <= &d_page[PageHalfW-1:0];
+        d_inc   <= 1'b0;
       end
-      if (d_carry) begin
-        d_page[PageNumW-1:PageHalfW] <= d_page[PageNumW-1:PageHalfW] + 1'b1;
-        d_carry                      <= 1'b0;
-      end
+      if (d_carry) d_carry <= 1'b0;
       // counts of the last step
       if (u_step) begin
         u_step <= 1'b0;
-        d_off  <= u_page_end ? '0 : d_off + u_cut[11:0];
-        d_room <= u_page_end ? PageBytes : d_room - u_cut;
-        d_lo   <= lo_diff[LenW-1:0];
         if (u_page_end && !u_last) d_inc <= 1'b1;
         if (!u_last && lo_diff[LenW]) d_borrow <= 1'b1;
         if (u_skip) begin
@@ -538,7 +507,6 @@ module pln_xfer_sgl
       end
 
       if (d_borrow) begin
-        d_hi     <= d_hi - 1'b1;
         d_small  <= (d_hi == 19'd1);
         d_borrow <= 1'b0;
       end
@@ -567,6 +535,38 @@ module pln_xfer_sgl
         if (g_last_blk) g_active <= 1'b0;
       end
     end
+  end
+
+  // DESCRIPTOR DATA
+  // These registers are written before they are read, so they have no reset,
+  // which keeps the reset and the channel clear off their load selects.
+  always_ff @(posedge clk) begin
+    if (load) sgl1_q <= sgl1;
+    if (rd_two) held <= ring_rd_q[127:64];
+    if (emit && !g_fill) begin
+      last_addr   <= seg_data[SegW-1-:AddrW];
+      last_len    <= seg_data[LenW:1];
+      last_bucket <= seg_bucket;
+    end
+
+    // descriptor load, page steps and the counts of the last step
+    if (dec && !dec_fail) begin
+      d_page <= raw_addr[63:12];
+      d_off  <= raw_addr[11:0];
+    end
+    if (dec && !dec_fail && is_data) begin
+      d_room <= PageBytes - LenW'(raw_addr[11:0]);
+      d_lo   <= raw_len[LenW-1:0];
+      d_hi   <= raw_len[31:LenW];
+    end
+    if (d_inc) d_page[PageHalfW-1:0] <= d_page[PageHalfW-1:0] + 1'b1;
+    if (d_carry) d_page[PageNumW-1:PageHalfW] <= d_page[PageNumW-1:PageHalfW] + 1'b1;
+    if (u_step) begin
+      d_off  <= u_page_end ? '0 : d_off + u_cut[11:0];
+      d_room <= u_page_end ? PageBytes : d_room - u_cut;
+      d_lo   <= lo_diff[LenW-1:0];
+    end
+    if (d_borrow) d_hi <= d_hi - 1'b1;
   end
 
   // METADATA BUFFER
