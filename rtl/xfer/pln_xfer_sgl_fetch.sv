@@ -122,8 +122,6 @@ module pln_xfer_sgl_fetch
     if (!rst_n || clr) begin
       f_active    <= 1'b0;
       f_meta      <= 1'b0;
-      f_page      <= '0;
-      f_beat      <= '0;
       f_lo        <= '0;
       f_hi        <= '0;
       f_hi_dec    <= 1'b0;
@@ -136,15 +134,12 @@ module pln_xfer_sgl_fetch
       seg_end_q   <= 1'b0;
       beat_sum_q  <= '0;
       lr_valid    <= 1'b0;
-      lr_addr     <= '0;
       lr_beats    <= '0;
       rows_used   <= '0;
       outstanding <= '0;
     end else if (load) begin
       f_active <= meta_desc;
       f_meta   <= 1'b1;
-      f_page   <= mptr[AddrW-1:12];
-      f_beat   <= mptr[11:4];
       f_lo     <= 6'(mptr[3]) + 6'd1;
       f_hi     <= '0;
       f_hi_dec <= 1'b0;
@@ -173,9 +168,7 @@ module pln_xfer_sgl_fetch
       beat_sum_q <= beat_sum;
       if (plan_q) begin
         lr_valid <= 1'b1;
-        lr_addr  <= {f_page, f_beat, 4'b0000};
         lr_beats <= p_beats_q;
-        f_beat   <= beat_sum_q[7:0];
         f_lo     <= f_lo_diff[5:0];
         if (f_lo_diff[6]) f_hi_dec <= 1'b1;
         if (beat_sum_q[8] && !seg_end_q) f_inc <= 1'b1;
@@ -185,21 +178,15 @@ module pln_xfer_sgl_fetch
 
       // The page number steps in two halves, a cycle each.
       if (f_inc) begin
-        f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
-        f_carry               <= &f_page[PageHalfW-1:0];
-        f_inc                 <= 1'b0;
+        f_carry <= &f_page[PageHalfW-1:0];
+        f_inc   <= 1'b0;
       end
-      if (f_carry) begin
-        f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
-        f_carry                      <= 1'b0;
-      end
+      if (f_carry) f_carry <= 1'b0;
 
       // next segment
       if (next_seg) begin
         f_active <= 1'b1;
         f_meta   <= 1'b0;
-        f_page   <= next_addr[63:12];
-        f_beat   <= next_addr[11:4];
         f_lo     <= next_descs[5:0];
         f_hi     <= HighW'(next_descs[27:6]);
         f_odd    <= next_odd;
@@ -209,6 +196,26 @@ module pln_xfer_sgl_fetch
           (RowW + 1)'(ring_rd_gnt);
       outstanding <= outstanding + ((lrd_req && lrd_take) ? (RowW + 1)'(lr_beats) : '0) -
           (RowW + 1)'(lrsp_valid);
+    end
+  end
+
+  // READ ADDRESS
+  // The address registers are written before they are read, so they have no
+  // reset, which keeps the reset and the channel clear off their load selects.
+  always_ff @(posedge clk) begin
+    if (load) begin
+      f_page <= mptr[AddrW-1:12];
+      f_beat <= mptr[11:4];
+    end
+    if (plan_q) begin
+      lr_addr <= {f_page, f_beat, 4'b0000};
+      f_beat  <= beat_sum_q[7:0];
+    end
+    if (f_inc) f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
+    if (f_carry) f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
+    if (next_seg) begin
+      f_page <= next_addr[63:12];
+      f_beat <= next_addr[11:4];
     end
   end
 
