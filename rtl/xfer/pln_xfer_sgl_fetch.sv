@@ -55,14 +55,14 @@ module pln_xfer_sgl_fetch
   logic                f_meta;  // the planned beats hold the MPTR descriptor
   logic [PageNumW-1:0] f_page;
   logic [        11:4] f_beat;
-  // The segment's beat count is kept as 6 low and 23 high bits. A borrow or
-  // carry into the high bits is taken in a cycle of its own.
-  logic [         5:0] f_lo;
+  // The segment's beat count is kept as a low part of 0 to 64 and a high
+  // part in units of 64. The odd beat is added to the low part, and a borrow
+  // from the high part is taken in a cycle of its own.
+  logic [         6:0] f_lo;  // 0 to 64
   logic [   HighW-1:0] f_hi;
   logic                f_hi_dec;
-  logic                f_hi_inc;
   logic                f_small;  // fewer than 8 beats are left
-  logic [         6:0] f_lo_diff;
+  logic [         7:0] f_lo_diff;
   logic                f_inc;
   logic                f_odd;  // the count still lacks the beat of an odd segment start
   logic                f_carry;
@@ -94,7 +94,7 @@ module pln_xfer_sgl_fetch
   // waits until all its rows are free, which keeps reads long.
   assign free_rows = (RowW + 1)'(RingRows) - rows_used;
   assign span_short = (f_beat > 8'd252);
-  assign f_small = (f_hi == '0) && (f_lo[5:3] == '0);
+  assign f_small = (f_hi == '0) && (f_lo[6:3] == '0);
 
   always_comb begin
     p_beats = 3'd4;
@@ -106,12 +106,12 @@ module pln_xfer_sgl_fetch
   // the wide count and the many flops behind the plan do not share a cycle.
   assign beat_sum = {1'b0, f_beat} + 9'(p_beats);
   assign seg_end = f_small && (f_lo[2:0] == p_beats);
-  assign f_lo_diff = {1'b0, f_lo} - 7'(p_beats_q);
+  assign f_lo_diff = {1'b0, f_lo} - 8'(p_beats_q);
 
 
-  assign plan = f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !f_hi_inc && !plan_q && !lr_valid && !stop && run &&
+  assign plan = f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !plan_q && !lr_valid && !stop && run &&
       (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
-  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !f_hi_inc && !plan_q;
+  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !plan_q;
 
   assign lrd_req = lr_valid && !stop;
   assign lrd_addr = lr_addr;
@@ -125,7 +125,6 @@ module pln_xfer_sgl_fetch
       f_lo        <= '0;
       f_hi        <= '0;
       f_hi_dec    <= 1'b0;
-      f_hi_inc    <= 1'b0;
       f_inc       <= 1'b0;
       f_carry     <= 1'b0;
       f_odd       <= 1'b0;
@@ -140,10 +139,9 @@ module pln_xfer_sgl_fetch
     end else if (load) begin
       f_active <= meta_desc;
       f_meta   <= 1'b1;
-      f_lo     <= 6'(mptr[3]) + 6'd1;
+      f_lo     <= 7'(mptr[3]) + 7'd1;
       f_hi     <= '0;
       f_hi_dec <= 1'b0;
-      f_hi_inc <= 1'b0;
       f_odd    <= 1'b0;
       plan_q   <= 1'b0;
     end else begin
@@ -151,11 +149,6 @@ module pln_xfer_sgl_fetch
       if (f_odd) begin
         f_lo  <= f_lo + 1'b1;
         f_odd <= 1'b0;
-        if (&f_lo) f_hi_inc <= 1'b1;
-      end
-      if (f_hi_inc) begin
-        f_hi     <= f_hi + 1'b1;
-        f_hi_inc <= 1'b0;
       end
       if (f_hi_dec) begin
         f_hi     <= f_hi - 1'b1;
@@ -169,8 +162,9 @@ module pln_xfer_sgl_fetch
       if (plan_q) begin
         lr_valid <= 1'b1;
         lr_beats <= p_beats_q;
-        f_lo     <= f_lo_diff[5:0];
-        if (f_lo_diff[6]) f_hi_dec <= 1'b1;
+        // A borrow takes 64 beats from the high part.
+        f_lo <= f_lo_diff[7] ? {1'b0, f_lo_diff[5:0]} : f_lo_diff[6:0];
+        if (f_lo_diff[7]) f_hi_dec <= 1'b1;
         if (beat_sum_q[8] && !seg_end_q) f_inc <= 1'b1;
         if (seg_end_q) f_active <= 1'b0;
       end
@@ -187,7 +181,7 @@ module pln_xfer_sgl_fetch
       if (next_seg) begin
         f_active <= 1'b1;
         f_meta   <= 1'b0;
-        f_lo     <= next_descs[5:0];
+        f_lo     <= 7'(next_descs[5:0]);
         f_hi     <= HighW'(next_descs[27:6]);
         f_odd    <= next_odd;
       end
