@@ -161,6 +161,12 @@ step holds the generator for one or two more cycles.
   product is formed in a cycle of its own after the load.
 - ``start_skip`` passes over that many bytes of the buffer before block 0,
   in steps of at most a page that emit no segment.
+- A segment read is planned in one cycle and counted in the next. The
+  segment's beat count is kept as a low part of 0 to 64 and a high part in
+  units of 64 beats, which takes a borrow in a cycle of its own.
+- The descriptor, address and filler registers are written before they are
+  read and have no reset, so the reset and the channel clear stay off their
+  load selects. Their control flags are reset.
 
 A logical block can need any number of SGL pieces, more than the eight-entry
 segment queue holds. An SGL block is therefore reserved once its first
