@@ -122,6 +122,7 @@ module pln_xfer_chan
   logic                 data_stop;
   logic                 list_failed;
   logic                 fail_partial;  // the failing block is sent with its data, flagged
+  logic                 fail_rsv;  // the failing block is reserved
   logic    [  CntW-1:0] fail_blk;
   logic                 flag_valid;
   logic    [  CntW-1:0] flag_blk;
@@ -204,7 +205,7 @@ module pln_xfer_chan
   assign jobs_target = (mbox && write) ? '0 :
       (write && list_failed && !fail_partial && !data_stop) ? rsv_cnt + 1'b1 : rsv_cnt;
   assign no_more_rsv = !rsv_pend && (data_stop || (rsv_cnt == total) ||
-      (list_failed && (!fail_partial || (rsv_cnt > fail_blk))));
+      (list_failed && (!fail_partial || fail_rsv)));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
       (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && list_quiet && !partial &&
@@ -390,6 +391,7 @@ module pln_xfer_chan
       data_stop    <= 1'b0;
       list_failed  <= 1'b0;
       fail_partial <= 1'b0;
+      fail_rsv     <= 1'b0;
       fail_blk     <= '0;
       flag_valid   <= 1'b0;
       flag_blk     <= '0;
@@ -406,9 +408,12 @@ module pln_xfer_chan
       if (list_now) begin
         list_failed  <= 1'b1;
         fail_partial <= list_partial;
+        fail_rsv     <= (rsv_cnt > seg_cnt) || ((rsv_grant || mbox_grant) && (rsv_cnt == seg_cnt));
         fail_blk     <= seg_cnt;
         if (!write && !mbox) cancel_pend <= 1'b1;
       end
+      // The compare is kept off the reservation paths by this flag.
+      if (list_failed && (rsv_grant || mbox_grant) && (rsv_cnt == fail_blk)) fail_rsv <= 1'b1;
       if (cancel_take) cancel_pend <= 1'b0;
     end
   end
