@@ -48,18 +48,23 @@ module pln_xfer_sgl_fetch
 );
 
   localparam int unsigned PageHalfW = PageNumW / 2;
-  localparam int unsigned BeatsW = 29;  // beats of one segment, 16-byte aligned
+  localparam int unsigned HighW = 23;  // high bits of a segment's beat count
 
   // PLANNER
   logic                f_active;
   logic                f_meta;  // the planned beats hold the MPTR descriptor
   logic [PageNumW-1:0] f_page;
   logic [        11:4] f_beat;
-  logic [  BeatsW-1:0] f_left;
-  logic                f_small;  // f_left is below 8
-  logic [  BeatsW-1:0] f_left_next;
+  // The segment's beat count is kept as a low part of 0 to 64 and a high
+  // part in units of 64. The odd beat is added to the low part, and a borrow
+  // from the high part is taken in a cycle of its own.
+  logic [         6:0] f_lo;  // 0 to 64
+  logic [   HighW-1:0] f_hi;
+  logic                f_hi_dec;
+  logic                f_small;  // fewer than 8 beats are left
+  logic [         7:0] f_lo_diff;
   logic                f_inc;
-  logic                f_odd;  // f_left still lacks the beat of an odd segment start
+  logic                f_odd;  // the count still lacks the beat of an odd segment start
   logic                f_carry;
   logic                lr_valid;
   logic [   AddrW-1:0] lr_addr;
@@ -89,31 +94,24 @@ module pln_xfer_sgl_fetch
   // waits until all its rows are free, which keeps reads long.
   assign free_rows = (RowW + 1)'(RingRows) - rows_used;
   assign span_short = (f_beat > 8'd252);
-  assign f_small = (f_left[BeatsW-1:3] == '0);
+  assign f_small = (f_hi == '0) && (f_lo[6:3] == '0);
 
   always_comb begin
     p_beats = 3'd4;
     if (span_short) p_beats = 3'd0 - f_beat[6:4];
-    if (f_small && (f_left[2:0] < p_beats)) p_beats = f_left[2:0];
+    if (f_small && (f_lo[2:0] < p_beats)) p_beats = f_lo[2:0];
   end
 
   // A read is planned in one cycle and taken off the counts in the next, so
   // the wide count and the many flops behind the plan do not share a cycle.
   assign beat_sum = {1'b0, f_beat} + 9'(p_beats);
-  assign seg_end  = f_small && (f_left[2:0] == p_beats);
+  assign seg_end = f_small && (f_lo[2:0] == p_beats);
+  assign f_lo_diff = {1'b0, f_lo} - 8'(p_beats_q);
 
-  always_comb begin
-    unique case (p_beats_q)
-      3'd1: f_left_next = f_left - BeatsW'(1);
-      3'd2: f_left_next = f_left - BeatsW'(2);
-      3'd3: f_left_next = f_left - BeatsW'(3);
-      default: f_left_next = f_left - BeatsW'(4);
-    endcase
-  end
 
-  assign plan = f_active && !f_inc && !f_carry && !f_odd && !plan_q && !lr_valid && !stop && run &&
+  assign plan = f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !plan_q && !lr_valid && !stop && run &&
       (f_meta || ((RowW + 1)'(p_beats) <= free_rows));
-  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !plan_q;
+  assign idle = !f_active && !f_inc && !f_carry && !f_odd && !f_hi_dec && !plan_q;
 
   assign lrd_req = lr_valid && !stop;
   assign lrd_addr = lr_addr;
@@ -124,9 +122,9 @@ module pln_xfer_sgl_fetch
     if (!rst_n || clr) begin
       f_active    <= 1'b0;
       f_meta      <= 1'b0;
-      f_page      <= '0;
-      f_beat      <= '0;
-      f_left      <= '0;
+      f_lo        <= '0;
+      f_hi        <= '0;
+      f_hi_dec    <= 1'b0;
       f_inc       <= 1'b0;
       f_carry     <= 1'b0;
       f_odd       <= 1'b0;
@@ -135,23 +133,26 @@ module pln_xfer_sgl_fetch
       seg_end_q   <= 1'b0;
       beat_sum_q  <= '0;
       lr_valid    <= 1'b0;
-      lr_addr     <= '0;
       lr_beats    <= '0;
       rows_used   <= '0;
       outstanding <= '0;
     end else if (load) begin
       f_active <= meta_desc;
       f_meta   <= 1'b1;
-      f_page   <= mptr[AddrW-1:12];
-      f_beat   <= mptr[11:4];
-      f_left   <= BeatsW'(mptr[3]) + 1'b1;
+      f_lo     <= 7'(mptr[3]) + 7'd1;
+      f_hi     <= '0;
+      f_hi_dec <= 1'b0;
       f_odd    <= 1'b0;
       plan_q   <= 1'b0;
     end else begin
       // An odd segment start adds a beat, a cycle after the segment load.
       if (f_odd) begin
-        f_left <= f_left + 1'b1;
-        f_odd  <= 1'b0;
+        f_lo  <= f_lo + 1'b1;
+        f_odd <= 1'b0;
+      end
+      if (f_hi_dec) begin
+        f_hi     <= f_hi - 1'b1;
+        f_hi_dec <= 1'b0;
       end
 
       plan_q     <= plan;
@@ -160,10 +161,10 @@ module pln_xfer_sgl_fetch
       beat_sum_q <= beat_sum;
       if (plan_q) begin
         lr_valid <= 1'b1;
-        lr_addr  <= {f_page, f_beat, 4'b0000};
         lr_beats <= p_beats_q;
-        f_beat   <= beat_sum_q[7:0];
-        f_left   <= f_left_next;
+        // A borrow takes 64 beats from the high part.
+        f_lo <= f_lo_diff[7] ? {1'b0, f_lo_diff[5:0]} : f_lo_diff[6:0];
+        if (f_lo_diff[7]) f_hi_dec <= 1'b1;
         if (beat_sum_q[8] && !seg_end_q) f_inc <= 1'b1;
         if (seg_end_q) f_active <= 1'b0;
       end
@@ -171,22 +172,17 @@ module pln_xfer_sgl_fetch
 
       // The page number steps in two halves, a cycle each.
       if (f_inc) begin
-        f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
-        f_carry               <= &f_page[PageHalfW-1:0];
-        f_inc                 <= 1'b0;
+        f_carry <= &f_page[PageHalfW-1:0];
+        f_inc   <= 1'b0;
       end
-      if (f_carry) begin
-        f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
-        f_carry                      <= 1'b0;
-      end
+      if (f_carry) f_carry <= 1'b0;
 
       // next segment
       if (next_seg) begin
         f_active <= 1'b1;
         f_meta   <= 1'b0;
-        f_page   <= next_addr[63:12];
-        f_beat   <= next_addr[11:4];
-        f_left   <= BeatsW'(next_descs);
+        f_lo     <= 7'(next_descs[5:0]);
+        f_hi     <= HighW'(next_descs[27:6]);
         f_odd    <= next_odd;
       end
 
@@ -194,6 +190,26 @@ module pln_xfer_sgl_fetch
           (RowW + 1)'(ring_rd_gnt);
       outstanding <= outstanding + ((lrd_req && lrd_take) ? (RowW + 1)'(lr_beats) : '0) -
           (RowW + 1)'(lrsp_valid);
+    end
+  end
+
+  // READ ADDRESS
+  // The address registers are written before they are read, so they have no
+  // reset, which keeps the reset and the channel clear off their load selects.
+  always_ff @(posedge clk) begin
+    if (load) begin
+      f_page <= mptr[AddrW-1:12];
+      f_beat <= mptr[11:4];
+    end
+    if (plan_q) begin
+      lr_addr <= {f_page, f_beat, 4'b0000};
+      f_beat  <= beat_sum_q[7:0];
+    end
+    if (f_inc) f_page[PageHalfW-1:0] <= f_page[PageHalfW-1:0] + 1'b1;
+    if (f_carry) f_page[PageNumW-1:PageHalfW] <= f_page[PageNumW-1:PageHalfW] + 1'b1;
+    if (next_seg) begin
+      f_page <= next_addr[63:12];
+      f_beat <= next_addr[11:4];
     end
   end
 
