@@ -5,10 +5,12 @@ We plant one-line faults in the RTL and check that a test catches each of
 them. Thirty mutants are drawn across the units (``bar``, ``ctrl``,
 ``queue``, ``fetch``, ``decode``, ``ctx``, ``xfer``, ``dma``, ``stage``,
 ``pi``, ``be``, ``cpl``, ``intr`` and ``mbox``), 15 in control logic and 15
-in data logic. They live in ``dv/mutants/table.rst``, one row each, with the
-old line, the new line and the test that should catch it. Every row is a
-deliberate test bug. A mutant is only ever applied to a copy of the tree
-under ``build/mutants/``, and nothing in the design can switch one on.
+in data logic. Units that came later (``err`` and the SGL walker of
+``xfer``) add rows of their own. The rows live in ``dv/mutants/table.rst``
+with the old line, the new line and the test that should catch it. Every
+row is a deliberate test bug. A mutant is only ever applied to a copy of
+the tree under ``build/mutants/``, and nothing in the design can switch
+one on.
 
 Drawing
 -------
@@ -62,12 +64,22 @@ Later draws only add rows. A row is removed only when its mutant does not
 build or its line is gone, and ``draw.py`` then tops both classes up again
 from the same shuffle. Each draw notes its commit in the table heading.
 
+A draw can be held to some units with ``--unit`` (``--unit err``) or to
+some files with ``--files`` and a pattern
+(``--files 'rtl/xfer/pln_xfer_sgl*.sv'``), together with ``--rows`` and an
+even number. It shuffles only those lines, with the same random source,
+rules and faults, and adds that many rows, half control and half data.
+Every other row stays as it is. The table heading names the units or
+files of such a draw, and its rows do not count towards the 15 of each
+class that a top-up restores.
+
 Running
 -------
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row. Unit names as
 arguments restrict it to those units' rows, so a unit's share can join CI
-as soon as its own tests pass. For each run we:
+as soon as its own tests pass, and row ids (``run.sh 36 37``) pick single
+rows. For each run we:
 
 - copy ``rtl/`` and ``dv/`` once into ``build/mutants/base`` and run every
   named test there without a mutant,

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw RTL lines for the mutation check and add their rows to table.rst."""
 import argparse
+import fnmatch
 import hashlib
 import os
 import re
@@ -12,7 +13,7 @@ sys.dont_write_bytecode = True
 import table  # noqa: E402
 
 UNITS = ["bar", "ctrl", "queue", "fetch", "decode", "ctx", "xfer", "dma", "stage", "pi", "be",
-         "cpl", "intr", "mbox"]
+         "cpl", "intr", "mbox", "err"]
 SEED = "placid-nvme mutants"
 PER_CLASS = 15
 
@@ -32,6 +33,7 @@ DEFAULT_TEST = {
     "cpl": "cq_wrap large 11",
     "intr": "msix large 19",
     "mbox": "features large 5",
+    "err": "abort_states large 60",
 }
 
 SKIP_START = re.compile(
@@ -181,9 +183,9 @@ def classify(code):
     return "control" if re.search(r"&&|\|\|", code[lhs.end():]) else "data"
 
 
-def candidates(root, commit):
+def candidates(root, commit, units=UNITS):
     rows = []
-    for unit in UNITS:
+    for unit in units:
         names = git(root, "ls-tree", "--name-only", commit, f"rtl/{unit}/").split()
         for path in sorted(names):
             if not path.endswith(".sv"):
@@ -233,8 +235,18 @@ def main():
     parser.add_argument("--root", default=os.path.join(os.path.dirname(__file__), "..", ".."))
     parser.add_argument("--table", default=table.DEFAULT)
     parser.add_argument("--commit", default="HEAD")
+    parser.add_argument("--unit", action="append", default=[], choices=UNITS,
+                        help="draw from this unit only (repeatable)")
+    parser.add_argument("--files", action="append", default=[], metavar="GLOB",
+                        help="draw from the unit files that match, such as 'rtl/xfer/pln_xfer_sgl*.sv'")
+    parser.add_argument("--rows", type=int, help="rows to add in a held draw, half of each class")
     args = parser.parse_args()
     commit = git(args.root, "rev-parse", "--short=12", args.commit).strip()
+    scope = args.unit + args.files
+    if bool(scope) != (args.rows is not None):
+        parser.error("--unit and --files go with --rows")
+    if args.rows is not None and (args.rows <= 0 or args.rows % 2):
+        parser.error("--rows must be even, to give both classes the same share")
 
     rows = table.read(args.table)
     live = [r for r in rows if r["result"] not in table.DROPPED]
@@ -242,11 +254,24 @@ def main():
     removed += [(r["id"], r["result"], r["file"], r["old"]) for r in rows if r not in live]
     rows = live
     taken = {(r["file"], r["old"]) for r in rows} | {(path, old) for _, _, path, old in removed}
-    need = {"control": PER_CLASS, "data": PER_CLASS}
-    for r in live:
-        need[r["class"]] -= 1
+    draws = table.read_draws(args.table)
 
-    pool = candidates(args.root, commit)
+    # A held draw adds its own rows. The general draw keeps 15 of each class among
+    # the rows it drew itself, so rows of held draws never stand in for them.
+    if scope:
+        need = {"control": args.rows // 2, "data": args.rows // 2}
+    else:
+        need = {"control": PER_CLASS, "data": PER_CLASS}
+        held = {str(n) for first, last, _, names in draws if names
+                for n in range(int(first), int(last) + 1)}
+        for r in live:
+            if r["id"] not in held:
+                need[r["class"]] -= 1
+
+    pool = candidates(args.root, commit, args.unit if args.unit and not args.files else UNITS)
+    if scope:
+        pool = [p for p in pool if p[0] in args.unit
+                or any(fnmatch.fnmatch(p[1], pattern) for pattern in args.files)]
     by_key = {f"{p[1]}:{p[2]}": p for p in pool}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     added = []
@@ -284,9 +309,8 @@ def main():
     if need["control"] > 0 or need["data"] > 0:
         print(f"draw: lines ran out, still short of {need}", file=sys.stderr)
         return 1
-    draws = table.read_draws(args.table)
     if added:
-        draws.append((added[0]["id"], added[-1]["id"], commit))
+        draws.append((added[0]["id"], added[-1]["id"], commit, scope))
     table.write(args.table, rows + added, draws, removed)
     for r in added:
         print(f"{r['id']:>3} {r['unit']:<6} {r['class']:<7} {r['file']}:{r['line']}  {r['operator']}")

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Runs every mutant of dv/mutants/table.rst, or those of the units given, each on its own copy of the tree.
+# Runs every mutant of dv/mutants/table.rst, or those of the units and row ids given, each on its own copy of the tree.
 set -u
 cd "$(dirname "$0")/../.."
 
 record=0
 rev=
-units=()
+names=()
 while [ $# -gt 0 ]; do
   case $1 in
     --record) record=1 ;;
@@ -13,7 +13,7 @@ while [ $# -gt 0 ]; do
       rev=$2
       shift
       ;;
-    *) units+=("$1") ;;
+    *) names+=("$1") ;;
   esac
   shift
 done
@@ -30,9 +30,9 @@ if [ -z "${SIM:-}" ]; then
 fi
 read -r -a sim_cmd <<<"$SIM"
 
-mapfile -t rows < <(python3 "$table" rows "${units[@]}")
+mapfile -t rows < <(python3 "$table" rows "${names[@]}")
 if [ ${#rows[@]} -eq 0 ]; then
-  echo "mutants: no rows for ${units[*]:-any unit}" >&2
+  echo "mutants: no rows for ${names[*]:-any unit}" >&2
   echo "0 passed, 1 failed"
   exit 2
 fi

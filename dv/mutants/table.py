@@ -29,7 +29,7 @@ of the commit that a row was drawn from, or of the file that its line has
 since moved to, and a mutant is applied by its old text.
 
 """
-DRAW = re.compile(r"^- Rows (\d+) to (\d+) were drawn from commit ([0-9a-f]+)\.$")
+DRAW = re.compile(r"^- Rows (\d+) to (\d+) were drawn from commit ([0-9a-f]+)(?: for (.+))?\.$")
 REMOVED = re.compile(r"^- Row (\d+) left the table \((no build|line gone)\): ``(.+?)`` ``(.+)``$")
 
 
@@ -44,10 +44,19 @@ def unliteral(text):
 
 
 def read_draws(path=DEFAULT):
+    """Each draw as (first, last, commit, scope), where scope lists the units or files of a
+    draw that was held to them and is empty for a draw across every unit."""
     if not os.path.exists(path):
         return []
     with open(path) as f:
-        return [m.groups() for m in map(DRAW.match, f.read().split("\n")) if m]
+        matches = [m for m in map(DRAW.match, f.read().split("\n")) if m]
+    return [(m.group(1), m.group(2), m.group(3), re.findall(r"``(.+?)``", m.group(4) or ""))
+            for m in matches]
+
+
+def draw_line(first, last, commit, scope):
+    held = " for " + ", ".join(literal(name) for name in scope) if scope else ""
+    return f"- Rows {first} to {last} were drawn from commit {commit}{held}."
 
 
 def read_removed(path=DEFAULT):
@@ -81,7 +90,7 @@ def write(path, rows, draws=None, removed=None):
     draws = read_draws(path) if draws is None else draws
     removed = read_removed(path) if removed is None else removed
     lines = [HEADING.rstrip("\n") + "\n"]
-    lines += [f"- Rows {first} to {last} were drawn from commit {commit}." for first, last, commit in draws]
+    lines += [draw_line(*draw) for draw in draws]
     lines += [f"- Row {ident} left the table ({why}): ``{path}`` ``{old}``"
               for ident, why, path, old in removed]
     lines += ["", ".. list-table::", "   :header-rows: 1", ""]
@@ -103,15 +112,16 @@ def find(rows, ident):
 
 
 # COMMANDS
-def cmd_rows(units):
+def cmd_rows(names):
+    """Rows of the units named, and rows named by their id."""
     for row in read():
-        if not units or row["unit"] in units:
+        if not names or row["unit"] in names or row["id"] in names:
             print("\t".join([row["id"], row["unit"], row["result"], row["test"]]))
 
 
 def drawn_hits(row):
     """Line indices of the row's old text in the file as it was drawn."""
-    commit = next((c for first, last, c in read_draws() if int(first) <= int(row["id"]) <= int(last)),
+    commit = next((c for first, last, c, _ in read_draws() if int(first) <= int(row["id"]) <= int(last)),
                   None)
     if commit is None:
         return []
@@ -165,7 +175,7 @@ def main(argv):
         return cmd_apply(argv[1], argv[2])
     if len(argv) == 3 and argv[0] == "record":
         return cmd_record(argv[1], argv[2])
-    print("usage: table.py rows [UNIT...] | apply ID ROOT | record ID RESULT", file=sys.stderr)
+    print("usage: table.py rows [UNIT|ID...] | apply ID ROOT | record ID RESULT", file=sys.stderr)
     return 2
 
 
