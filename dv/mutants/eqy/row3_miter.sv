@@ -12,6 +12,7 @@ module row3_miter (
     input logic [6:0] meta_bytes,
     input logic [15:0] nblk,
     input logic stop,
+    input logic [16:0] start_skip,
     input logic lrd_take,
     input logic lrsp_valid,
     input logic [63:0] lrsp_chain,
@@ -75,6 +76,7 @@ module row3_miter (
   logic [11:0] gold_r_off;
   logic [19:0] gold_r_left;
   logic gold_r_skip_low;
+  logic [16:0] gold_g_skip;
   logic gold_lerr;
   logic [15:0] gold_q_full;
   logic [15:0] gold_q_entry;
@@ -134,6 +136,7 @@ module row3_miter (
   logic [11:0] gate_r_off;
   logic [19:0] gate_r_left;
   logic gate_r_skip_low;
+  logic [16:0] gate_g_skip;
   logic gate_lerr;
   logic [15:0] gate_q_full;
   logic [15:0] gate_q_entry;
@@ -154,6 +157,7 @@ module row3_miter (
       .meta_bytes(meta_bytes),
       .nblk(nblk),
       .stop(stop),
+      .start_skip(start_skip),
       .lrd_take(lrd_take),
       .lrsp_valid(lrsp_valid),
       .lrsp_chain(lrsp_chain),
@@ -214,6 +218,7 @@ module row3_miter (
       .r_off(gold_r_off),
       .r_left(gold_r_left),
       .r_skip_low(gold_r_skip_low),
+      .g_skip(gold_g_skip),
       .lerr(gold_lerr),
       .q_full(gold_q_full),
       .q_entry(gold_q_entry),
@@ -235,6 +240,7 @@ module row3_miter (
       .meta_bytes(meta_bytes),
       .nblk(nblk),
       .stop(stop),
+      .start_skip(start_skip),
       .lrd_take(lrd_take),
       .lrsp_valid(lrsp_valid),
       .lrsp_chain(lrsp_chain),
@@ -295,6 +301,7 @@ module row3_miter (
       .r_off(gate_r_off),
       .r_left(gate_r_left),
       .r_skip_low(gate_r_skip_low),
+      .g_skip(gate_g_skip),
       .lerr(gate_lerr),
       .q_full(gate_q_full),
       .q_entry(gate_q_entry),
@@ -375,6 +382,7 @@ module row3_miter (
       assert (gold_r_off == gate_r_off);
       assert (gold_r_left == gate_r_left);
       assert (gold_r_skip_low == gate_r_skip_low);
+      assert (gold_g_skip == gate_g_skip);
       assert (gold_lerr == gate_lerr);
       assert (gold_q_full == gate_q_full);
       assert (gold_q_entry == gate_q_entry);
