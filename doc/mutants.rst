@@ -149,6 +149,10 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
   arbitration group, and checks that SQ 6 is fetched before SQ 2 runs dry.
 - ``be_flush_fields`` mixes Flush with reads and writes and checks that
   every Flush descriptor has 0 in the fields that Flush does not use.
+- ``chan_reload`` runs a read on SQ 1 and a second read on SQ 2 rung a
+  cycle later each round, so that channel 0 is loaded again in the cycle
+  after its release. A list failure raised by a walker as it leaves its
+  clear then hangs the second read, and the cycle watchdog ends the test.
 
 Row 33 is caught by the unit testbench ``dv/unit/xfer_fair``. Eight writes
 and eight reads of 512-byte blocks with separate metadata run with every

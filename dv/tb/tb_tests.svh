@@ -73,6 +73,7 @@ initial begin
     "queue_16m_cross": test_queue_16m_cross();
     "fetch_rr_group": test_fetch_rr_group();
     "be_flush_fields": test_be_flush_fields();
+    "chan_reload": test_chan_reload();
     "ns_format_sweep": test_ns_format_sweep();
     "meet_sq_doorbell": test_meet_sq_doorbell();
     "meet_cq_doorbell": test_meet_cq_doorbell();

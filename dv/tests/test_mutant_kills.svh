@@ -147,3 +147,34 @@ task automatic test_be_flush_fields();
   wait_idle();
   if (flushes_seen != 8) tb_fail($sformatf("%0d Flush descriptors seen, expected 8", flushes_seen));
 endtask
+
+// CHANNEL LOADED IN THE CYCLE AFTER ITS RELEASE
+// A read on SQ 1 takes channel 0, and a read on SQ 2 is rung after a delay
+// that grows by one cycle each round. In some rounds the binder gives channel
+// 0 to the second read in the cycle after the first one released it, while
+// the walkers of the channel come out of their clear. Fixed latencies keep
+// the sweep close to one cycle a step.
+task automatic test_chan_reload();
+  int unsigned key;
+  bring_up();
+  set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  create_pair(1, 16);
+  create_pair(2, 16);
+  u_mem.read_latency_min  = 40;
+  u_mem.read_latency_max  = 40;
+  u_mem.write_latency_min = 10;
+  u_mem.write_latency_max = 10;
+  u_be.latency_min        = 20;
+  u_be.latency_max        = 20;
+  u_bar.delay_percent     = 0;
+  media_fill(1, 0, 64);
+
+  for (int unsigned blocks = 2; blocks <= 4; blocks += 2) begin
+    for (int unsigned gap = 0; gap < 400; gap++) begin
+      io_command(1, pln_pkg::OPC_NVM_READ, 1, gap % 32, blocks, key);
+      wait_cycles(gap);
+      io_command(2, pln_pkg::OPC_NVM_READ, 1, 32 + gap % 32, 1, key);
+      wait_idle();
+    end
+  end
+endtask
