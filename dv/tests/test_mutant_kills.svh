@@ -169,7 +169,7 @@ task automatic test_chan_reload();
   u_bar.delay_percent     = 0;
   media_fill(1, 0, 64);
 
-  for (int unsigned blocks = 2; blocks <= 4; blocks += 2) begin
+  for (int unsigned blocks = 1; blocks <= 4; blocks++) begin
     for (int unsigned gap = 0; gap < 400; gap++) begin
       io_command(1, pln_pkg::OPC_NVM_READ, 1, gap % 32, blocks, key);
       wait_cycles(gap);
