@@ -153,6 +153,9 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
   cycle later each round, so that channel 0 is loaded again in the cycle
   after its release. A list failure raised by a walker as it leaves its
   clear then hangs the second read, and the cycle watchdog ends the test.
+- ``sgl_meta_page_end`` places the separate metadata buffer of SGL reads
+  and writes so that the metadata of one block ends exactly at a 4 KiB
+  boundary, where the walker closes the block and the page in one segment.
 
 Row 33 is caught by the unit testbench ``dv/unit/xfer_fair``. Eight writes
 and eight reads of 512-byte blocks with separate metadata run with every

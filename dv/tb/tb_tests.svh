@@ -74,6 +74,7 @@ initial begin
     "fetch_rr_group": test_fetch_rr_group();
     "be_flush_fields": test_be_flush_fields();
     "chan_reload": test_chan_reload();
+    "sgl_meta_page_end": test_sgl_meta_page_end();
     "ns_format_sweep": test_ns_format_sweep();
     "meet_sq_doorbell": test_meet_sq_doorbell();
     "meet_cq_doorbell": test_meet_cq_doorbell();

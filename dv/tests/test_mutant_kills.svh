@@ -178,3 +178,54 @@ task automatic test_chan_reload();
     end
   end
 endtask
+
+// SGL METADATA THAT ENDS A PAGE WITH A BLOCK
+// The separate metadata buffer is placed so that the metadata of block k ends
+// exactly at a 4 KiB boundary, where the walker must close the block and the
+// page together.
+task automatic test_sgl_meta_page_end();
+  longint unsigned lba;
+  sgl_bring_up();
+  set_namespace(1, 4096, 0, 8, 0, 0, 0);
+  set_namespace(2, 4096, 0, 16, 0, 0, 0);
+  create_pair(1, 16);
+  lba = 0;
+
+  for (int unsigned nsid = 1; nsid <= 2; nsid++) begin
+    for (int unsigned psdt = PsdtSglBuffer; psdt <= PsdtSglDesc; psdt++) begin
+      for (int unsigned k = 1; k < 6; k++) begin
+        for (int unsigned pass = 0; pass < 2; pass++) begin
+          int unsigned     key;
+          int unsigned     opcode;
+          int unsigned     blocks;
+          int unsigned     ms;
+          longint unsigned pages;
+          longint unsigned meta;
+          longint unsigned mptr;
+          opcode = pass == 0 ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ;
+          blocks = 6;
+          ms     = ns_ms[nsid-1];
+
+          // metadata buffer across two checked pages
+          pages  = alloc_pages(2);
+          fill_random(pages, 8192);
+          check_pages.push_back(pages);
+          check_pages.push_back(pages + 4096);
+          meta = pages + 4096 - k * ms;
+
+          sgl_plan_random(blocks * host_block_bytes(nsid, 0), opcode == pln_pkg::OPC_NVM_READ);
+          void'(sgl_build());
+          mptr = meta;
+          if (psdt == PsdtSglDesc) begin
+            mptr = sgl_arena(16, 8);
+            sgl_write_desc(mptr, sgl_desc(meta, blocks * ms, SglDataBlock));
+          end
+          sgl_submit(1, opcode, nsid, lba, blocks, psdt, key, mptr);
+          wait_cmd(key);
+        end
+        lba += 6;
+      end
+    end
+  end
+  wait_idle();
+endtask
