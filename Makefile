@@ -66,7 +66,7 @@ $(BUILDS:%=pnr-%): pnr-%: synth-%
 
 # MUTATION CHECK
 # CI runs the rows of the units whose rows are all killed or proved equivalent.
-MUTANT_UNITS_CI := ctrl queue fetch decode xfer dma stage pi cpl intr mbox
+MUTANT_UNITS_CI := ctrl queue fetch decode xfer dma stage pi cpl intr mbox err
 
 .PHONY: mutants mutants-ci
 mutants:
