@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every mutant of dv/mutants/table.rst, or those of the units and row ids given, each on its own copy of the tree.
+# Runs the mutants of dv/mutants/table.rst, all or by unit and row id, each on its own copy of the tree.
 set -u
 cd "$(dirname "$0")/../.."
 
