@@ -147,3 +147,85 @@ task automatic test_be_flush_fields();
   wait_idle();
   if (flushes_seen != 8) tb_fail($sformatf("%0d Flush descriptors seen, expected 8", flushes_seen));
 endtask
+
+// CHANNEL LOADED IN THE CYCLE AFTER ITS RELEASE
+// A read on SQ 1 takes channel 0, and a read on SQ 2 is rung after a delay
+// that grows by one cycle each round. In some rounds the binder gives channel
+// 0 to the second read in the cycle after the first one released it, while
+// the walkers of the channel come out of their clear. Fixed latencies keep
+// the sweep close to one cycle a step.
+task automatic test_chan_reload();
+  int unsigned key;
+  bring_up();
+  set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  create_pair(1, 16);
+  create_pair(2, 16);
+  u_mem.read_latency_min  = 40;
+  u_mem.read_latency_max  = 40;
+  u_mem.write_latency_min = 10;
+  u_mem.write_latency_max = 10;
+  u_be.latency_min        = 20;
+  u_be.latency_max        = 20;
+  u_bar.delay_percent     = 0;
+  media_fill(1, 0, 64);
+
+  for (int unsigned blocks = 1; blocks <= 4; blocks++) begin
+    for (int unsigned gap = 0; gap < 400; gap++) begin
+      io_command(1, pln_pkg::OPC_NVM_READ, 1, gap % 32, blocks, key);
+      wait_cycles(gap);
+      io_command(2, pln_pkg::OPC_NVM_READ, 1, 32 + gap % 32, 1, key);
+      wait_idle();
+    end
+  end
+endtask
+
+// SGL METADATA THAT ENDS A PAGE WITH A BLOCK
+// The separate metadata buffer is placed so that the metadata of block k ends
+// exactly at a 4 KiB boundary, where the walker must close the block and the
+// page together.
+task automatic test_sgl_meta_page_end();
+  longint unsigned lba;
+  sgl_bring_up();
+  set_namespace(1, 4096, 0, 8, 0, 0, 0);
+  set_namespace(2, 4096, 0, 16, 0, 0, 0);
+  create_pair(1, 16);
+  lba = 0;
+
+  for (int unsigned nsid = 1; nsid <= 2; nsid++) begin
+    for (int unsigned psdt = PsdtSglBuffer; psdt <= PsdtSglDesc; psdt++) begin
+      for (int unsigned k = 1; k < 6; k++) begin
+        for (int unsigned pass = 0; pass < 2; pass++) begin
+          int unsigned     key;
+          int unsigned     opcode;
+          int unsigned     blocks;
+          int unsigned     ms;
+          longint unsigned pages;
+          longint unsigned meta;
+          longint unsigned mptr;
+          opcode = pass == 0 ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ;
+          blocks = 6;
+          ms     = ns_ms[nsid-1];
+
+          // metadata buffer across two checked pages
+          pages  = alloc_pages(2);
+          fill_random(pages, 8192);
+          check_pages.push_back(pages);
+          check_pages.push_back(pages + 4096);
+          meta = pages + 4096 - k * ms;
+
+          sgl_plan_random(blocks * host_block_bytes(nsid, 0), opcode == pln_pkg::OPC_NVM_READ);
+          void'(sgl_build());
+          mptr = meta;
+          if (psdt == PsdtSglDesc) begin
+            mptr = sgl_arena(16, 8);
+            sgl_write_desc(mptr, sgl_desc(meta, blocks * ms, SglDataBlock));
+          end
+          sgl_submit(1, opcode, nsid, lba, blocks, psdt, key, mptr);
+          wait_cmd(key);
+        end
+        lba += 6;
+      end
+    end
+  end
+  wait_idle();
+endtask
