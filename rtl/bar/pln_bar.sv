@@ -90,6 +90,7 @@ module pln_bar
   logic             win_is_write;
   logic             win_last_write;
   logic             win_fire;
+  logic      [12:2] win_addr;
   logic             wr_wants_win;
   logic             rd_wants_win;
 
@@ -297,9 +298,19 @@ module pln_bar
     end
   end
 
+  // The address is copied when the request is granted, so the window decode
+  // starts from a flop and not from the read or write select. Both holding
+  // registers of the slave keep their address until the request is answered.
+  always_ff @(posedge clk) begin
+    if (!win_busy) begin
+      if (wr_wants_win && (!rd_wants_win || !win_last_write)) win_addr <= wr_addr[12:2];
+      else if (rd_wants_win) win_addr <= rd_addr[12:2];
+    end
+  end
+
   assign intr_if.win_valid = win_busy;
   assign intr_if.win_write = win_is_write;
-  assign intr_if.win_addr  = win_is_write ? {wr_addr[12:2], 2'b00} : {rd_addr[12:2], 2'b00};
+  assign intr_if.win_addr  = {win_addr, 2'b00};
   assign intr_if.win_wdata = wr_data;
   assign intr_if.win_wstrb = win_is_write ? wr_strb : 4'h0;
 
