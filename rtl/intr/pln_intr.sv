@@ -254,8 +254,16 @@ module pln_intr
   );
 
   // A message is started only when AWVALID rises. A mask written up to that
-  // cycle still returns the event to its pending bit.
-  assign send_ok = fn_open && !vec_bit(vmask_next, send_vec);
+  // cycle still returns the event to its pending bit. The write in flight is
+  // compared with send_vec rather than read back through vmask_next, which
+  // keeps the window decode out of the vector select ahead of pend.
+  logic send_mask_hit;
+  logic send_masked;
+
+  assign send_mask_hit = win_wr_fire && win_table && (win_dword == 2'd3) && intr_if.win_wstrb[0]
+                       && (win_vec == send_vec);
+  assign send_masked = send_mask_hit ? intr_if.win_wdata[0] : vec_bit(vmask, send_vec);
+  assign send_ok = fn_open && !send_masked;
 
   always_comb begin
     pend_set = '0;
