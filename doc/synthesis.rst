@@ -317,10 +317,10 @@ Paths near the clock
 --------------------
 
 The table lists every unit whose worst path at an ideal clock has less than
-100 ps to spare in either build. Both meet the clock in both views, so they
-are paths to watch after layout. ``pln_queue`` has 140 ps (large) and 152 ps
-(small) to spare, and ``pln_stage`` has 191 ps and 184 ps, so both have left
-the table.
+100 ps to spare in either build, and these are paths to watch after layout.
+``pln_queue`` has 140 ps (large) and 152 ps (small) to spare, ``pln_stage``
+has 191 ps and 184 ps, and ``pln_intr`` has 242 ps and 491 ps, so all three
+have left the table.
 
 .. list-table:: Worst path into each unit at an ideal clock
    :header-rows: 1
@@ -330,14 +330,6 @@ the table.
      - Small
      - Worst path (start to end, cells)
      - Construct
-   * - ``pln_intr``
-     - 50 ps
-     - 297 ps
-     - ``u_bar/win_is_write`` to ``pend`` in the large build, 25
-     - A mask written through the MSI-X window in the cycle a message is
-       armed still returns the event to its pending bit. The address select
-       of the window in ``pln_bar``, the vector decode, the written mask and
-       its read at the armed vector all fall in that cycle.
    * - ``pln_xfer``
      - 118 ps
      - 43 ps
@@ -377,6 +369,13 @@ the behaviour at the ports.
 - ``pln_stage`` advances a write cursor from the channel's own page and beat
   rather than from the page the writer port selected. Its worst path in the
   small build went from 78 ps to 206 ps.
+- A mask written through the MSI-X window in the cycle a message is armed
+  still returns the event to its pending bit. ``pln_bar`` now registers the
+  window address at the grant, and ``pln_intr`` compares that write with the
+  armed vector instead of reading the armed vector's bit out of the next
+  mask. No cycle is added. The worst path into ``pln_intr`` in the large
+  build went from -98 ps (``u_bar/win_is_write`` to ``pend``) to 242 ps
+  (``fn_open`` to the read enable of the table RAM).
 
 Before the three ``pln_dma`` items below the figures were -43.1 ps (large)
 and 49.2 ps (small) at an ideal clock, and 24.1 ps and 16.5 ps by the

@@ -69,6 +69,9 @@ raises RVALID in the next cycle. Both requests are held until answered.
 The MSI-X window has one request channel for reads and writes. When both sides
 want it in the same cycle, the side that did not go last is served, and the
 request is held until ``win_ready``. Address bits [1:0] are ignored everywhere.
+The window address is copied into a register at the grant, so ``win_addr``
+comes from a flop rather than from the read or write select. This adds no
+cycle, because the slave holds both addresses until the request is answered.
 
 CC, AQA, ASQ and ACQ are reset by ``rst_n`` only, so a controller reset keeps
 them. Reserved bits of CC and AQA read 0, and ASQ and ACQ bits [11:0] are never
