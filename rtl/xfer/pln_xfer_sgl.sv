@@ -97,6 +97,10 @@ module pln_xfer_sgl
   logic                   held_err;
   logic                   sgl1_pend;
   logic    [       127:0] sgl1_q;
+  logic                   sgl1_data;  // checks of sgl1, made at the load
+  logic                   sgl1_seg;
+  logic                   sgl1_sub_bad;
+  logic                   sgl1_seg_ok;
   logic                   sgl_done;  // no descriptor after the current one
 
   // DECODE
@@ -104,16 +108,21 @@ module pln_xfer_sgl
   // Reserved bytes 12 to 14 of a descriptor are not checked.
   // verilator lint_off UNUSEDSIGNAL
   logic    [       127:0] raw;
+  logic    [       127:0] ring_raw;
   // verilator lint_on UNUSEDSIGNAL
+  logic                   ring_err;
+  logic    [         3:0] ring_type;
+  logic                   ring_data;
+  logic                   ring_seg;
+  logic                   ring_seg_ok;
   logic                   raw_err;
+  logic                   sub_bad;
+  logic                   seg_ok;
   logic    [         3:0] raw_type;
-  logic    [         3:0] raw_sub;
   logic    [        63:0] raw_addr;
   logic    [        31:0] raw_len;
-  logic                   pos_last;
   logic                   is_data;
   logic                   is_seg;
-  logic                   seg_ok;
   status_t                dec_status;
   logic                   dec_fail;
 
@@ -291,22 +300,32 @@ module pln_xfer_sgl
   // low qword of the next, so the high qword of every row is held.
   assign dec = (sgl1_pend && f_idle && g_active && !g_meta && !stop && !failed) ||
       (rd_two && !(c_odd && c_first));
-  assign raw = sgl1_pend ? sgl1_q : (c_odd ? {ring_rd_q[63:0], held} : ring_rd_q);
-  assign raw_err = !sgl1_pend && (rd_err_two || (c_odd && held_err));
+  // SGL1 is checked when it is loaded and only the results are chosen here,
+  // which keeps sgl1_pend and its fanout off the decode and the c_seg_left
+  // load select.
+  assign ring_raw = c_odd ? {ring_rd_q[63:0], held} : ring_rd_q;
+  assign ring_err = rd_err_two || (c_odd && held_err);
+  assign ring_type = ring_raw[127:124];
+  assign ring_data = (ring_type == TypeData) || ((ring_type == TypeBucket) && !c_write);
+  assign ring_seg = (ring_type == TypeSegment) || (ring_type == TypeLast);
+  assign ring_seg_ok = (c_seg_left == DescW'(1)) && !c_last_seg && (ring_raw[95:64] != '0) &&
+      (ring_raw[67:64] == 4'h0);
+
+  assign raw = sgl1_pend ? sgl1_q : ring_raw;
   assign raw_type = raw[127:124];
-  assign raw_sub = raw[123:120];
   assign raw_addr = raw[63:0];
   assign raw_len = raw[95:64];
-  assign pos_last = sgl1_pend || (c_seg_left == DescW'(1));
-  assign is_data = (raw_type == TypeData) || ((raw_type == TypeBucket) && !c_write);
-  assign is_seg = (raw_type == TypeSegment) || (raw_type == TypeLast);
-  assign seg_ok = pos_last && !c_last_seg && (raw_len != '0) && (raw_len[3:0] == 4'h0);
+  assign raw_err = !sgl1_pend && ring_err;
+  assign sub_bad = sgl1_pend ? sgl1_sub_bad : (ring_raw[123:120] != 4'h0);
+  assign is_data = sgl1_pend ? sgl1_data : ring_data;
+  assign is_seg = sgl1_pend ? sgl1_seg : ring_seg;
+  assign seg_ok = sgl1_pend ? sgl1_seg_ok : ring_seg_ok;
 
   always_comb begin
     dec_fail   = 1'b1;
     dec_status = ST_SGL_TYPE_INVALID;
     if (raw_err) dec_status = ST_DATA_XFER_ERROR;
-    else if (raw_sub != 4'h0) dec_status = ST_SGL_TYPE_INVALID;
+    else if (sub_bad) dec_status = ST_SGL_TYPE_INVALID;
     else if (is_data) dec_fail = 1'b0;
     else if (is_seg && seg_ok) dec_fail = 1'b0;
     else if (is_seg) dec_status = ST_SGL_SEG_INVALID;
@@ -337,7 +356,7 @@ module pln_xfer_sgl
       if (dec) begin
         sgl1_pend <= 1'b0;
         if (!sgl1_pend) c_seg_left <= c_seg_left - 1'b1;
-        if (!dec_fail && is_data) sgl_done <= pos_last;
+        if (!dec_fail && is_data) sgl_done <= sgl1_pend || (c_seg_left == DescW'(1));
         if (!dec_fail && is_seg) begin
           c_seg_left <= raw_len[31:4];
           c_odd      <= raw_addr[3];
@@ -541,7 +560,13 @@ module pln_xfer_sgl
   // These registers are written before they are read, so they have no reset,
   // which keeps the reset and the channel clear off their load selects.
   always_ff @(posedge clk) begin
-    if (load) sgl1_q <= sgl1;
+    if (load) begin
+      sgl1_q       <= sgl1;
+      sgl1_data    <= (sgl1[127:124] == TypeData) || ((sgl1[127:124] == TypeBucket) && !write);
+      sgl1_seg     <= (sgl1[127:124] == TypeSegment) || (sgl1[127:124] == TypeLast);
+      sgl1_sub_bad <= (sgl1[123:120] != 4'h0);
+      sgl1_seg_ok  <= (sgl1[95:64] != '0) && (sgl1[67:64] == 4'h0);
+    end
     if (rd_two) held <= ring_rd_q[127:64];
     if (emit && !g_fill) begin
       last_addr   <= seg_data[SegW-1-:AddrW];
