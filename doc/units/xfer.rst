@@ -152,7 +152,10 @@ one every third cycle hides. A borrow into the high length bits or a page
 step holds the generator for one or two more cycles.
 
 - SGL1 is decoded the cycle after the load, like a descriptor read from a
-  one-entry segment that is not a last segment.
+  one-entry segment that is not a last segment. Its type and length checks
+  are made as it is loaded, and the decode chooses between their results and
+  those of the ring data. Choosing the descriptor ahead of the checks failed
+  timing in the large build.
 - A Segment or Last Segment descriptor loads the prefetch planner with the
   next segment. The planner reads its beats into the channel's ring rows in
   16-byte aligned reads of up to four beats that stop at the page end and the
