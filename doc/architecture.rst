@@ -15,7 +15,7 @@ Block diagram
 
                  s_bar                                   s_fw
                    |                                       |
-               pln_bar ---- pln_ctrl                    pln_mbox (namespace table)
+               pln_bar ---- pln_ctrl                    pln_mbox (forward queue, transfers)
                  |   \                                     |
            doorbells  MSI-X window                         |
                  |          \                              |
@@ -25,7 +25,7 @@ Block diagram
                  |           pln_cpl <-- pln_ctx <---------+
              pln_decode ------> |   \        ^   \
                  |              |    \       |    be status
-             pln_xfer (8 DMA channels, PRP walker, block scheduler)
+             pln_xfer (8 DMA channels, PRP and SGL walkers, block scheduler)
                  |        |          |
              pln_dma   pln_stage   pln_pi (block pipe, protection engine)
                  |        |          |
