@@ -8,7 +8,8 @@ one of the platform's SRAM or register file macros. ``make synth`` runs both
 builds and leaves the netlists and reports in ``build/syn/large`` and
 ``build/syn/small``. The commands and settings live in ``tools/``.
 
-Every figure below was measured by ``make synth`` on commit ``1f16d17``.
+Every figure in the Area and Timing sections was measured by ``make synth`` on
+commit ``f6beb85``, which holds SGL, the error unit and the complete mailbox.
 Synthesis gives the same netlist for the same sources, but an edit in one
 unit moves the slack of paths in units that did not change. While the
 ``pln_dma`` changes listed under "Timing changes" were made, the worst path
@@ -72,107 +73,113 @@ Area
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 7,589
-     - 34.2%
-     - 788
-     - 8,693
-     - 788
+     - 13,738
+     - 44.4%
+     - 871
+     - 13,775
+     - 953
    * - ``pln_dma``
-     - 3,533
-     - 15.9%
+     - 3,544
+     - 11.4%
      - 0
-     - 3,545
+     - 3,557
      - 0
-   * - ``pln_queue``
-     - 2,094
-     - 9.4%
-     - 0
-     - 2,260
-     - 1,483
    * - ``pln_stage``
-     - 2,034
-     - 9.2%
+     - 2,185
+     - 7.1%
      - 11,008
-     - 2,027
+     - 2,191
      - 11,008
-   * - ``pln_ctx``
-     - 1,715
-     - 7.7%
-     - 3,035
-     - 1,689
-     - 16,321
-   * - ``pln_decode``
-     - 1,144
-     - 5.2%
+   * - ``pln_queue``
+     - 2,138
+     - 6.9%
      - 0
-     - 1,204
+     - 2,333
+     - 1,483
+   * - ``pln_ctx``
+     - 1,591
+     - 5.1%
+     - 3,117
+     - 567
+     - 16,486
+   * - ``pln_mbox``
+     - 1,477
+     - 4.8%
+     - 0
+     - 1,393
+     - 1,483
+   * - ``pln_err``
+     - 1,232
+     - 4.0%
+     - 0
+     - 2,152
+     - 0
+   * - ``pln_decode``
+     - 1,161
+     - 3.8%
+     - 0
+     - 1,230
      - 0
    * - ``pln_cpl``
-     - 1,086
-     - 4.9%
+     - 1,112
+     - 3.6%
      - 330
-     - 1,821
+     - 1,853
      - 3,956
    * - ``pln_intr``
-     - 800
-     - 3.6%
+     - 803
+     - 2.6%
      - 0
-     - 1,254
+     - 1,265
      - 742
    * - ``pln_pi`` without the engine
-     - 521
-     - 2.3%
+     - 578
+     - 1.9%
      - 0
-     - 522
+     - 576
      - 0
    * - ``pln_pi_engine``
      - 426
-     - 1.9%
+     - 1.4%
      - 0
-     - 424
+     - 427
      - 0
    * - ``pln_be``
      - 382
-     - 1.7%
+     - 1.2%
      - 0
      - 382
      - 0
    * - ``pln_fetch``
      - 340
-     - 1.5%
+     - 1.1%
      - 989
-     - 510
+     - 508
      - 989
-   * - ``pln_mbox``
-     - 296
-     - 1.3%
-     - 0
-     - 1,006
-     - 0
    * - ``pln_bar``
-     - 171
-     - 0.8%
+     - 178
+     - 0.6%
      - 0
-     - 174
+     - 178
      - 0
    * - ``pln_ctrl``
-     - 73
-     - 0.3%
+     - 74
+     - 0.2%
      - 0
      - 74
      - 0
    * - ``pln_top`` itself
-     - 3
+     - 4
      - 0.0%
      - 0
      - 6
      - 0
    * - Total
-     - 22,205
+     - 30,963
      - 100%
-     - 16,149
-     - 25,590
-     - 35,287
+     - 16,314
+     - 32,466
+     - 37,100
 
 .. list-table:: Area budgets, measured by ``make synth``
    :header-rows: 1
@@ -183,22 +190,24 @@ Area
      - Result
    * - Standard-cell area, large over small
      - at most 1.6
-     - 1.15
+     - 1.05
      - met
    * - ``pln_pi_engine`` share of the small build's standard-cell area
      - at most 10%
-     - 1.9%
+     - 1.4%
      - met
 
-The whole of ``pln_pi`` with its engine is 4.3% of the small build.
+The whole of ``pln_pi`` with its engine is 3.2% of the small build.
 
 The ratio stays low because the state that grows with the build (context
 entries and context state) sits in macros, while the eight DMA channels, the
 protection pipe and the DMA engine are the same in both builds.
 
-``pln_xfer`` is a third of the standard-cell area. The PRP rings and the
-segment FIFOs of its eight channels are each one RAM shared by the channels,
-and both map onto register file macros (788 um2 in all).
+``pln_xfer`` is 44% of the small build's standard-cell area. Each of its
+eight channels has an SGL walker with its own descriptor decode and prefetch
+beside the PRP walker, which took the unit from about 7,600 to about 13,800
+um2. The PRP rings and the segment FIFOs of the channels are each one RAM
+shared by the channels, on register file macros.
 
 The completion list RAMs of ``pln_cpl`` have one row for every context of the
 build, rounded up to a power of two. The small build needs 64 rows, which fit
@@ -207,7 +216,8 @@ in 330 um2 of macros.
 Timing
 ------
 
-Both builds meet 533 MHz by the layout estimate and at an ideal clock.
+The small build meets 533 MHz in both views. The large build meets it by the
+layout estimate and misses it at an ideal clock by 109.9 ps.
 
 .. list-table:: Worst setup slack at 1,876 ps, measured by ``make synth``
    :header-rows: 1
@@ -216,27 +226,27 @@ Both builds meet 533 MHz by the layout estimate and at an ideal clock.
      - Layout estimate
      - Ideal clock
    * - Large
-     - 28.3 ps
-     - 50.1 ps
+     - 12.6 ps
+     - -109.9 ps
    * - Small
-     - 21.1 ps
-     - 42.7 ps
+     - 8.4 ps
+     - 21.4 ps
 
-By the layout estimate the worst path of the large build runs in the W stage
-of ``pln_dma``, from the registered first lane of the beat
-(``u_wr.lane_lo``) to the registered lanes taken from the host stream
-(``u_wr.next_lanes``). The path works out the beat's byte count and whether
-the beat needs the next stream word, passes a net of 87 pins, and then
-subtracts and compares the next stream position to give the lanes. The same
-path is second in the small build (21.3 ps), behind a path from ``rst_n`` to
-the metadata page of a PRP walker in ``pln_xfer`` (``u_prp.m_page``).
+Every failing endpoint of the large build is in ``pln_xfer``. The worst run
+from the metadata flag of an SGL walker (``u_sgl.g_meta``) through the
+segment write pick into the segment FIFO's write data (``wq_data``), 23 cells.
+The next group runs from a channel's block count (``u_chan.nblk``) into the
+cancel skid buffer of the scheduler, and a third from the channel load into
+the metadata page of the SGL walker, whose load select fans out to several
+hundred registers. In the small build the cancel path is the worst, with
+21.4 ps to spare.
 
-At an ideal clock the ten worst endpoints of the large build are all bits of
-``pend`` in ``pln_intr``, reached from the window request of ``pln_bar``
-(``win_is_write``). In the small build four are bits of the metadata page of
-channel 6 in ``pln_xfer``, reached from ``rst_n``. The other six are the
-issue counts of channels 0, 1 and 3, which are reached from the reserved
-count of channel 1 through the data pick of the scheduler.
+The same group of paths moved between runs of nearly the same RTL while SGL
+was closed: the large build measured -187.7, -148.5, -130.2, -76.2 and
+-36.6 ps at an ideal clock on the way to this commit, each time with a
+different path of ``pln_xfer`` on top, while the layout estimate stayed
+between 3 and 70 ps. The paths that were fixed in the RTL on the way are
+listed under "Timing changes".
 
 .. list-table:: Ten worst paths at an ideal clock, measured by ``make synth``
    :header-rows: 1
@@ -247,80 +257,77 @@ count of channel 1 through the data pick of the scheduler.
      - Large endpoint
      - Depth
      - Slack
-   * - ``u_xfer/g_chan[6].u_prp.m_page[10]``
-     - 10
-     - 43 ps
-     - ``u_intr/pend[19]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[6].u_prp.m_page[1]``
-     - 8
-     - 77 ps
-     - ``u_intr/pend[24]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[0].u_chan.iss_cnt[16]``
-     - 32
-     - 77 ps
-     - ``u_intr/pend[25]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[6].u_prp.m_page[9]``
-     - 9
-     - 80 ps
-     - ``u_intr/pend[26]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[0].u_chan.iss_cnt[15]``
-     - 32
-     - 84 ps
-     - ``u_intr/pend[27]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[6].u_prp.m_page[12]``
-     - 9
-     - 90 ps
-     - ``u_intr/pend[28]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[3].u_chan.iss_cnt[16]``
-     - 30
-     - 97 ps
-     - ``u_intr/pend[29]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[1].u_chan.iss_cnt[16]``
+   * - ``u_xfer/u_sched.u_canc_skid.main_data[0]``
+     - 36
+     - 21.4 ps
+     - ``u_xfer/wq_data[67]``
+     - 23
+     - -109.9 ps
+   * - ``u_xfer/u_sched.u_canc_skid.main_data[1]``
+     - 36
+     - 21.4 ps
+     - ``u_xfer/wq_data[69]``
+     - 23
+     - -109.9 ps
+   * - ``u_xfer/u_sched.u_canc_skid.main_data[3]``
+     - 36
+     - 21.4 ps
+     - ``u_xfer/wq_data[65]``
+     - 23
+     - -108.6 ps
+   * - ``u_xfer/u_sched.u_canc_skid.main_data[4]``
+     - 36
+     - 21.4 ps
+     - ``u_xfer/wq_data[73]``
+     - 23
+     - -108.6 ps
+   * - ``u_xfer/u_sched.u_canc_skid.main_data[6]``
+     - 36
+     - 21.4 ps
+     - ``u_xfer/wq_data[76]``
+     - 23
+     - -107.3 ps
+   * - ``u_dma/u_wr.next_lanes[15]``
+     - 24
+     - 28.7 ps
+     - ``u_xfer/wq_data[72]``
+     - 23
+     - -106.0 ps
+   * - ``u_xfer/u_sched.u_canc_skid.main_data[5]``
+     - 35
+     - 38.2 ps
+     - ``u_xfer/wq_data[56]``
+     - 24
+     - -98.2 ps
+   * - ``u_dma/u_wr.next_lanes[7]``
+     - 24
+     - 38.2 ps
+     - ``u_xfer/wq_data[49]``
+     - 24
+     - -98.1 ps
+   * - ``u_xfer/wq_data[24]``
      - 31
-     - 97 ps
-     - ``u_intr/pend[30]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[3].u_chan.iss_cnt[15]``
-     - 30
-     - 104 ps
-     - ``u_intr/pend[51]``
-     - 25
-     - 50 ps
-   * - ``u_xfer/g_chan[1].u_chan.iss_cnt[15]``
-     - 31
-     - 104 ps
-     - ``u_intr/pend[56]``
-     - 25
-     - 50 ps
+     - 39.1 ps
+     - ``u_xfer/wq_data[31]``
+     - 24
+     - -96.3 ps
+   * - ``u_dma/u_wr.next_lanes[1]``
+     - 24
+     - 43.6 ps
+     - ``u_xfer/wq_data[66]``
+     - 23
+     - -95.7 ps
 
 Depth counts the cells after the launching register or port.
 
-The protection engine meets the clock with 547 ps (small) and 465 ps (large)
+The protection engine meets the clock with 465 ps (small) and 530 ps (large)
 to spare.
 
 Paths near the clock
 --------------------
 
 The table lists every unit whose worst path at an ideal clock has less than
-100 ps to spare in either build, and these are paths to watch after layout.
-``pln_queue`` has 140 ps (large) and 152 ps (small) to spare, ``pln_stage``
-has 191 ps and 184 ps, and ``pln_intr`` has 242 ps and 491 ps, so all three
-have left the table.
+100 ps to spare in either build. These are the paths to watch after layout.
 
 .. list-table:: Worst path into each unit at an ideal clock
    :header-rows: 1
@@ -328,15 +335,31 @@ have left the table.
    * - Unit
      - Large
      - Small
-     - Worst path (start to end, cells)
-     - Construct
+     - Worst path in the build nearer the clock (start to end, cells)
    * - ``pln_xfer``
-     - 118 ps
-     - 43 ps
-     - ``rst_n`` to ``u_prp.m_page`` in the small build, 10
-     - ``rst_n`` is timed as a data input with 375 ps of input delay. Its
-       buffer tree to the registers of the eight channels takes about 600 ps
-       more before the load and step select of the metadata page.
+     - -109.9 ps
+     - 21.4 ps
+     - ``u_sgl.g_meta`` to ``wq_data`` (large), 23
+   * - ``pln_err``
+     - 0.6 ps
+     - 210.5 ps
+     - ``u_decode/s4_cmd`` to ``u_err/entry`` (large), 31
+   * - ``pln_cpl``
+     - 21.2 ps
+     - 581.5 ps
+     - ``app_cq`` to ``head`` (large), 21
+   * - ``pln_dma``
+     - 38.9 ps
+     - 28.7 ps
+     - ``u_wr.lane_lo`` to ``u_wr.next_lanes`` (small), 24
+   * - ``pln_stage``
+     - 43.0 ps
+     - 182.5 ps
+     - a channel's ``busy`` to ``cur_page`` (large), 24
+   * - ``pln_queue``
+     - 108.2 ps
+     - 92.4 ps
+     - ``u_flow.c_credit`` to ``u_flow.credit`` (small), 31
 
 Timing changes
 --------------
