@@ -582,8 +582,8 @@ Tests
      - CC.SHN while firmware holds five forwarded commands. SHST stays 01b
        until firmware completes them, and RESET_CAUSE.SHN is set
    * - ``mbox_fwd``
-     - the designer's directed test, in which the test plays firmware and
-       rejects every opcode
+     - a directed test in which the test plays firmware and rejects every
+       opcode
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
