@@ -288,25 +288,8 @@ module tb_xfer;
     wait_events(31, 200000, "timeout");
 
     for (int unsigned i = 0; i < 31; i++) begin
-      if (!ev_seen[i]) begin
-        $error("ctx %0d: no xfer event", i);
-        errors++;
-        continue;
-      end
-      if (ev_status[i] != want_status[i] || ev_blk[i] != want_blk[i]) begin
-        $error("ctx %0d: status %h blk %0d, expected %h blk %0d", i, ev_status[i], ev_blk[i],
-               want_status[i], want_blk[i]);
-        errors++;
-      end
-      if (flag_blk[i] != want_flag[i]) begin
-        $error("ctx %0d: flagged block %0d, expected %0d", i, flag_blk[i], want_flag[i]);
-        errors++;
-      end
-      if (want_cancel[i] != cancel_seen[i]) begin
-        $error("ctx %0d: cancel %0d, expected %0d", i, cancel_seen[i], want_cancel[i]);
-        errors++;
-      end
-      check_segs(i, prefix_only[i]);
+      check_cmd_outcome(i, want_status[i], want_blk[i], want_flag[i], want_cancel[i],
+                        prefix_only[i]);
     end
     check_idle();
 

@@ -550,6 +550,31 @@ function automatic void check_segs(input int unsigned ctx, input bit prefix);
   end
 endfunction
 
+// Outcome of one command against what the test expects of it.
+function automatic void check_cmd_outcome(input int unsigned ctx, input status_t status,
+                                          input int unsigned blk, input int flag,
+                                          input bit cancel, input bit prefix);
+  if (!ev_seen[ctx]) begin
+    $error("ctx %0d: no xfer event", ctx);
+    errors++;
+    return;
+  end
+  if (ev_status[ctx] != status || ev_blk[ctx] != blk) begin
+    $error("ctx %0d: status %h blk %0d, expected %h blk %0d", ctx, ev_status[ctx], ev_blk[ctx],
+           status, blk);
+    errors++;
+  end
+  if (flag_blk[ctx] != flag) begin
+    $error("ctx %0d: flagged block %0d, expected %0d", ctx, flag_blk[ctx], flag);
+    errors++;
+  end
+  if (cancel != cancel_seen[ctx]) begin
+    $error("ctx %0d: cancel %0d, expected %0d", ctx, cancel_seen[ctx], cancel);
+    errors++;
+  end
+  check_segs(ctx, prefix);
+endfunction
+
 function automatic void check_idle();
   if (free_pages != StagePages) begin
     $error("staging pages leaked: %0d free", free_pages);

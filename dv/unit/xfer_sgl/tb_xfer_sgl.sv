@@ -313,25 +313,8 @@ module tb_xfer_sgl;
   endfunction
 
   function automatic void check_cmd(input int unsigned i);
-    if (!ev_seen[i]) begin
-      $error("ctx %0d: no xfer event", i);
-      errors++;
-      return;
-    end
-    if (ev_status[i] != want_status[i] || ev_blk[i] != want_blk[i]) begin
-      $error("ctx %0d: status %h blk %0d, expected %h blk %0d", i, ev_status[i], ev_blk[i],
-             want_status[i], want_blk[i]);
-      errors++;
-    end
-    if (flag_blk[i] != want_flag[i]) begin
-      $error("ctx %0d: flagged block %0d, expected %0d", i, flag_blk[i], want_flag[i]);
-      errors++;
-    end
-    if (want_cancel[i] != cancel_seen[i]) begin
-      $error("ctx %0d: cancel %0d, expected %0d", i, cancel_seen[i], want_cancel[i]);
-      errors++;
-    end
-    check_segs(i, want_prefix[i]);
+    check_cmd_outcome(i, want_status[i], want_blk[i], want_flag[i], want_cancel[i],
+                      want_prefix[i]);
   endfunction
 
   // SCENARIO
