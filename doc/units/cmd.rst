@@ -314,7 +314,8 @@ a push into an empty FIFO, ``count`` updated at the edge after each push or
 pop, and ``in_ready`` low only at ``Depth`` entries.
 
 - The entries are packed four to a word of a ``pln_ram_1r1w`` of Depth / 4
-  words, and each push writes its own lane through the bit mask. The RAM is
+  words (fewer when that would leave less than two words, as at the formal
+  size), and each push writes its own lane through the bit mask. The RAM is
   asked for macros below the usual 4,096-bit limit, because a flop array would
   cost 9 flops per context plus a 256-way read mux. Both builds get register
   file macros (two 32 x 46 in the large build, one in the small build).
@@ -322,8 +323,10 @@ pop, and ``in_ready`` low only at ``Depth`` entries.
   only when its entry will find room there, and the read word is registered
   into the buffer before any consumer sees it, so the one-cycle RAM read does
   not cost a bubble at one pop a cycle.
-- A push goes straight into the buffer when the RAM holds nothing and no read
-  is on its way, which keeps the order and the one-cycle latency.
+- A push goes straight into the buffer when the RAM holds nothing. A word
+  that is on its way out of the RAM in that cycle lands in the buffer first
+  and the push behind it, which keeps the order and the one-cycle latency.
+  ``out_valid`` is therefore high exactly while ``count`` is not 0.
 - A read of the word being written returns the old word. This is safe because
   only lanes written in earlier cycles are read.
 

@@ -66,6 +66,8 @@ module pln_fifo_ram_chk #(
   assert property (ram_read |-> ram_count != '0);
   a_buffer_bound :
   assert property (buffer_count <= 2'd2);
+  a_no_bubble :
+  assert property (out_valid == (count != '0));
 
   // ORDER
   a_out_order :

@@ -2,7 +2,7 @@
 module pln_fifo_ram #(
     parameter  int unsigned Width = 9,
     parameter  int unsigned Depth = 256,
-    parameter  int unsigned Lanes = 4,                 // entries packed in one RAM word
+    parameter  int unsigned Lanes = 4,                 // entries packed in one RAM word, at most
     localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
     input  logic             clk,
@@ -17,19 +17,22 @@ module pln_fifo_ram #(
     output logic [ CntW-1:0] count
 );
 
-  localparam int unsigned Words = Depth / Lanes;
+  // A shallow FIFO packs fewer lanes, so that it still has two words.
+  localparam int unsigned WordLanes = (2 * Lanes > Depth) ? Depth / 2 : Lanes;
+  localparam int unsigned Words = Depth / WordLanes;
   localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
+  localparam int unsigned LaneW = (WordLanes > 1) ? $clog2(WordLanes) : 1;
   localparam int unsigned WordW = (Words > 1) ? $clog2(Words) : 1;
-  localparam int unsigned RamW = Lanes * Width;
+  localparam int unsigned RamW = WordLanes * Width;
 
-  if (Depth != (1 << PtrW) || Lanes != (1 << $clog2(Lanes)) || Words < 2) begin : g_bad_size
-    $error("pln_fifo_ram: Depth and Lanes must be powers of two with Depth at least 2 x Lanes");
+  if (Depth != (1 << PtrW) || Lanes != (1 << $clog2(Lanes)) || Depth < 2) begin : g_bad_size
+    $error("pln_fifo_ram: Depth and Lanes must be powers of two and Depth at least 2");
   end
 
   logic                        push;
   logic                        pop;
   logic                        bypass;  // push straight into the output buffer
+  logic [      1:0]            bypass_slot;
   logic                        ram_push;
   logic                        ram_read;
   logic [   PtrW:0]            ram_count;  // entries in the RAM, not yet read
@@ -43,17 +46,16 @@ module pln_fifo_ram #(
   logic [      1:0][Width-1:0] buffer;
   logic [      1:0]            buffer_count;
   logic [      1:0]            buffer_kept;  // after this cycle's pop
-  logic                        buffer_in;
   logic [Width-1:0]            buffer_data;
 
   // Lanes and words are the low and high bits of a pointer.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [LaneW-1:0] lane_of(input logic [PtrW-1:0] ptr);
-    return (Lanes > 1) ? LaneW'(ptr) : '0;
+    return (WordLanes > 1) ? LaneW'(ptr) : '0;
   endfunction
 
   function automatic logic [WordW-1:0] word_of(input logic [PtrW-1:0] ptr);
-    return WordW'(ptr >> $clog2(Lanes));
+    return WordW'(ptr >> $clog2(WordLanes));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -65,9 +67,11 @@ module pln_fifo_ram #(
   assign pop         = out_valid && out_ready;
   assign buffer_kept = buffer_count - 2'(pop);
 
-  // An entry bypasses the RAM only when nothing older is in the RAM or on its
-  // way out of it, so the order is kept.
-  assign bypass      = push && ram_count == '0 && !rd_pending && buffer_kept != 2'd2;
+  // An entry bypasses the RAM only when the RAM holds nothing older. A word on
+  // its way out of the RAM lands in the buffer first and the push behind it,
+  // which keeps the order without a bubble.
+  assign bypass_slot = buffer_kept + 2'(rd_pending);
+  assign bypass      = push && ram_count == '0 && bypass_slot < 2'd2;
   assign ram_push    = push && !bypass;
 
   // A word is read only when its entry will find room in the buffer.
@@ -121,20 +125,20 @@ module pln_fifo_ram #(
 
   // OUTPUT BUFFER
   // The RAM word is registered here before any consumer sees it.
-  assign buffer_in   = rd_pending || bypass;
-  assign buffer_data = rd_pending ? ram_rd_data[rd_lane*Width+:Width] : in_data;
+  assign buffer_data = ram_rd_data[rd_lane*Width+:Width];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       buffer_count <= '0;
     end else begin
-      buffer_count <= buffer_kept + 2'(buffer_in);
+      buffer_count <= buffer_kept + 2'(rd_pending) + 2'(bypass);
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop) buffer[0] <= buffer[1];
-    if (buffer_in) buffer[buffer_kept[0]] <= buffer_data;
+    if (rd_pending) buffer[buffer_kept[0]] <= buffer_data;
+    if (bypass) buffer[bypass_slot[0]] <= in_data;
   end
 
 endmodule

@@ -16,9 +16,9 @@ module tb_fifo_ram;
   end
 
   // DEVICES
-  // The large build's depth, and the small build's, which fills a single word pair.
-  localparam int unsigned NumDut = 2;
-  localparam int unsigned DutDepth[NumDut] = '{256, 32};
+  // The large and small builds' depths, and two shallow ones with fewer lanes a word.
+  localparam int unsigned NumDut = 4;
+  localparam int unsigned DutDepth[NumDut] = '{256, 32, 8, 4};
 
   logic [NumDut-1:0]            in_valid;
   logic [NumDut-1:0]            in_ready;
