@@ -97,12 +97,17 @@ four-entry order FIFO, and the oldest is moved into a head register once the
 register is empty. The send or drop decision is computed for every tag and
 the head register picks one, so the decision does not wait for the FIFO
 read. The head is refilled in the cycle after a fetch is done, which leaves
-one idle cycle between fetches. An entry is sent as soon as its
-four beats are in, so a fetch can deliver its first entry before its last
-beat returns. ``fetch_if.ent_sqe`` is the buffer's read port output, held
-while ``ent_valid`` is high and not taken. The tag is freed after its last
-entry is taken. ``fdone`` (sqid, n) is queued when the last beat of a fetch
-returns.
+one idle cycle between fetches. ``fdone`` (tag, sqid, n) is queued when the
+last beat of a fetch returns. pln_queue takes one at a time and pulses
+``fdone_moved`` when it grants the head update, and a register holds the tag
+of the ``fdone`` taken until then. The entries of a fetch are sent only after
+that pulse, because a command that decode completes at once would otherwise
+be posted with a head that has not passed its own entry. This costs a batch
+its return time and about three cycles, and the doorbell to descriptor latency
+only the three cycles. Under ``halt`` the entries leave without the pulse.
+``fetch_if.ent_sqe`` is the buffer's read port output, held while
+``ent_valid`` is high and not taken. The tag is freed after its last entry is
+taken.
 
 Errors and idle
 ~~~~~~~~~~~~~~~

@@ -216,7 +216,9 @@ written in P3. A claim is not held back by a doorbell or post of its CQ, so
 the value written by the operation in P3 is forwarded to the P2 read when the
 CQ matches (the admin load forwards its new CQ 0 credit and zero).
 
-The doorbell and fdone inputs have one-entry slots that free at issue. A claim
+The doorbell and fdone inputs have one-entry slots that free at issue, and
+``fdone_moved`` pulses when the fdone is issued. Any later post of that SQ
+waits on the row until the update is written, so it reads the new head. A claim
 or a post occupies its port until it reaches P3, so ``claim_ready`` and
 ``post_ready`` are low for 6 cycles per request. ``grant_valid`` follows the
 claim handshake by 6 cycles at the least, and ``post_rsp_valid`` follows the

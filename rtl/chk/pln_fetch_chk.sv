@@ -37,7 +37,11 @@ module pln_fetch_chk
     input sqe_t             ent_sqe,
     input logic             fdone_valid,
     input logic             fdone_ready,
-    input logic [ QidW-1:0] fdone_sqid
+    input logic [ QidW-1:0] fdone_sqid,
+    input logic             fdone_moved,
+    input logic             fd_wait,
+    input logic [      3:0] tag_moved,
+    input logic             send
 );
 
   default clocking cb @(posedge clk);
@@ -94,6 +98,12 @@ module pln_fetch_chk
   a_fdone_stable :
   assert property (fdone_valid && !fdone_ready |=> fdone_valid && $stable(fdone_sqid));
 
+  // HEAD BEFORE DECODE
+  a_moved_taken :
+  assert property (fdone_moved |-> fd_wait);
+  a_send_after_move :
+  assert property (send && !halt |-> tag_moved[head_tag]);
+
   c_grant_zero :
   cover property (grant_valid && grant_n == 3'd0);
 
@@ -135,5 +145,9 @@ bind pln_fetch pln_fetch_chk u_pln_fetch_chk (
     .ent_sqe       (fetch_if.ent_sqe),
     .fdone_valid   (queue_if.fdone_valid),
     .fdone_ready   (queue_if.fdone_ready),
-    .fdone_sqid    (queue_if.fdone_sqid)
+    .fdone_sqid    (queue_if.fdone_sqid),
+    .fdone_moved   (queue_if.fdone_moved),
+    .fd_wait       (fd_wait),
+    .tag_moved     (tag_moved),
+    .send          (send)
 );

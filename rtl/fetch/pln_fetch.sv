@@ -43,6 +43,7 @@ module pln_fetch
   } grant_t;
 
   typedef struct packed {
+    logic [TagW-1:0] tag;
     logic [QidW-1:0] sqid;
     logic [2:0]      n;
   } fdone_t;
@@ -219,6 +220,7 @@ module pln_fetch
   logic         [NumTags-1:0]                         tag_deleting;
   logic         [NumTags-1:0]                         tag_err;
   logic         [NumTags-1:0]                         tag_rx_done;
+  logic         [NumTags-1:0]                         tag_moved;  // SQ head past the batch
   logic         [NumTags-1:0][  RxCntW-1:0]           tag_beats;
   logic         [NumTags-1:0][         2:0]           tag_sent;
   logic         [NumTags-1:0][MaxBatch-1:0][CtxW-1:0] tag_ctx;
@@ -317,6 +319,7 @@ module pln_fetch
   assign rx_tag = dma_if.frsp_tag;
   assign dma_if.frsp_ready = fd_in_ready || halt;
   assign rx_fire = dma_if.frsp_valid && dma_if.frsp_ready;
+  assign fd_in.tag = rx_tag;
   assign fd_in.sqid = tag_sqid[rx_tag];
   assign fd_in.n = tag_n[rx_tag];
 
@@ -339,6 +342,28 @@ module pln_fetch
   assign queue_if.fdone_valid = fd_valid;
   assign queue_if.fdone_sqid  = fd_head.sqid;
   assign queue_if.fdone_n     = fd_head.n;
+
+  // HEAD MOVED
+  // pln_queue takes one fdone at a time and pulses fdone_moved when it is
+  // granted, so one register follows the tag in between. A batch's entries
+  // wait for that pulse, so that the CQE of a command that decode completes
+  // at once still reports a head past its own entry.
+  logic            fd_wait;
+  logic [TagW-1:0] fd_wait_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      fd_wait <= 1'b0;
+    end else if (fd_valid && queue_if.fdone_ready) begin
+      fd_wait <= 1'b1;
+    end else if (queue_if.fdone_moved) begin
+      fd_wait <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fd_valid && queue_if.fdone_ready) fd_wait_tag <= fd_head.tag;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) cfs_pulse <= 1'b0;
@@ -440,7 +465,7 @@ module pln_fetch
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      tag_ready[t] = !tag_err[t] &&
+      tag_ready[t] = !tag_err[t] && (tag_moved[t] || halt) &&
           (tag_beats[t] >= RxCntW'({tag_sent[t][EntW-1:0], BeatW'(0)} + BeatsPerEnt));
       tag_last[t] = (3'(tag_sent[t][EntW-1:0]) + 3'd1 == tag_n[t]);
       tag_drop[t] = tag_err[t] && tag_rx_done[t];
@@ -502,6 +527,7 @@ module pln_fetch
       tag_busy    <= '0;
       tag_err     <= '0;
       tag_rx_done <= '0;
+      tag_moved   <= '0;
       tag_beats   <= '0;
       tag_sent    <= '0;
     end else begin
@@ -512,6 +538,7 @@ module pln_fetch
         if (!tag_busy[t]) begin
           tag_err[t]     <= 1'b0;
           tag_rx_done[t] <= 1'b0;
+          tag_moved[t]   <= 1'b0;
           tag_beats[t]   <= '0;
           tag_sent[t]    <= '0;
         end
@@ -519,6 +546,9 @@ module pln_fetch
           tag_beats[t] <= tag_beats[t] + 1'b1;
           if (dma_if.frsp_err) tag_err[t] <= 1'b1;
           if (dma_if.frsp_last) tag_rx_done[t] <= 1'b1;
+        end
+        if (fd_wait && queue_if.fdone_moved && (fd_wait_tag == TagW'(t))) begin
+          tag_moved[t] <= 1'b1;
         end
         if (send && (head_tag == TagW'(t))) begin
           tag_sent[t] <= tag_sent[t] + 1'b1;

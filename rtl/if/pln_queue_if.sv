@@ -32,6 +32,7 @@ interface pln_queue_if;
   logic                          fdone_ready;
   logic     [QidW-1:0]           fdone_sqid;
   logic     [     2:0]           fdone_n;
+  logic                          fdone_moved;  // the head has moved for the fdone taken last
 
   // CQ POST (pln_cpl)
   logic     [MaxQ-1:0][QidW-1:0] sq_cqid;  // CQ of each SQ
@@ -75,6 +76,7 @@ interface pln_queue_if;
       output fdone_ready,
       input fdone_sqid,
       input fdone_n,
+      output fdone_moved,
       output sq_cqid,
       output cq_room,
       input post_valid,
@@ -111,7 +113,8 @@ interface pln_queue_if;
       output fdone_valid,
       input fdone_ready,
       output fdone_sqid,
-      output fdone_n
+      output fdone_n,
+      input fdone_moved
   );
 
   modport cpl(

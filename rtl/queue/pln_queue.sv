@@ -181,6 +181,7 @@ module pln_queue
 
   // INPUT SLOTS
   assign queue_if.fdone_ready = !fdone_full;
+  assign queue_if.fdone_moved = gnt_valid && src_gnt[SrcFdone];
   assign queue_if.claim_ready = !claim_busy;
   assign post_room = in_range(queue_if.post_cqid) && flag_at(cq_room_r, queue_if.post_cqid);
   assign queue_if.post_ready = !post_busy && post_room;
