@@ -80,3 +80,9 @@ mutants-ci:
 .PHONY: coverage
 coverage:
 	dv/coverage.sh
+
+# MODEL CHECKS
+# Murphi models of the queue protocol and the completion pipeline, outside CI.
+.PHONY: model
+model:
+	dv/model_check/run.sh

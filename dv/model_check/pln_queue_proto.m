@@ -1,11 +1,9 @@
--- NVMe queue and completion protocol of the controller against one host driver and firmware.
-
 -- SIZES
 const
-  NumSq: 2;          -- SQs, both posting to one CQ
+  NumSq: 1;          -- SQs, all posting to one CQ
   SqSize: 3;         -- entries per SQ
   CqSize: 3;         -- entries of the CQ
-  NumCid: 2;         -- command identifiers per SQ
+  NumCid: 3;         -- command identifiers per SQ
   NumCtx: 3;         -- contexts
   MaxBatch: 2;       -- entries per fetch
   NumResets: 1;      -- controller resets in one run
@@ -13,7 +11,8 @@ const
 
   -- A nonzero fault breaks one rule of the controller, to show that the checks can fail.
   -- 1: head moves at fetch issue, 2: completion before the data write response,
-  -- 3: message before the CQE write response, 4: no CQ credit, 5: no epoch check.
+  -- 3: message before the CQE write response, 4: no CQ credit, 5: no epoch check,
+  -- 6: an entry runs before the last beat of its read returns.
   Fault: 0;
 
 -- TYPES
@@ -47,6 +46,8 @@ type
   HostCmd: record
     busy: boolean;
     data: boolean;     -- the command's data is in host memory
+    passed: boolean;   -- a reported head has passed the command's entry
+    slot: Slot;
   end;
 
   CtxState: enum { CTX_FREE, CTX_EXEC, CTX_FWD, CTX_FW_HELD, CTX_DONE, CTX_POSTED };
@@ -242,6 +243,8 @@ begin
     for c: Cid do
       host_cmd[s][c].busy := false;
       host_cmd[s][c].data := false;
+      host_cmd[s][c].passed := false;
+      undefine host_cmd[s][c].slot;
     end;
   end;
   for i: CqSlot do
@@ -264,7 +267,6 @@ begin
   mode := CTRL_RUN;
   epoch := 0;
   queues_reset();
-  undefine fw;
   for e: Epoch do
     for t: Ctx do fw[e][t] := FW_NONE; end;
   end;
@@ -284,6 +286,8 @@ ruleset s: SqId; c: Cid; k: Kind do
     sq_mem[s][host_tail[s]].kind := k;
     host_cmd[s][c].busy := true;
     host_cmd[s][c].data := false;
+    host_cmd[s][c].passed := false;
+    host_cmd[s][c].slot := host_tail[s];
     host_tail[s] := next_slot(host_tail[s]);
     if mode = CTRL_RUN then
       sq_tail[s] := host_tail[s];
@@ -313,14 +317,24 @@ begin
                sq_dist(fetch[s].start, host_head[s]) >= fetch[s].served &
                sq_dist(fetch[s].start, host_head[s]) < fetch[s].count)
         "SQ slot handed back while its fetch is still reading it";
+      for other: Cid do
+        if host_cmd[s][other].busy & !host_cmd[s][other].passed then
+          if host_cmd[s][other].slot = host_head[s] then
+            host_cmd[s][other].passed := true;
+            undefine host_cmd[s][other].slot;
+          end;
+        end;
+      end;
       sq_mem[s][host_head[s]].published := false;
       undefine sq_mem[s][host_head[s]].cid;
       undefine sq_mem[s][host_head[s]].kind;
       host_head[s] := next_slot(host_head[s]);
     end;
 
+    assert host_cmd[s][c].passed "SQ head in a CQE has not passed the command's own entry";
     host_cmd[s][c].busy := false;
     host_cmd[s][c].data := false;
+    host_cmd[s][c].passed := false;
     e.fresh := false;
     undefine e.sq;
     undefine e.cid;
@@ -405,35 +419,46 @@ ruleset s: SqId; n: Batch do
   end;
 end;
 
--- Each entry reaches its context as its beats return, and the head moves with the last one.
+procedure place_entry(s: SqId; slot: Slot);
+var placed: boolean;
+begin
+  placed := false;
+  for t: Ctx do
+    if !placed & ctx[t].state = CTX_FREE then
+      placed := true;
+      ctx[t].sq := s;
+      ctx[t].cid := sq_mem[s][slot].cid;
+      ctx[t].kind := sq_mem[s][slot].kind;
+      ctx[t].write := WR_NONE;
+      if sq_mem[s][slot].kind = KIND_HW then
+        ctx[t].state := CTX_EXEC;
+      else
+        ctx[t].state := CTX_FWD;
+      end;
+    end;
+  end;
+  assert placed "no context for a fetched entry";
+end;
+
+-- The entries of a read go to their contexts when its last beat returns, as
+-- the head moves. The slots cannot change before that, because the host gets
+-- them back only from a later head.
 ruleset s: SqId do
   rule "fetch returns an entry"
     fetch[s].active
   ==>
-  var slot: Slot; placed: boolean;
+  var slot: Slot;
   begin
     slot := (fetch[s].start + fetch[s].served) % SqSize;
     assert sq_mem[s][slot].published "fetch reads an SQ slot that the host has not published";
-    if mode = CTRL_RUN then
-      placed := false;
-      for t: Ctx do
-        if !placed & ctx[t].state = CTX_FREE then
-          placed := true;
-          ctx[t].sq := s;
-          ctx[t].cid := sq_mem[s][slot].cid;
-          ctx[t].kind := sq_mem[s][slot].kind;
-          ctx[t].write := WR_NONE;
-          if sq_mem[s][slot].kind = KIND_HW then
-            ctx[t].state := CTX_EXEC;
-          else
-            ctx[t].state := CTX_FWD;
-          end;
-        end;
-      end;
-      assert placed "no context for a fetched entry";
-    end;
+    if mode = CTRL_RUN & Fault = 6 then place_entry(s, slot); end;
     fetch[s].served := fetch[s].served + 1;
     if fetch[s].served = fetch[s].count then
+      if mode = CTRL_RUN & Fault != 6 then
+        for k: 0..MaxBatch-1 do
+          if k < fetch[s].count then place_entry(s, (fetch[s].start + k) % SqSize); end;
+        end;
+      end;
       if Fault != 1 then sq_head[s] := (fetch[s].start + fetch[s].count) % SqSize; end;
       fetch[s].active := false;
       undefine fetch[s].start;

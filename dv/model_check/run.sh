@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Builds each Murphi model with rumur, compiles the verifier and runs it. A run
-# fails when its verifier reports an error, exits non-zero or takes more than
-# MODEL_LIMIT seconds. Each fault run breaks one rule and must be caught.
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -15,15 +12,17 @@ for tool in rumur gcc timeout awk; do
 done
 
 # name  model  expect  overrides (NAME=VALUE of the model's constants)
+# A fault run breaks one rule of the design, and its verifier must report an error.
 runs=(
-  "proto_reset   pln_queue_proto pass NumSq=1 NumCid=3"
+  "proto_reset   pln_queue_proto pass"
   "proto_shared  pln_queue_proto pass NumSq=2 NumCid=2 FwCommands=false NumResets=0"
   "cpl_pipe      pln_cpl_pipe    pass"
-  "proto_fault1  pln_queue_proto fail NumSq=1 NumCid=3 Fault=1"
-  "proto_fault2  pln_queue_proto fail NumSq=1 NumCid=3 Fault=2"
-  "proto_fault3  pln_queue_proto fail NumSq=1 NumCid=3 Fault=3"
-  "proto_fault4  pln_queue_proto fail NumSq=1 NumCid=3 Fault=4"
-  "proto_fault5  pln_queue_proto fail NumSq=1 NumCid=3 Fault=5"
+  "proto_fault1  pln_queue_proto fail Fault=1"
+  "proto_fault2  pln_queue_proto fail Fault=2"
+  "proto_fault3  pln_queue_proto fail Fault=3"
+  "proto_fault4  pln_queue_proto fail Fault=4"
+  "proto_fault5  pln_queue_proto fail Fault=5"
+  "proto_fault6  pln_queue_proto fail Fault=6"
   "pipe_fault1   pln_cpl_pipe    fail Fault=1"
   "pipe_fault2   pln_cpl_pipe    fail Fault=2"
 )
@@ -41,7 +40,7 @@ for line in "${runs[@]}"; do
     sed -i -E "s/^(  $key: )[^;]*;/\1$value;/" "$src"
   done
 
-  if ! rumur --threads "$threads" --output "$out/$name.c" "$src" > "$out/$name.gen" 2>&1 ||
+  if ! rumur --threads "$threads" --pack-state off --output "$out/$name.c" "$src" > "$out/$name.gen" 2>&1 ||
      ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread > "$out/$name.cc" 2>&1; then
     printf '%-14s %-8s\n' "$name" "BUILD"
     failed=1
@@ -54,7 +53,7 @@ for line in "${runs[@]}"; do
   seconds=$(awk -v a="$start" -v b="$(date +%s%N)" 'BEGIN { printf "%.1f", (b - a) / 1e9 }')
   states=$(grep -oE '^[[:space:]]*[0-9]+ states,' "$out/$name.log" | grep -oE '[0-9]+' | tail -1)
   check=$(grep -m1 -E 'Assertion failed|invariant .* failed|liveness property|deadlock|undefined value|out-of-range' \
-            "$out/$name.log" | sed -E 's/^[[:space:]]+//; s/^[^ ]*\.m:[0-9.-]+: //')
+            "$out/$name.log" | sed -E 's/^[[:space:]]+//; s/[^ ]*\.m:[0-9.-]+: //')
 
   if [ "$code" -eq 124 ]; then
     result=TIMEOUT
