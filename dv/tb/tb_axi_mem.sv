@@ -297,6 +297,8 @@ module tb_axi_mem #(
   bit                      aw_pending;
   longint unsigned         quiet_cycle = 64'hFFFF_FFFF_FFFF_FFFF;  // set by a test
   int unsigned             late_writes;
+  bit                      cqe_after_data;  // set by a test that keeps one command in flight
+  int unsigned             data_open;  // data bursts whose B has not been taken
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -312,6 +314,7 @@ module tb_axi_mem #(
       wbeat_last.delete();
       w_beat = 0;
       b_busy = 0;
+      data_open = 0;
       cycle  = 0;
     end else if (flush_req) begin
       cycle++;
@@ -322,6 +325,7 @@ module tb_axi_mem #(
       wbeat_last.delete();
       w_beat = 0;
       b_busy = 0;
+      data_open = 0;
       bvalid <= 1'b0;
     end else begin
       cycle++;
@@ -347,6 +351,9 @@ module tb_axi_mem #(
         request.addr = awaddr;
         request.beats = awlen + 1;
         writes.push_back(request);
+        if (cqe_after_data && awid[IdW-1-:2] == 2'd3 && data_open != 0)
+          fail($sformatf("CQE AW id %h while %0d data writes wait for their B", awid, data_open));
+        if (awid[IdW-1-:2] == 2'd0) data_open++;
       end
       awready <= rng.chance(ready_percent);
 
@@ -415,6 +422,7 @@ module tb_axi_mem #(
       // B
       if (bvalid && bready) begin
         b_busy = 0;
+        if (bid[IdW-1-:2] == 2'd0) data_open--;
         if (bid[IdW-1-:2] == 2'd3 && bresp == pln_pkg::AXI_RESP_OKAY)
           cqe_resp_cycle[bid[IdW-3:0]] = tb.cycle;
       end

@@ -134,6 +134,7 @@ initial begin
     "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
     "reset_enable_early": test_reset_enable_early();
     "batch_head": test_batch_head();
+    "cqe_after_data": test_cqe_after_data();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();

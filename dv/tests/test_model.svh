@@ -18,3 +18,21 @@ task automatic test_batch_head();
     wait_idle();
   end
 endtask
+
+// One Read at a time with slow write responses. A CQE write that starts while
+// a data write of its command waits for its B fails in the host memory.
+task automatic test_cqe_after_data();
+  int unsigned key;
+  bring_up();
+  set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
+  create_pair(1, 8);
+  u_mem.write_latency_min = 150;
+  u_mem.write_latency_max = 300;
+  u_mem.cqe_after_data = 1;
+  for (int unsigned i = 0; i < 12; i++) begin
+    media_fill(1, 8 * i, 1 + i % 4);
+    io_command(1, pln_pkg::OPC_NVM_READ, 1, 8 * i, 1 + i % 4, key);
+    wait_cmd(key);
+  end
+  u_mem.cqe_after_data = 0;
+endtask
