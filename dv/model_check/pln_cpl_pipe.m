@@ -10,6 +10,7 @@ const
   -- A nonzero fault breaks one rule of the RTL, to show that the checks can fail.
   -- 1: no post_held, 2: no link skip when a pop empties the list it appends to.
   Fault: 0;
+  PostRoomCheck: true;   -- off, fault 1 must be caught by the liveness property
 
 -- TYPES
 type
@@ -519,7 +520,7 @@ invariant "lists hold their contexts in append order"
 
 -- Doorbells are dropped during a reset, so a post that waited for room would hold the drain.
 invariant "a shown post never waits for CQ room"
-  !post_valid | cq_room_r[post.cq];
+  !PostRoomCheck | !post_valid | cq_room_r[post.cq];
 
 invariant "FIFO room is reserved for every post"
   wait_count + cqe_count + (post_valid ? 1 : 0) + (pop_valid ? 1 : 0) <= PostDepth;

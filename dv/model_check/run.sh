@@ -25,6 +25,7 @@ runs=(
   "proto_fault6  pln_queue_proto fail Fault=6"
   "pipe_fault1   pln_cpl_pipe    fail Fault=1"
   "pipe_fault2   pln_cpl_pipe    fail Fault=2"
+  "pipe_deadlock pln_cpl_pipe    fail Fault=1 PostRoomCheck=false"
 )
 
 failed=0
