@@ -457,6 +457,10 @@ as described under `Enable`_, with AQA, ASQ and ACQ as they are at that time.
 CSTS.RDY rises again at most 20 cycles after it fell, so a host that polls
 CSTS may never read RDY as 0.
 
+Once CSTS.RDY reads 0, no fetch, data transfer, CQE write or MSI-X message of
+the controller is still open, so the host may rewrite its queues and buffers
+at once.
+
 Shutdown
 ~~~~~~~~
 
@@ -511,6 +515,12 @@ Each SQ has a fetch pointer and a head. The fetch pointer moves when a fetch is
 issued. The head moves past a group of entries only after all of their data
 has returned. Every CQE reports the head of its SQ at the time the CQE is
 built, so the host may reuse exactly the slots before that head.
+
+The head in a CQE has passed the command's own entry. This holds also for a
+command that completes at decode while later entries of the same read are
+still on their way. Otherwise a host whose other commands of that read stay
+outstanding, such as Asynchronous Event Requests, could find its SQ full
+with no later CQE to move the head.
 
 Fetch eligibility and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
