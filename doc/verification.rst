@@ -886,6 +886,197 @@ faults of the checking side. With MDTS 6 in the model's table,
 far in the firmware model, ``mbox_xfer_split`` fails with Data Transfer
 Error on every command that needs more than one request.
 
+Model checks
+------------
+
+The queue protocol and the completion pipeline are also checked by two
+small Murphi models in ``dv/model_check``. The protocol model is written
+from the specification. The pipeline model follows ``doc/units/tail.rst``,
+with its tables, stalls and bypasses taken from ``rtl/cpl`` and
+``rtl/queue``. ``make model`` turns each into a verifier with rumur,
+compiles it with ``gcc -O2 -mcx16`` and runs it. A run fails when its
+verifier reports an error or crashes, or when it takes more than five
+minutes (``MODEL_LIMIT``, in seconds). The target is not part of CI.
+
+``dv/model_check/pln_queue_proto.m`` is the protocol seen at the ports. It
+holds the host driver with its SQ and CQ rings in host memory, the fetch with
+its entry returns, hardware commands with a data write, firmware commands
+(pop, transfer, CPL_STATUS), the pending list, the CQE writes, the MSI-X
+message, both doorbells, and a controller reset with the firmware's
+acknowledgement or its timeout and the enable epoch. A message that a state
+does not expect fails an assertion. We made these choices where the
+specification leaves the model free:
+
+- An entry and its tail doorbell are one step, because PCIe keeps the
+  host's posted writes in order.
+- Host memory takes a write and answers it in one step, because the data is
+  visible before its B response.
+- CQE writes of one CQ share an AXI ID, so host memory takes them in order.
+  Data writes and CQE writes are not ordered with each other.
+- The entries of a read reach their commands when its last beat returns, as
+  the head moves (see M1 below).
+- The firmware keeps its records per epoch, so after an acknowledgement
+  timeout it can still send a completion or a transfer start for a tag that
+  a new command already holds.
+
+``dv/model_check/pln_cpl_pipe.m`` is ``pln_cpl`` cycle by cycle, with the
+post side of ``pln_queue``. One rule fires per clock. It holds the intake
+and append stages, the list flops, the next-context and record RAMs with
+their one-cycle read, the four-phase group pick, the pop and post registers,
+the wait, CQE, write and done FIFOs, the release and event flags, and on the
+queue side the post slot, the wait for the arbiter's grant, stages RD to P3,
+``cq_room_r``, ``post_held`` and ``post_rsp``. The environment may present
+one request a cycle, any pattern of ``cwr_ready``, ``cdone``, release and
+event readies, a grant after any wait, and a head doorbell that frees every
+written entry of a CQ while no post to it is between RD and P3. CC.EN
+cleared raises halt, and ``init_req`` follows once the unit is idle. A RAM
+row of a released context is undefined, so a read of it before it is written
+again stops the verifier.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Model
+   * - a fetch reads only published SQ slots, and no slot goes back to the
+       host while a fetch still reads it
+     - protocol
+   * - a CQE is never written to a CQ slot that the host has not read
+     - protocol
+   * - a CQE is never visible before its command's data, and an MSI-X message
+       never before the CQEs it covers
+     - protocol
+   * - every CQE is for an outstanding command, is new when its phase
+       matches, and reports an SQ head between the host's head and tail that
+       has passed the command's own entry
+     - protocol
+   * - every command in flight has a free CQ entry, and the credit counts the
+       free entries less those commands
+     - protocol
+   * - host memory is idle when CSTS.RDY falls, and a completion of an earlier
+       epoch never reaches the host
+     - protocol
+   * - from every state, every outstanding command can still complete
+     - protocol
+   * - a pop takes the oldest context of its list, the lists match the
+       append order, and a post carries the record of its own context
+     - pipeline
+   * - a shown post never waits for CQ room, no post reaches a full CQ, and
+       the FIFOs have room for every post and ``cdone``
+     - pipeline
+   * - no ``init_req`` while a CQE write is open, and from every state every
+       context can be released
+     - pipeline
+
+Results
+~~~~~~~
+
+Measured with ``make model`` at commit ``32ed074`` on a shared machine
+with two verifier threads. A run that changes the model's constants names
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Sizes
+     - States
+     - Seconds
+   * - ``proto_reset``
+     - one SQ of 3 entries, a CQ of 3, 3 CIDs, 3 contexts, reads of up to 2
+       entries, firmware commands, one controller reset
+     - 358,928
+     - 26.0
+   * - ``proto_shared``
+     - two SQs of 3 entries sharing a CQ of 3, 2 CIDs each, 3 contexts,
+       reads of up to 2 entries, hardware commands only, no reset
+       (``NumSq=2 NumCid=2 FwCommands=false NumResets=0``)
+     - 89,024
+     - 8.1
+   * - ``cpl_pipe``
+     - two CQs of 2 entries (CQ 0 with IEN), 3 contexts, FIFOs of 4 and 8 as
+       in the RTL, one controller reset
+     - 103,780
+     - 46.1
+
+A fault run breaks one rule of the design in a copy of the model, and its
+verifier must report an error. Each does, with the property named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rule broken
+     - Caught by
+   * - ``proto_fault1``
+     - the head moves when the fetch is issued (plan review row R1)
+     - SQ slot handed back while its fetch is still reading it
+   * - ``proto_fault2``
+     - a completion is requested before the data write's B response
+     - CQE visible before the command's data
+   * - ``proto_fault3``
+     - the MSI-X event is raised at the post, not at the CQE's B response
+     - MSI-X message seen before the CQE it covers
+   * - ``proto_fault4``
+     - no CQ credit (row R6)
+     - every command in flight has a free CQ entry
+   * - ``proto_fault5``
+     - CPL_STATUS without the epoch check (row R5)
+     - CQE visible before the command's data
+   * - ``proto_fault6``
+     - entries go to their commands as their beats return, as ``pln_fetch``
+       does today
+     - SQ head in a CQE has not passed the command's own entry
+   * - ``pipe_fault1``
+     - no ``post_held``
+     - a shown post never waits for CQ room
+   * - ``pipe_fault2``
+     - no link skip when a pop empties the list that an append joins
+     - lists hold their contexts in append order
+   * - ``pipe_deadlock``
+     - fault 1 with the room invariant off (``PostRoomCheck=false``)
+     - the liveness property, because the reset drain waits for a post that
+       waits for a head doorbell
+
+Findings
+~~~~~~~~
+
+- M1. A command that completes at decode can be posted before the last beat
+  of the read that fetched it, and its CQE then reports a head that has not
+  passed its own entry. ``pln_fetch`` sends an entry to decode as soon as
+  its four beats are in, while the head moves at the read's last beat.
+  ``proto_fault6`` is this behaviour. We added the rule to the specification
+  (SQ head reporting), and the test ``batch_head`` shows the fault on both
+  builds. It is listed in ``dv/known_issues.list``.
+- The specification had no word on host memory after a controller reset. We
+  added that the host may rewrite its queues and buffers once CSTS.RDY reads
+  0, which the protocol model checks.
+- Every other property held at the sizes above. The fault runs stand for
+  rules that tests cover: ``sq_full_head`` (fault 1), ``cqe_after_data``
+  (fault 2, which fails when a CQE write starts while a data write of its
+  command waits for its B), ``check_interrupts`` in every test (fault 3),
+  ``cq_unreaped`` (fault 4), ``mbox_reset_late`` and ``meet_fw_cpl_reset``
+  (fault 5) and ``batch_head`` (fault 6). The pipeline faults have no
+  top-level test of their own.
+
+Not modeled
+~~~~~~~~~~~
+
+- One CQ in the protocol model. The reset run has one SQ, and the shared run
+  has two SQs without firmware commands or a reset.
+- Error responses and CSTS.CFS, Delete I/O SQ and CQ, shutdown, Abort, AERs
+  and their loan of admin CQ credit, WRR arbitration, coalescing, masking,
+  and more than one data write per command.
+- One controller reset per run, so the epoch does not wrap.
+- In the pipeline model, three contexts and CQs of two entries, so the wait
+  and CQE FIFOs (4) and the write FIFO (8) never fill and the post room check
+  never stalls a pop. The source arbiter is replaced by one request a cycle,
+  ``cdone`` never carries an error, and the error log port is left out. Run
+  falls and halt rises in the same cycle.
+
 Running
 -------
 

@@ -54,7 +54,7 @@ for line in "${runs[@]}"; do
   seconds=$(awk -v a="$start" -v b="$(date +%s%N)" 'BEGIN { printf "%.1f", (b - a) / 1e9 }')
   states=$(grep -oE '^[[:space:]]*[0-9]+ states,' "$out/$name.log" | grep -oE '[0-9]+' | tail -1)
   check=$(grep -m1 -E 'Assertion failed|invariant .* failed|liveness property|deadlock|undefined value|out-of-range' \
-            "$out/$name.log" | sed -E 's/^[[:space:]]+//; s/[^ ]*\.m:[0-9.-]+: //')
+            "$out/$name.log" | sed -E 's/^[[:space:]]+//; s/[^ ]*\.m:[0-9.-]+: //; s/:$//')
 
   if [ "$code" -eq 124 ]; then
     result=TIMEOUT
