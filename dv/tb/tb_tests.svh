@@ -135,6 +135,7 @@ initial begin
     "reset_enable_early": test_reset_enable_early();
     "batch_head": test_batch_head();
     "cqe_after_data": test_cqe_after_data();
+    "reset_admin_cq_full": test_reset_admin_cq_full();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();

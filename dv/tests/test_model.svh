@@ -36,3 +36,51 @@ task automatic test_cqe_after_data();
   end
   u_mem.cqe_after_data = 0;
 endtask
+
+// Two event completions meet the one free entry of a 2-entry admin CQ that
+// the host does not reap, and CC.EN is then cleared. The second completion
+// must wait on the pending list and not as a post, because a post would wait
+// for a head doorbell that the reset drops. The gap between the events is
+// swept.
+task automatic test_reset_admin_cq_full();
+  int unsigned aers[$];
+  int unsigned key;
+  int unsigned status;
+  int unsigned dw0;
+  reset_all();
+  pm_reset();
+  pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
+  fork
+    firmware_loop();
+  join_none
+  msix_program(0);
+  for (int unsigned gap = 0; gap < 16; gap += 3) begin
+    controller_enable(16, 2);
+    fork
+      cq_reaper(0);
+    join_none
+    aers.delete();
+    for (int unsigned i = 0; i < 2; i++) begin
+      err_aer(key);
+      aers.push_back(key);
+    end
+    wait_cycles(300);
+    cq_hold[0] = 1;
+    err_fw_event('h0001_0001);
+    wait_cycles(gap);
+    err_fw_event('h0002_0002);
+    wait_cycles(300);
+    if (!u_mem.cqe_write_count.exists(0))
+      tb_fail($sformatf("gap %0d: no event completion reached the admin CQ", gap));
+    drain_cqe_log();
+    controller_disable();
+    forget_outstanding();
+    cq_hold[0] = 0;
+  end
+  controller_enable(16, 2);
+  fork
+    cq_reaper(0);
+  join_none
+  get_feature(pln_pkg::FID_ARBITRATION, 0, status, dw0);
+  if (status != StSuccess) tb_fail("Get Features after the resets failed");
+endtask
