@@ -1059,8 +1059,12 @@ Findings
   (fault 2, which fails when a CQE write starts while a data write of its
   command waits for its B), ``check_interrupts`` in every test (fault 3),
   ``cq_unreaped`` (fault 4), ``mbox_reset_late`` and ``meet_fw_cpl_reset``
-  (fault 5) and ``batch_head`` (fault 6). The pipeline faults have no
-  top-level test of their own.
+  (fault 5) and ``batch_head`` (fault 6). ``reset_admin_cq_full`` clears
+  CC.EN while an event completion waits for the one free entry of a full
+  2-entry admin CQ, with the gap between the two events swept, and the reset
+  must finish, which pipeline fault 1 would prevent. It is not known to hit
+  the exact cycle of that fault. Pipeline fault 2 has no top-level test of
+  its own.
 
 Not modeled
 ~~~~~~~~~~~
