@@ -1062,9 +1062,10 @@ Findings
   (fault 5) and ``batch_head`` (fault 6). ``reset_admin_cq_full`` clears
   CC.EN while an event completion waits for the one free entry of a full
   2-entry admin CQ, with the gap between the two events swept, and the reset
-  must finish, which pipeline fault 1 would prevent. It is not known to hit
-  the exact cycle of that fault. Pipeline fault 2 has no top-level test of
-  its own.
+  must finish. With ``post_held`` taken out of ``room_out`` in
+  ``pln_queue_flags``, the test fails on both builds with CSTS.RDY still set
+  after CC.EN is cleared, as pipeline fault 1 predicts. Pipeline fault 2 has
+  no top-level test of its own.
 
 Not modeled
 ~~~~~~~~~~~
