@@ -378,6 +378,18 @@ Tests
      - a CQ of 4 entries is not reaped while three other queues run. The
        others must finish and the CQ must hold exactly 3 entries, then it is
        released
+   * - ``batch_head``
+     - six pairs of entries, each pair fetched by one read whose beats come
+       2% of the cycles, the first a Read that fails at decode. Its CQE must
+       report a head past its own entry (a known issue, see `Model checks`_)
+   * - ``cqe_after_data``
+     - 12 Reads, one at a time, with write responses after 150 to 300
+       cycles. Host memory fails a CQE write that starts while a data write
+       waits for its B
+   * - ``reset_admin_cq_full``
+     - two event completions meet the one free entry of an unreaped 2-entry
+       admin CQ, with 0 to 15 cycles between the events, and CC.EN is
+       cleared. The reset must finish every time
    * - ``pi_type1``, ``pi_type2``, ``pi_type3``
      - insert, strip, overwrite, check and pass, wrong reference tag,
        masked application tag, check disable, Compare and Write Zeroes with
