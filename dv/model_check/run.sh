@@ -15,7 +15,8 @@ done
 # A fault run breaks one rule of the design, and its verifier must report an error.
 runs=(
   "proto_reset   pln_queue_proto pass"
-  "proto_shared  pln_queue_proto pass NumSq=2 NumCid=2 FwCommands=false NumResets=0"
+  "proto_shared  pln_queue_proto pass NumSq=2 NumCid=2 FwCommands=false"
+  "proto_two_fw  pln_queue_proto pass NumSq=2 NumCid=1"
   "cpl_pipe      pln_cpl_pipe    pass"
   "proto_fault1  pln_queue_proto fail Fault=1"
   "proto_fault2  pln_queue_proto fail Fault=2"
