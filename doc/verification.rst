@@ -986,7 +986,7 @@ Checks
 Results
 ~~~~~~~
 
-Measured with ``make model`` at commit ``32ed074`` on a shared machine
+Measured with ``make model`` at commit ``6b66a7f`` on a shared machine
 with two verifier threads. A run that changes the model's constants names
 them.
 
@@ -1001,18 +1001,23 @@ them.
      - one SQ of 3 entries, a CQ of 3, 3 CIDs, 3 contexts, reads of up to 2
        entries, firmware commands, one controller reset
      - 358,928
-     - 26.0
+     - 21.9
    * - ``proto_shared``
      - two SQs of 3 entries sharing a CQ of 3, 2 CIDs each, 3 contexts,
-       reads of up to 2 entries, hardware commands only, no reset
-       (``NumSq=2 NumCid=2 FwCommands=false NumResets=0``)
-     - 89,024
-     - 8.1
+       reads of up to 2 entries, hardware commands only, one controller
+       reset (``NumSq=2 NumCid=2 FwCommands=false``)
+     - 321,464
+     - 20.3
+   * - ``proto_two_fw``
+     - as ``proto_shared`` with one CID per SQ and firmware commands
+       (``NumSq=2 NumCid=1``)
+     - 191,160
+     - 11.0
    * - ``cpl_pipe``
      - two CQs of 2 entries (CQ 0 with IEN), 3 contexts, FIFOs of 4 and 8 as
        in the RTL, one controller reset
      - 103,780
-     - 46.1
+     - 48.5
 
 A fault run breaks one rule of the design in a copy of the model, and its
 verifier must report an error. Each does, with the property named:
@@ -1082,8 +1087,9 @@ Findings
 Not modeled
 ~~~~~~~~~~~
 
-- One CQ in the protocol model. The reset run has one SQ, and the shared run
-  has two SQs without firmware commands or a reset.
+- One CQ in the protocol model. An early version of the model with two SQs
+  of two CIDs each, firmware commands and a reset had not finished after ten
+  minutes, so the runs split these as the table shows.
 - Error responses and CSTS.CFS, Delete I/O SQ and CQ, shutdown, Abort, AERs
   and their loan of admin CQ credit, WRR arbitration, coalescing, masking,
   and more than one data write per command.
