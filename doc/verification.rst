@@ -968,8 +968,8 @@ Checks
    * - every command in flight has a free CQ entry, and the credit counts the
        free entries less those commands
      - protocol
-   * - host memory is idle when CSTS.RDY falls, and a completion of an earlier
-       epoch never reaches the host
+   * - host memory is idle when CSTS.RDY falls (a completion of an earlier
+       epoch shows as a CQE before its data)
      - protocol
    * - from every state, every outstanding command can still complete
      - protocol
