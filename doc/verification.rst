@@ -381,7 +381,7 @@ Tests
    * - ``batch_head``
      - six pairs of entries, each pair fetched by one read whose beats come
        2% of the cycles, the first a Read that fails at decode. Its CQE must
-       report a head past its own entry (a known issue, see `Model checks`_)
+       report a head past its own entry (see `Model checks`_)
    * - ``cqe_after_data``
      - 12 Reads, one at a time, with write responses after 150 to 300
        cycles. Host memory fails a CQE write that starts while a data write
@@ -1045,7 +1045,7 @@ verifier must report an error. Each does, with the property named:
      - CQE visible before the command's data
    * - ``proto_fault6``
      - entries go to their commands as their beats return, as ``pln_fetch``
-       does today
+       did before the fix of M1
      - SQ head in a CQE has not passed the command's own entry
    * - ``pipe_fault1``
      - no ``post_held``
@@ -1066,8 +1066,9 @@ Findings
   passed its own entry. ``pln_fetch`` sends an entry to decode as soon as
   its four beats are in, while the head moves at the read's last beat.
   ``proto_fault6`` is this behaviour. We added the rule to the specification
-  (SQ head reporting), and the test ``batch_head`` shows the fault on both
-  builds. It is listed in ``dv/known_issues.list``.
+  (SQ head reporting), and the test ``batch_head`` showed the fault on both
+  builds. ``pln_fetch`` now sends a batch's entries to decode only after the
+  head has moved past them, and ``batch_head`` passes.
 - The specification had no word on host memory after a controller reset. We
   added that the host may rewrite its queues and buffers once CSTS.RDY reads
   0, which the protocol model checks.
