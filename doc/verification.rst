@@ -905,8 +905,9 @@ The queue protocol and the completion pipeline are also checked by two
 small Murphi models in ``dv/model_check``. The protocol model is written
 from the specification. The pipeline model follows ``doc/units/tail.rst``,
 with its tables, stalls and bypasses taken from ``rtl/cpl`` and
-``rtl/queue``. ``make model`` turns each into a verifier with rumur,
-compiles it with ``gcc -O2 -mcx16`` and runs it. A run fails when its
+``rtl/queue``. ``make model`` turns each into a verifier with rumur (the
+Debian package of that name), compiles it with ``gcc -O2 -mcx16`` and runs
+it. A run fails when its
 verifier reports an error or crashes, or when it takes more than five
 minutes (``MODEL_LIMIT``, in seconds). The target is not part of CI.
 
