@@ -75,6 +75,12 @@ mutants:
 mutants-ci:
 	dv/mutants/run.sh $(MUTANT_UNITS_CI)
 
+# FORMAL
+# SymbiYosys proofs of dv/formal/proofs.list at the formal size, outside CI for now.
+.PHONY: formal
+formal:
+	dv/formal/run.sh
+
 # COVERAGE
 # Line and branch coverage of the RTL under Verilator, outside CI for now.
 .PHONY: coverage

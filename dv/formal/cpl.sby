@@ -1,0 +1,37 @@
+[tasks]
+safety
+
+[options]
+mode bmc
+depth 14
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top fv_cpl pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+prep -top fv_cpl
+flatten
+memory_map
+opt -fast
+techmap
+setundef -anyseq
+opt -fast
+
+[files]
+../../rtl/pkg/pln_pkg.sv
+../../rtl/if/pln_ctrl_if.sv
+../../rtl/if/pln_cpl_if.sv
+../../rtl/if/pln_queue_if.sv
+../../rtl/if/pln_ctx_if.sv
+../../rtl/if/pln_dma_if.sv
+../../rtl/if/pln_intr_if.sv
+../../rtl/if/pln_err_if.sv
+../../rtl/common/pln_fifo.sv
+../../rtl/common/pln_rr_arb.sv
+../../rtl/common/pln_group_pick.sv
+../../rtl/common/pln_ram_flop.sv
+../../rtl/common/pln_ram_1r1w.sv
+../../rtl/common/pln_ram_1r1w_tiles.sv
+../../rtl/cpl/pln_cpl.sv
+fv_cpl.sv
