@@ -109,6 +109,98 @@ module fv_ctx_lists
     if (started && !first) assume (!init_req);
   end
 
+  // STATE OF THE DESIGN
+  // Every context is either handed out or held exactly once by its list,
+  // counted over the output buffer, the read in flight and the unread RAM
+  // lanes of the I/O list and the slots of the admin list. These make the
+  // induction step hold.
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneW = 2;
+  localparam int unsigned IoPtrW = $clog2(NumIoCtx);
+  localparam int unsigned AdmPtrW = $clog2(NumAdmCtx);  // both depths are powers of two
+
+  logic [Lanes*CtxW-1:0]      io_word     [NumIoCtx/Lanes];
+  logic [      CtxW-1:0]      io_entry    [      NumIoCtx];
+  logic [  NumIoCtx-1:0]      io_held;
+  logic [      CtxW-1:0]      adm_entry   [     NumAdmCtx];
+  logic [ NumAdmCtx-1:0]      adm_held;
+  logic [    NumCtx-1:0][3:0] held_count;
+  logic [    IoPtrW-1:0]      io_slot;
+  logic [           1:0]      io_buffered;
+
+  for (genvar w = 0; w < NumIoCtx / Lanes; w++) begin : g_word
+    assign io_word[w] = (Lanes * CtxW)'(
+        u_dut.u_io_list.u_ram.g_macro.u_tiles.g_row[0].g_col[0].g_32x46.u_macro.mem[w]);
+  end
+
+  assign io_buffered = u_dut.u_io_list.buffer_count;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumIoCtx; k++) begin
+      io_held[k] = k < 32'(u_dut.u_io_list.count);
+      io_slot = u_dut.u_io_list.rd_ptr + IoPtrW'(k) - IoPtrW'(io_buffered) -
+          IoPtrW'(u_dut.u_io_list.rd_pending);
+      if (k < 32'(io_buffered)) begin
+        io_entry[k] = u_dut.u_io_list.buffer[k];
+      end else if (u_dut.u_io_list.rd_pending && k == 32'(io_buffered)) begin
+        io_entry[k] = u_dut.u_io_list.ram_rd_data[u_dut.u_io_list.rd_lane*CtxW+:CtxW];
+      end else begin
+        io_entry[k] = io_word[io_slot>>LaneW][(io_slot&IoPtrW'(Lanes-1))*CtxW+:CtxW];
+      end
+    end
+    for (int unsigned k = 0; k < NumAdmCtx; k++) begin
+      adm_held[k]  = k < 32'(u_dut.u_adm_list.count);
+      adm_entry[k] = u_dut.u_adm_list.mem[u_dut.u_adm_list.rd_ptr+AdmPtrW'(k)];
+    end
+    held_count = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      for (int unsigned k = 0; k < NumIoCtx; k++) begin
+        if (io_held[k] && 32'(io_entry[k]) == c) held_count[c] = held_count[c] + 1'b1;
+      end
+      for (int unsigned k = 0; k < NumAdmCtx; k++) begin
+        if (adm_held[k] && 32'(adm_entry[k]) == c) held_count[c] = held_count[c] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && !init_req && !first) begin
+      assert (u_dut.filling || u_dut.init_done);
+      assert (!(u_dut.filling && u_dut.init_done));
+      assert (32'(u_dut.u_io_list.count) == 32'(u_dut.u_io_list.ram_count) +
+              32'(u_dut.u_io_list.rd_pending) + 32'(io_buffered));
+      assert (io_buffered <= 2'd2);
+      assert (u_dut.u_io_list.wr_ptr == u_dut.u_io_list.rd_ptr + IoPtrW'(u_dut.u_io_list.ram_count));
+      if (u_dut.u_io_list.rd_pending) begin
+        assert (u_dut.u_io_list.rd_lane == LaneW'(u_dut.u_io_list.rd_ptr - 1'b1));
+      end
+      assert (32'(u_dut.u_adm_list.count) <= NumAdmCtx);
+      assert (u_dut.u_adm_list.wr_ptr == u_dut.u_adm_list.rd_ptr + AdmPtrW'(u_dut.u_adm_list.count));
+      for (int unsigned k = 0; k < NumIoCtx; k++) begin
+        if (io_held[k]) assert (32'(io_entry[k]) < NumIoCtx);
+      end
+      for (int unsigned k = 0; k < NumAdmCtx; k++) begin
+        if (adm_held[k]) assert (32'(adm_entry[k]) >= NumIoCtx && 32'(adm_entry[k]) < NumCtx);
+      end
+      if (u_dut.filling) begin
+        assert (taken == '0);
+        assert (32'(u_dut.fill_idx) < FillN);
+        assert (fill_age == 6'(u_dut.fill_idx));
+        for (int unsigned c = 0; c < NumIoCtx; c++) begin
+          assert (held_count[c] == ((c < 32'(u_dut.fill_idx)) ? 4'd1 : 4'd0));
+        end
+        for (int unsigned c = 0; c < NumAdmCtx; c++) begin
+          assert (held_count[NumIoCtx+c] == ((c < 32'(u_dut.fill_idx)) ? 4'd1 : 4'd0));
+        end
+      end else begin
+        assert (32'(fill_age) == FillN);
+        for (int unsigned c = 0; c < NumCtx; c++) begin
+          assert (32'(held_count[c]) + 32'(taken[c]) == 1);
+        end
+      end
+    end
+  end
+
   // EXCLUSIVE OWNERSHIP
   // No context is handed out twice without its release, each list hands out
   // only its own range, nothing is lost or duplicated, and the fill ends in

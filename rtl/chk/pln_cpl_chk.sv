@@ -41,7 +41,10 @@ module pln_cpl_chk
     input logic [        NumQ-1:0] nonempty,
     input logic [        NumQ-1:0] cq_ready,
     input logic                    offer_valid,
-    input logic [$clog2(NumQ)-1:0] offer_cq
+    input logic [$clog2(NumQ)-1:0] offer_cq,
+    input logic [$clog2(NumQ)-1:0] acc_cq,
+    input logic [        CtxW-1:0] cqe_ctx,
+    input logic [        QidW-1:0] cwr_cqid
 );
 
   default clocking cb @(posedge clk);
@@ -98,6 +101,59 @@ module pln_cpl_chk
   a_ready_nonempty :
   assert property ((cq_ready & ~nonempty) == '0);
 
+  // COMPLETIONS IN FLIGHT
+  // A context is in flight from its intake to its release. Each CQ numbers
+  // its intakes and its CQE writes, so a CQE must carry the number of the next
+  // write of its CQ. CQEs dropped under halt are never counted, because only
+  // init_req ends a halt.
+  localparam int unsigned QW = $clog2(NumQ);
+  localparam int unsigned SeqW = 10;
+
+  logic [NumCtx-1:0]           in_flight;
+  logic [NumCtx-1:0]           written;
+  logic [NumCtx-1:0][  QW-1:0] ctx_cq;
+  logic [NumCtx-1:0][SeqW-1:0] ctx_seq;
+  logic [  NumQ-1:0][SeqW-1:0] cq_taken;
+  logic [  NumQ-1:0][SeqW-1:0] cq_written;
+  logic                        cwr_fire;
+  logic                        rel_fire;
+
+  assign cwr_fire = cwr_valid && cwr_ready;
+  assign rel_fire = rel_valid && rel_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_flight  <= '0;
+      written    <= '0;
+      cq_taken   <= '0;
+      cq_written <= '0;
+    end else begin
+      if (acc_valid && 32'(acc_ctx) < NumCtx && 32'(acc_cq) < NumQ) begin
+        in_flight[acc_ctx] <= 1'b1;
+        written[acc_ctx]   <= 1'b0;
+        ctx_cq[acc_ctx]    <= acc_cq;
+        ctx_seq[acc_ctx]   <= cq_taken[acc_cq];
+        cq_taken[acc_cq]   <= cq_taken[acc_cq] + 1'b1;
+      end
+      if (cwr_fire && 32'(cqe_ctx) < NumCtx) begin
+        written[cqe_ctx] <= 1'b1;
+        cq_written[ctx_cq[cqe_ctx]] <= cq_written[ctx_cq[cqe_ctx]] + 1'b1;
+      end
+      if (rel_fire && 32'(rel_ctx) < NumCtx) in_flight[rel_ctx] <= 1'b0;
+    end
+  end
+
+  a_acc_free :
+  assert property (acc_valid |-> 32'(acc_ctx) < NumCtx && !in_flight[acc_ctx]);
+  a_cwr_owner :
+  assert property (cwr_fire |-> 32'(cqe_ctx) < NumCtx && in_flight[cqe_ctx] && !written[cqe_ctx]);
+  a_cwr_cq :
+  assert property (cwr_fire |-> cwr_cqid == QidW'(ctx_cq[cqe_ctx]));
+  a_cwr_order :
+  assert property (cwr_fire |-> ctx_seq[cqe_ctx] == cq_written[ctx_cq[cqe_ctx]]);
+  a_rel_owner :
+  assert property (rel_fire |-> 32'(rel_ctx) < NumCtx && in_flight[rel_ctx] && written[rel_ctx]);
+
 endmodule
 
 bind pln_cpl pln_cpl_chk #(
@@ -140,5 +196,8 @@ bind pln_cpl pln_cpl_chk #(
     .nonempty      (nonempty),
     .cq_ready      (cq_ready),
     .offer_valid   (offer_valid),
-    .offer_cq      (offer_cq)
+    .offer_cq      (offer_cq),
+    .acc_cq        (acc_cq),
+    .cqe_ctx       (cqe_head.ctx),
+    .cwr_cqid      (dma_if.cwr_cqid)
 );

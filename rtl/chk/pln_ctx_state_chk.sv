@@ -1,22 +1,28 @@
 // Pipeline and output queue rules of pln_ctx_state.
 module pln_ctx_state_chk
   import pln_pkg::*;
-(
-    input logic    clk,
-    input logic    rst_n,
-    input logic    clr,
-    input logic    complete,
-    input logic    out_in_ready,
-    input logic    arm_valid,
-    input logic    arm_ready,
-    input ctx_ev_t arm,
-    input logic    xev_valid,
-    input logic    xev_ready,
-    input logic    mev_valid,
-    input logic    mev_ready,
-    input ctx_ev_t xev,
-    input ctx_ev_t mev,
-    input logic    accept
+#(
+    parameter int unsigned NumCtx   = 264,
+    parameter int unsigned CplBound = 18    // cycles from the last part taken to the completion
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input logic     clr,
+    input logic     complete,
+    input logic     out_in_ready,
+    input logic     arm_valid,
+    input logic     arm_ready,
+    input ctx_ev_t  arm,
+    input logic     xev_valid,
+    input logic     xev_ready,
+    input logic     mev_valid,
+    input logic     mev_ready,
+    input ctx_ev_t  xev,
+    input ctx_ev_t  mev,
+    input logic     accept,
+    input logic     cpl_valid,
+    input logic     cpl_ready,
+    input cpl_req_t cpl_req
 );
 
   default clocking cb @(posedge clk);
@@ -40,6 +46,79 @@ module pln_ctx_state_chk
   a_event_taken :
   assert property ((arm_ready || xev_ready || mev_ready) |-> accept);
 
+  // CONTEXT PARTS
+  // An arm names a free context, each part it needs is reported once after
+  // the arm was taken, and its one completion carries its own ids. pln_cpl
+  // grants ctx_ready within 3 cycles, so the completion leaves within 2
+  // cycles of pipeline plus 3 x 4 cycles of queue ahead plus 3 of its own.
+  logic [NumCtx-1:0]           armed;
+  logic [NumCtx-1:0]           need_xfer;
+  logic [NumCtx-1:0]           need_media;
+  logic [NumCtx-1:0]           sent_xfer;
+  logic [NumCtx-1:0]           sent_media;
+  logic [NumCtx-1:0]           failed;
+  logic [NumCtx-1:0][QidW-1:0] sqid;
+  logic [NumCtx-1:0][    15:0] cid;
+  logic [NumCtx-1:0][     5:0] age;
+  logic [NumCtx-1:0]           parts_done;
+
+  function automatic logic is_error(input status_t status);
+    return status.sct != SCT_GENERIC || status.sc != 8'h00;
+  endfunction
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    assign parts_done[c] = armed[c] && (!need_xfer[c] || sent_xfer[c]) &&
+        (!need_media[c] || sent_media[c]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clr) begin
+        armed[c] <= 1'b0;
+        age[c]   <= '0;
+      end else begin
+        if (arm_valid && arm_ready && 32'(arm.ctx) == c) begin
+          armed[c]      <= 1'b1;
+          need_xfer[c]  <= arm.need_xfer;
+          need_media[c] <= arm.need_media;
+          sent_xfer[c]  <= 1'b0;
+          sent_media[c] <= 1'b0;
+          failed[c]     <= 1'b0;
+          sqid[c]       <= arm.sqid;
+          cid[c]        <= arm.cid;
+        end
+        if (xev_valid && xev_ready && 32'(xev.ctx) == c) begin
+          sent_xfer[c] <= 1'b1;
+          if (is_error(xev.status)) failed[c] <= 1'b1;
+        end
+        if (mev_valid && mev_ready && 32'(mev.ctx) == c) begin
+          sent_media[c] <= 1'b1;
+          if (is_error(mev.status)) failed[c] <= 1'b1;
+        end
+        if (cpl_valid && cpl_ready && 32'(cpl_req.ctx) == c) armed[c] <= 1'b0;
+        age[c] <= (parts_done[c] && !(cpl_valid && cpl_ready && 32'(cpl_req.ctx) == c) &&
+                   age[c] != '1) ? age[c] + 1'b1 : '0;
+      end
+    end
+
+    a_cpl_latency :
+    assert property (32'(age[c]) < CplBound);
+  end
+
+  a_arm_free :
+  assert property (arm_valid |-> 32'(arm.ctx) < NumCtx && !armed[arm.ctx]);
+  a_xev_needed :
+  assert property (xev_valid |-> 32'(xev.ctx) < NumCtx && armed[xev.ctx] && need_xfer[xev.ctx] &&
+                   !sent_xfer[xev.ctx]);
+  a_mev_needed :
+  assert property (mev_valid |-> 32'(mev.ctx) < NumCtx && armed[mev.ctx] &&
+                   need_media[mev.ctx] && !sent_media[mev.ctx]);
+  a_cpl_parts :
+  assert property (cpl_valid |-> 32'(cpl_req.ctx) < NumCtx && parts_done[cpl_req.ctx]);
+  a_cpl_ids :
+  assert property (cpl_valid |-> cpl_req.sqid == sqid[cpl_req.ctx] &&
+                   cpl_req.cid == cid[cpl_req.ctx]);
+  a_cpl_status :
+  assert property (cpl_valid |-> is_error(cpl_req.status) == failed[cpl_req.ctx]);
+
 endmodule
 
-bind pln_ctx_state pln_ctx_state_chk u_pln_ctx_state_chk (.*);
+bind pln_ctx_state pln_ctx_state_chk #(.NumCtx(NumCtx)) u_pln_ctx_state_chk (.*);
