@@ -1163,6 +1163,168 @@ that never runs in simulation is excluded.
      - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
        parameters
 
+Formal
+------
+
+We prove the units that own the ownership and completion invariants with
+SymbiYosys, at the formal size of the interface specification where it
+elaborates. Each harness (``dv/formal/fv_<unit>.sv``) instantiates one unit,
+drives its peers as free inputs under the assumptions below and checks
+immediate assertions. The harness keeps its own shadow of every context, so
+the design provides none of the expected values. ``make formal`` runs every
+line of ``dv/formal/proofs.list`` through ``dv/formal/run.sh`` and prints one
+line per proof. It fails when a proof fails, is undecided or runs out of
+time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
+proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
+and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
+default), and the whole list takes about 100 s with three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Method
+     - What holds
+   * - ``fifo_ram_depth8``, ``fifo_ram_depth16``
+     - ``pln_fifo_ram``, Depth 8 and 16, 3-bit entries four to a RAM word
+     - k-induction, unbounded
+     - every entry leaves once and in push order, ``count`` and ``in_ready``
+       agree with the reference queue, ``out_valid`` only with an entry, and
+       a head that is late is there in the next cycle
+   * - ``ctx_state_safety``
+     - ``pln_ctx_state``, 6 contexts
+     - k-induction, unbounded
+     - one completion request per arm, only after every part the arm needs
+       was taken, with the SQ id and CID of that arm, an error status exactly
+       when a part failed, and dw0 0
+   * - ``ctx_state_progress``
+     - ``pln_ctx_state``, 6 contexts
+     - k-induction, unbounded
+     - the completion request is taken within 13 cycles of the last part
+       taken, while ``cpl_ready`` is low for at most 2 cycles in a row
+   * - ``ctx_lists``
+     - ``pln_ctx`` free lists, 8 I/O and 2 admin contexts
+     - k-induction, unbounded
+     - no context is handed out twice without its release, each list hands
+       out only its own range, handed-out and free contexts add up to all of
+       them after the fill, ``avail`` only with a free count, and the fill
+       ends within 9 cycles of ``init_req``
+   * - ``cpl_safety``
+     - ``pln_cpl``, 2 I/O queues, 4 I/O and 2 admin contexts
+     - bounded, 14 cycles
+     - every CQE write names a context in flight that has no CQE yet, on the
+       CQ of its SQ and after every context taken earlier for that CQ, and a
+       release follows the CQE of its own context, once
+   * - ``fifo_ram_nobubble``
+     - ``pln_fifo_ram``, Depth 8
+     - bounded, 10 cycles
+     - fails: ``out_valid`` equals ``count != 0`` as in ``pln_fifo``
+
+The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
+assert how the unit's own registers match the shadow, which makes the
+induction step hold: the RAM lanes and output buffer of ``pln_fifo_ram``,
+the state RAM rows, pipeline, forwarding registers and completion queue of
+``pln_ctx_state``, and for the free lists that every context is either
+handed out or held exactly once by its list (during the fill, exactly the
+contexts below the fill index). The progress bound is counted the same way: two cycles
+in the pipeline, then each of the three entries that can be ahead in the
+completion queue leaves within 3 cycles, and the last 2 cycles are the
+request's own wait. ``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. The
+first CQE write can happen at cycle 12 and the first release only after
+cycle 14 (the ``reach`` task of ``dv/formal/cpl.sby``, run by hand, covers
+both and reaches only the write), so the proof checks the first CQE writes
+and says nothing about releases or about the order of two CQEs of one CQ.
+Deeper runs took two minutes at 16 cycles, beyond what we give CI. The
+simulator checks the same rules in every run through ``pln_cpl_chk``.
+
+Assumptions of the peers:
+
+- Every harness starts in reset, and offers are held with their payload
+  until taken.
+- ``pln_ctx_state``: an arm names a free context, and an XFER or MEDIA event
+  names an armed context that needs that part and has not reported it. The
+  CID and SQ id of an arm equal its context, so that a completion shows which
+  row it came from, and block numbers are below 4. ``clr`` is free. The
+  progress proof adds no ``clr`` and the ``cpl_ready`` bound.
+- ``pln_ctx``: contexts are popped only while offered and released only
+  while handed out, and ``init_req`` comes once after reset.
+- ``pln_cpl``: a request names a free context and an existing SQ, two sources
+  never offer one context, and the CID equals the context. The SQ to CQ map
+  is fixed, a post response comes only for an open post and a ``cdone`` only
+  for an open CQE write, and ``halt`` stays high until ``init_req``, as
+  ``pln_ctrl`` drives it. ``run``, ``cq_room`` and every ready are free.
+
+The producer rules above and every property are also concurrent assertions
+in the bound checkers, so the simulator checks them in each regression run
+at both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertions
+   * - ``pln_fifo_ram_chk``
+     - ``a_out_order``, ``a_none_lost``, ``a_count_bound``, ``a_no_push_full``,
+       ``a_valid_count``, ``a_head_late`` and the cover ``c_head_late``
+   * - ``pln_ctx_chk``
+     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``
+   * - ``pln_ctx_state_chk``
+     - ``a_arm_free``, ``a_xev_needed``, ``a_mev_needed``, ``a_cpl_parts``,
+       ``a_cpl_ids``, ``a_cpl_status``, ``a_cpl_latency``
+   * - ``pln_cpl_chk``
+     - ``a_acc_free``, ``a_cwr_owner``, ``a_cwr_cq``, ``a_cwr_order``,
+       ``a_rel_owner``
+
+``a_cpl_latency`` uses 17 cycles, because ``pln_cpl`` grants ``ctx_ready``
+within 3 cycles among its four sources, so each queue entry leaves within 4.
+``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
+same rule as the harness's list of earlier contexts.
+
+We checked that the proofs and the new assertions can fail with three
+deliberate faults on a copy of the tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Simulator, ``io_basic`` small seed 6
+   * - ``pln_ctx_state`` completes when the data part alone is done
+     - ``ctx_state_safety`` undecided (induction fails), so ``make formal``
+       fails
+     - fails on ``a_cpl_parts``, ``a_mev_needed`` and ``a_acc_free``
+   * - ``pln_fifo_ram`` bypasses the RAM while a read is in flight
+     - ``fifo_ram_depth8`` fails
+     - not run
+   * - ``pln_cpl`` releases again while the event waits
+     - ``cpl_safety`` passes (the release is beyond 14 cycles)
+     - passes (the event port is never slow there)
+
+Findings:
+
+- The formal size does not elaborate. With 4 I/O contexts ``pln_ctx`` builds
+  ``pln_fifo_ram`` with Depth 4 and 4 lanes, which its size check refuses,
+  so ``ctx_lists`` runs at 8 I/O contexts, the smallest that elaborates.
+- ``pln_fifo_ram`` can hold ``out_valid`` low for one cycle with entries in
+  it. With one push and one pop a cycle, a push that meets a RAM read in
+  flight goes into the RAM, and when the buffer drains before that word is
+  read the head is one cycle late (``fifo_ram_nobubble``). No entry is lost
+  or reordered, and the head returns in the next cycle.
+
+Not proved:
+
+- Completion progress through ``pln_cpl`` (pick, post, CQE write and
+  release). A bounded proof needs more than 30 cycles for the last of six
+  contexts, and 16 cycles already took two minutes.
+- CQ overflow and the phase tag, which ``pln_queue`` owns. The simulator
+  checks them (``drain_cqe_log``, and ``pln_queue_chk`` forbids a post to a
+  full CQ).
+- The release and order rules of ``pln_cpl``, beyond the first CQE writes,
+  and the intake latency of ``pln_ctx_state`` (how long an arm or event
+  waits to be taken).
+- ``pln_top`` as a whole, and every unit not named in the table.
+
 Not covered yet
 ---------------
 

@@ -1,12 +1,15 @@
 [tasks]
 safety
+reach
 
 [options]
-mode bmc
+safety: mode bmc
+reach: mode cover
 depth 14
 
 [engines]
-abc bmc3
+safety: abc bmc3
+reach: smtbmc yices
 
 [script]
 read_slang --top fv_cpl pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv

@@ -313,6 +313,15 @@ module fv_cpl
     end
   end
 
+  // REACH
+  // The bounded proof says something only at the depths these are reached.
+  always_comb begin
+    if (live) begin
+      cover (cwr_fire);
+      cover (rel_fire);
+    end
+  end
+
   // BOUNDED PROGRESS
   always_comb begin
     if (Fair && started && rst_n) begin

@@ -108,17 +108,24 @@ module pln_cpl_chk
   // init_req ends a halt.
   localparam int unsigned QW = $clog2(NumQ);
   localparam int unsigned SeqW = 10;
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
-  logic [NumCtx-1:0]           in_flight;
-  logic [NumCtx-1:0]           written;
-  logic [NumCtx-1:0][  QW-1:0] ctx_cq;
-  logic [NumCtx-1:0][SeqW-1:0] ctx_seq;
-  logic [  NumQ-1:0][SeqW-1:0] cq_taken;
-  logic [  NumQ-1:0][SeqW-1:0] cq_written;
-  logic                        cwr_fire;
-  logic                        rel_fire;
+  logic [ NumCtx-1:0]           in_flight;
+  logic [ NumCtx-1:0]           written;
+  logic [ NumCtx-1:0][  QW-1:0] ctx_cq;
+  logic [ NumCtx-1:0][SeqW-1:0] ctx_seq;
+  logic [   NumQ-1:0][SeqW-1:0] cq_taken;
+  logic [   NumQ-1:0][SeqW-1:0] cq_written;
+  logic                         cwr_fire;
+  logic [CtxIdxW-1:0]           acc_idx;
+  logic [CtxIdxW-1:0]           cqe_idx;
+  logic [CtxIdxW-1:0]           rel_idx;
+  logic                         rel_fire;
 
   assign cwr_fire = cwr_valid && cwr_ready;
+  assign acc_idx  = CtxIdxW'(acc_ctx);
+  assign cqe_idx  = CtxIdxW'(cqe_ctx);
+  assign rel_idx  = CtxIdxW'(rel_ctx);
   assign rel_fire = rel_valid && rel_ready;
 
   always_ff @(posedge clk) begin
@@ -129,30 +136,30 @@ module pln_cpl_chk
       cq_written <= '0;
     end else begin
       if (acc_valid && 32'(acc_ctx) < NumCtx && 32'(acc_cq) < NumQ) begin
-        in_flight[acc_ctx] <= 1'b1;
-        written[acc_ctx]   <= 1'b0;
-        ctx_cq[acc_ctx]    <= acc_cq;
-        ctx_seq[acc_ctx]   <= cq_taken[acc_cq];
+        in_flight[acc_idx] <= 1'b1;
+        written[acc_idx]   <= 1'b0;
+        ctx_cq[acc_idx]    <= acc_cq;
+        ctx_seq[acc_idx]   <= cq_taken[acc_cq];
         cq_taken[acc_cq]   <= cq_taken[acc_cq] + 1'b1;
       end
       if (cwr_fire && 32'(cqe_ctx) < NumCtx) begin
-        written[cqe_ctx] <= 1'b1;
-        cq_written[ctx_cq[cqe_ctx]] <= cq_written[ctx_cq[cqe_ctx]] + 1'b1;
+        written[cqe_idx] <= 1'b1;
+        cq_written[ctx_cq[cqe_idx]] <= cq_written[ctx_cq[cqe_idx]] + 1'b1;
       end
-      if (rel_fire && 32'(rel_ctx) < NumCtx) in_flight[rel_ctx] <= 1'b0;
+      if (rel_fire && 32'(rel_ctx) < NumCtx) in_flight[rel_idx] <= 1'b0;
     end
   end
 
   a_acc_free :
-  assert property (acc_valid |-> 32'(acc_ctx) < NumCtx && !in_flight[acc_ctx]);
+  assert property (acc_valid |-> 32'(acc_ctx) < NumCtx && !in_flight[acc_idx]);
   a_cwr_owner :
-  assert property (cwr_fire |-> 32'(cqe_ctx) < NumCtx && in_flight[cqe_ctx] && !written[cqe_ctx]);
+  assert property (cwr_fire |-> 32'(cqe_ctx) < NumCtx && in_flight[cqe_idx] && !written[cqe_idx]);
   a_cwr_cq :
-  assert property (cwr_fire |-> cwr_cqid == QidW'(ctx_cq[cqe_ctx]));
+  assert property (cwr_fire |-> cwr_cqid == QidW'(ctx_cq[cqe_idx]));
   a_cwr_order :
-  assert property (cwr_fire |-> ctx_seq[cqe_ctx] == cq_written[ctx_cq[cqe_ctx]]);
+  assert property (cwr_fire |-> ctx_seq[cqe_idx] == cq_written[ctx_cq[cqe_idx]]);
   a_rel_owner :
-  assert property (rel_fire |-> 32'(rel_ctx) < NumCtx && in_flight[rel_ctx] && written[rel_ctx]);
+  assert property (rel_fire |-> 32'(rel_ctx) < NumCtx && in_flight[rel_idx] && written[rel_idx]);
 
 endmodule
 

@@ -51,16 +51,27 @@ module pln_ctx_state_chk
   // the arm was taken, and its one completion carries its own ids. pln_cpl
   // grants ctx_ready within 3 cycles, so the completion leaves within 2
   // cycles of pipeline plus 3 x 4 cycles of queue ahead plus 3 of its own.
-  logic [NumCtx-1:0]           armed;
-  logic [NumCtx-1:0]           need_xfer;
-  logic [NumCtx-1:0]           need_media;
-  logic [NumCtx-1:0]           sent_xfer;
-  logic [NumCtx-1:0]           sent_media;
-  logic [NumCtx-1:0]           failed;
-  logic [NumCtx-1:0][QidW-1:0] sqid;
-  logic [NumCtx-1:0][    15:0] cid;
-  logic [NumCtx-1:0][     5:0] age;
-  logic [NumCtx-1:0]           parts_done;
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+
+  logic [ NumCtx-1:0]           armed;
+  logic [ NumCtx-1:0]           need_xfer;
+  logic [ NumCtx-1:0]           need_media;
+  logic [ NumCtx-1:0]           sent_xfer;
+  logic [ NumCtx-1:0]           sent_media;
+  logic [ NumCtx-1:0]           failed;
+  logic [ NumCtx-1:0][QidW-1:0] sqid;
+  logic [ NumCtx-1:0][    15:0] cid;
+  logic [ NumCtx-1:0][     5:0] age;
+  logic [ NumCtx-1:0]           parts_done;
+  logic [CtxIdxW-1:0]           arm_idx;
+  logic [CtxIdxW-1:0]           xev_idx;
+  logic [CtxIdxW-1:0]           mev_idx;
+  logic [CtxIdxW-1:0]           cpl_idx;
+
+  assign arm_idx = CtxIdxW'(arm.ctx);
+  assign xev_idx = CtxIdxW'(xev.ctx);
+  assign mev_idx = CtxIdxW'(mev.ctx);
+  assign cpl_idx = CtxIdxW'(cpl_req.ctx);
 
   function automatic logic is_error(input status_t status);
     return status.sct != SCT_GENERIC || status.sc != 8'h00;
@@ -104,20 +115,19 @@ module pln_ctx_state_chk
   end
 
   a_arm_free :
-  assert property (arm_valid |-> 32'(arm.ctx) < NumCtx && !armed[arm.ctx]);
+  assert property (arm_valid |-> 32'(arm.ctx) < NumCtx && !armed[arm_idx]);
   a_xev_needed :
-  assert property (xev_valid |-> 32'(xev.ctx) < NumCtx && armed[xev.ctx] && need_xfer[xev.ctx] &&
-                   !sent_xfer[xev.ctx]);
+  assert property (xev_valid |-> 32'(xev.ctx) < NumCtx && armed[xev_idx] && need_xfer[xev_idx] &&
+                   !sent_xfer[xev_idx]);
   a_mev_needed :
-  assert property (mev_valid |-> 32'(mev.ctx) < NumCtx && armed[mev.ctx] &&
-                   need_media[mev.ctx] && !sent_media[mev.ctx]);
+  assert property (mev_valid |-> 32'(mev.ctx) < NumCtx && armed[mev_idx] &&
+                   need_media[mev_idx] && !sent_media[mev_idx]);
   a_cpl_parts :
-  assert property (cpl_valid |-> 32'(cpl_req.ctx) < NumCtx && parts_done[cpl_req.ctx]);
+  assert property (cpl_valid |-> 32'(cpl_req.ctx) < NumCtx && parts_done[cpl_idx]);
   a_cpl_ids :
-  assert property (cpl_valid |-> cpl_req.sqid == sqid[cpl_req.ctx] &&
-                   cpl_req.cid == cid[cpl_req.ctx]);
+  assert property (cpl_valid |-> cpl_req.sqid == sqid[cpl_idx] && cpl_req.cid == cid[cpl_idx]);
   a_cpl_status :
-  assert property (cpl_valid |-> is_error(cpl_req.status) == failed[cpl_req.ctx]);
+  assert property (cpl_valid |-> is_error(cpl_req.status) == failed[cpl_idx]);
 
 endmodule
 
