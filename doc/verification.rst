@@ -1227,16 +1227,18 @@ induction step hold: the RAM lanes and output buffer of ``pln_fifo_ram``,
 the state RAM rows, pipeline, forwarding registers and completion queue of
 ``pln_ctx_state``, and for the free lists that every context is either
 handed out or held exactly once by its list (during the fill, exactly the
-contexts below the fill index). The progress bound is counted the same way: two cycles
-in the pipeline, then each of the three entries that can be ahead in the
-completion queue leaves within 3 cycles, and the last 2 cycles are the
-request's own wait. ``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. The
-first CQE write can happen at cycle 12 and the first release only after
-cycle 14 (the ``reach`` task of ``dv/formal/cpl.sby``, run by hand, covers
-both and reaches only the write), so the proof checks the first CQE writes
-and says nothing about releases or about the order of two CQEs of one CQ.
-Deeper runs took two minutes at 16 cycles, beyond what we give CI. The
-simulator checks the same rules in every run through ``pln_cpl_chk``.
+contexts below the fill index). The progress bound is counted the same way:
+two cycles in the pipeline, then each of the three entries that can be ahead
+in the completion queue leaves within 3 cycles, and the last 2 cycles are
+the request's own wait.
+
+``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. The first
+CQE write can happen at cycle 12 and the first release only after cycle 14
+(the ``reach`` task of ``dv/formal/cpl.sby``, run by hand, covers both and
+reaches only the write), so the proof checks the first CQE writes and says
+nothing about releases or about the order of two CQEs of one CQ. Deeper runs
+took two minutes at 16 cycles, beyond what we give CI. The simulator checks
+the same rules in every run through ``pln_cpl_chk``.
 
 Assumptions of the peers:
 
