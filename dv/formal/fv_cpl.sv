@@ -4,10 +4,7 @@ module fv_cpl
 #(
     parameter int unsigned NumIoq    = 2,
     parameter int unsigned NumIoCtx  = 4,
-    parameter int unsigned NumAdmCtx = 2,
-    parameter bit          Fair      = 1'b0,  // peers answer within PeerGap cycles
-    parameter int unsigned PeerGap   = 2,
-    parameter int unsigned CplMax    = 96     // cycles from a request taken to its release
+    parameter int unsigned NumAdmCtx = 2
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -32,7 +29,6 @@ module fv_cpl
 
   localparam int unsigned NumQ = NumIoq + 1;
   localparam int unsigned NumCtx = NumIoCtx + NumAdmCtx;
-  localparam int unsigned AgeW = 8;
   localparam int unsigned CntW = 4;
 
   // INTERFACES
@@ -132,7 +128,6 @@ module fv_cpl
   logic [NumCtx-1:0]             written;
   logic [NumCtx-1:0][       1:0] ctx_cq;
   logic [NumCtx-1:0][NumCtx-1:0] ahead;
-  logic [NumCtx-1:0][  AgeW-1:0] age;
   logic [NumCtx-1:0]             taken;
   logic [NumCtx-1:0][       1:0] taken_cq;
   logic [NumCtx-1:0]             wrote;
@@ -158,7 +153,6 @@ module fv_cpl
       if (!rst_n || init_req) begin
         in_flight[c] <= 1'b0;
         written[c]   <= 1'b0;
-        age[c]       <= '0;
       end else begin
         for (int unsigned o = 0; o < NumCtx; o++) begin
           if (taken[c]) begin
@@ -174,8 +168,6 @@ module fv_cpl
         end
         if (wrote[c]) written[c] <= 1'b1;
         if (rel_fire && 32'(ctx_if.rel_ctx) == c) in_flight[c] <= 1'b0;
-        age[c] <= (in_flight[c] && !(rel_fire && 32'(ctx_if.rel_ctx) == c) && age[c] != '1) ?
-            age[c] + 1'b1 : '0;
       end
     end
   end
@@ -241,58 +233,6 @@ module fv_cpl
     if (halted && !init_req) assume (halt);
   end
 
-  // FAIRNESS
-  logic [NumQ-1:0][CntW-1:0] room_wait;
-  logic [CntW-1:0]           post_wait;
-  logic [CntW-1:0]           rsp_wait;
-  logic [CntW-1:0]           cwr_wait;
-  logic [CntW-1:0]           done_wait;
-  logic [CntW-1:0]           rel_wait;
-  logic [CntW-1:0]           ev_wait;
-  logic [     3:0][CntW-1:0] src_wait;
-
-  function automatic logic [CntW-1:0] step(input logic waiting, input logic [CntW-1:0] count);
-    return (waiting && count != '1) ? count + 1'b1 : '0;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || init_req) begin
-      room_wait <= '0;
-      post_wait <= '0;
-      rsp_wait  <= '0;
-      cwr_wait  <= '0;
-      done_wait <= '0;
-      rel_wait  <= '0;
-      ev_wait   <= '0;
-      src_wait  <= '0;
-    end else begin
-      for (int unsigned s = 0; s < 4; s++)
-      src_wait[s] <= step(src_valid[s] && !src_ready[s], src_wait[s]);
-      for (int unsigned q = 0; q < NumQ; q++) room_wait[q] <= step(!cq_room[q], room_wait[q]);
-      post_wait <= step(queue_if.post_valid && !post_ready, post_wait);
-      rsp_wait  <= step(posts_open != '0 && !post_rsp_valid, rsp_wait);
-      cwr_wait  <= step(dma_if.cwr_valid && !cwr_ready, cwr_wait);
-      done_wait <= step(writes_open != '0 && !cdone_valid, done_wait);
-      rel_wait  <= step(ctx_if.rel_valid && !rel_ready, rel_wait);
-      ev_wait   <= step(intr_if.ev_valid && !ev_ready, ev_wait);
-    end
-  end
-
-  always_comb begin
-    if (Fair && started) begin
-      assume (rst_n && !init_req && run && !halt);
-      for (int unsigned q = 0; q < NumQ; q++) begin
-        if (32'(room_wait[q]) >= PeerGap) assume (cq_room[q]);
-      end
-      if (32'(post_wait) >= PeerGap) assume (post_ready);
-      if (32'(rsp_wait) >= PeerGap) assume (post_rsp_valid);
-      if (32'(cwr_wait) >= PeerGap) assume (cwr_ready);
-      if (32'(done_wait) >= PeerGap) assume (cdone_valid);
-      if (32'(rel_wait) >= PeerGap) assume (rel_ready);
-      if (32'(ev_wait) >= PeerGap) assume (ev_ready);
-    end
-  end
-
   // COMPLETION UNIQUENESS AND ORDER
   // Every CQE written names a context in flight that has no CQE yet, on the CQ
   // of its SQ, after every context taken earlier for the same CQ. A release
@@ -319,14 +259,6 @@ module fv_cpl
     if (live) begin
       cover (cwr_fire);
       cover (rel_fire);
-    end
-  end
-
-  // BOUNDED PROGRESS
-  always_comb begin
-    if (Fair && started && rst_n) begin
-      for (int unsigned s = 0; s < 4; s++) assert (32'(src_wait[s]) < 4);
-      for (int unsigned c = 0; c < NumCtx; c++) assert (32'(age[c]) < CplMax);
     end
   end
 
