@@ -1283,8 +1283,10 @@ within 3 cycles among its four sources, so each queue entry leaves within 4.
 ``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
 same rule as the harness's list of earlier contexts.
 
-We checked that the proofs and the new assertions can fail with three
-deliberate faults on a copy of the tree:
+We checked that the proofs and the new assertions can fail with four
+deliberate faults on a copy of the tree. A fault that the induction step
+catches before the two-cycle base case reaches it leaves the proof
+undecided, which fails ``make formal`` all the same.
 
 .. list-table::
    :header-rows: 1
@@ -1298,6 +1300,9 @@ deliberate faults on a copy of the tree:
      - fails on ``a_cpl_parts``, ``a_mev_needed`` and ``a_acc_free``
    * - ``pln_fifo_ram`` bypasses the RAM while a read is in flight
      - ``fifo_ram_depth8`` fails
+     - not run
+   * - ``pln_ctx`` returns the first admin context to the I/O list
+     - ``ctx_lists`` undecided (induction fails)
      - not run
    * - ``pln_cpl`` releases again while the event waits
      - ``cpl_safety`` passes (the release is beyond 14 cycles)
