@@ -1177,7 +1177,8 @@ line per proof. It fails when a proof fails, is undecided or runs out of
 time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
 proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
 and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
-default), and the whole list takes about 100 s with three.
+default), and the whole list took between 65 s and 106 s with three on a
+busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -1212,13 +1213,17 @@ default), and the whole list takes about 100 s with three.
        ends within 9 cycles of ``init_req``
    * - ``cpl_safety``
      - ``pln_cpl``, 2 I/O queues, 4 I/O and 2 admin contexts
-     - bounded, 14 cycles
+     - bounded, 16 steps
      - every CQE write names a context in flight that has no CQE yet, on the
        CQ of its SQ and after every context taken earlier for that CQ, and a
        release follows the CQE of its own context, once
+   * - ``cpl_reach``
+     - ``pln_cpl``, as above
+     - cover, 16 steps
+     - a CQE write and a release are reached
    * - ``fifo_ram_nobubble``
      - ``pln_fifo_ram``, Depth 8
-     - bounded, 10 cycles
+     - bounded, 10 steps
      - fails: ``out_valid`` equals ``count != 0`` as in ``pln_fifo``
 
 The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
@@ -1232,13 +1237,17 @@ two cycles in the pipeline, then each of the three entries that can be ahead
 in the completion queue leaves within 3 cycles, and the last 2 cycles are
 the request's own wait.
 
-``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. The first
-CQE write can happen at cycle 12 and the first release only after cycle 14
-(the ``reach`` task of ``dv/formal/cpl.sby``, run by hand, covers both and
-reaches only the write), so the proof checks the first CQE writes and says
-nothing about releases or about the order of two CQEs of one CQ. Deeper runs
-took two minutes at 16 cycles, beyond what we give CI. The simulator checks
-the same rules in every run through ``pln_cpl_chk``.
+``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. After
+reset the first CQE write can come in step 12 and the first release in step
+14, and a second CQE cannot come before step 16, one past the last step
+checked, because the pick offers a CQ only every fourth cycle. The proof
+therefore checks the first CQE writes and releases (it catches a second
+release of one context in step 15), but not the order of two CQEs of one CQ.
+One more step took four times as long (81 s against 19 s on a loaded
+machine), beyond what we give CI. The proof ``cpl_reach`` covers the first
+CQE write and release within the same 16 steps, so that a change that pushes
+them out of reach fails. The simulator checks the same rules in every run
+through ``pln_cpl_chk``.
 
 Assumptions of the peers:
 
@@ -1305,7 +1314,7 @@ undecided, which fails ``make formal`` all the same.
      - ``ctx_lists`` undecided (induction fails)
      - not run
    * - ``pln_cpl`` releases again while the event waits
-     - ``cpl_safety`` passes (the release is beyond 14 cycles)
+     - ``cpl_safety`` fails in step 15 (it passed at 14 steps)
      - passes (the event port is never slow there)
 
 Findings:
@@ -1322,14 +1331,16 @@ Findings:
 Not proved:
 
 - Completion progress through ``pln_cpl`` (pick, post, CQE write and
-  release). A bounded proof needs more than 30 cycles for the last of six
-  contexts, and 16 cycles already took two minutes.
+  release). A bounded proof needs more than 30 steps for the last of six
+  contexts, and 19 steps already took seven minutes. An induction proof with
+  the pending lists walked through the next-context RAM did not finish in
+  ten minutes with bitwuzla or yices, so it is not in the repository.
 - CQ overflow and the phase tag, which ``pln_queue`` owns. The simulator
   checks them (``drain_cqe_log``, and ``pln_queue_chk`` forbids a post to a
   full CQ).
-- The release and order rules of ``pln_cpl``, beyond the first CQE writes,
-  and the intake latency of ``pln_ctx_state`` (how long an arm or event
-  waits to be taken).
+- The rules of ``pln_cpl`` beyond 16 steps, the order of CQEs of one CQ
+  among them, and the intake latency of ``pln_ctx_state`` (how long an arm
+  or event waits to be taken).
 - ``pln_top`` as a whole, and every unit not named in the table.
 
 Not covered yet

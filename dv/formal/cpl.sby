@@ -5,7 +5,7 @@ reach
 [options]
 safety: mode bmc
 reach: mode cover
-depth 14
+depth 16
 
 [engines]
 safety: abc bmc3
