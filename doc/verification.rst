@@ -1177,8 +1177,8 @@ line per proof. It fails when a proof fails, is undecided or runs out of
 time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
 proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
 and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
-default), and the whole list took between 65 s and 106 s with three on a
-busy machine.
+default), and the whole list took about 100 s with three on a busy
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -1217,10 +1217,13 @@ busy machine.
      - every CQE write names a context in flight that has no CQE yet, on the
        CQ of its SQ and after every context taken earlier for that CQ, and a
        release follows the CQE of its own context, once
-   * - ``cpl_reach``
-     - ``pln_cpl``, as above
-     - cover, 16 steps
-     - a CQE write and a release are reached
+   * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
+     - as above
+     - cover, 8, 16 and 16 steps
+     - reached under the same assumptions: a completion with an error status
+       and one that needed both parts (with the ``cpl_ready`` bound), a
+       release and a pop of each list in one cycle after the fill, and a CQE
+       write and a release
    * - ``fifo_ram_nobubble``
      - ``pln_fifo_ram``, Depth 8
      - bounded, 10 steps
@@ -1248,6 +1251,9 @@ machine), beyond what we give CI. The proof ``cpl_reach`` covers the first
 CQE write and release within the same 16 steps, so that a change that pushes
 them out of reach fails. The simulator checks the same rules in every run
 through ``pln_cpl_chk``.
+
+The cover proofs show that the assumptions leave the events that the
+proofs are about reachable, so that no proof passes on an empty set of runs.
 
 Assumptions of the peers:
 

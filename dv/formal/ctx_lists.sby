@@ -1,6 +1,12 @@
+[tasks]
+proof
+reach
+
 [options]
-mode prove
-depth 2
+proof: mode prove
+reach: mode cover
+proof: depth 2
+reach: depth 16
 
 [engines]
 smtbmc bitwuzla

@@ -201,6 +201,14 @@ module fv_ctx_lists
     end
   end
 
+  // REACH
+  always_comb begin
+    if (started && rst_n && !init_req && ctrl_if.ctx_init_done) begin
+      cover (rel_fire && 32'(rel_ctx) < NumIoCtx && io_pop);
+      cover (rel_fire && 32'(rel_ctx) >= NumIoCtx && adm_pop);
+    end
+  end
+
   // EXCLUSIVE OWNERSHIP
   // No context is handed out twice without its release, each list hands out
   // only its own range, nothing is lost or duplicated, and the fill ends in

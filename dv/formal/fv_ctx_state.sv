@@ -355,6 +355,14 @@ module fv_ctx_state
     end
   end
 
+  // REACH
+  always_comb begin
+    if (started && rst_n && !clr) begin
+      cover (cpl_fire && is_error(cpl_req.status));
+      cover (cpl_fire && need_xfer[cpl_req.ctx] && need_media[cpl_req.ctx]);
+    end
+  end
+
   // BOUNDED PROGRESS
   // The last part of a command spends two cycles in the pipeline, and then
   // every entry ahead of it in the four-entry queue leaves within ReadyGap + 1
