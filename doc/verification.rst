@@ -1407,8 +1407,8 @@ machine.
      - ``pln_fifo_ram``, Depth 8 and 16, 3-bit entries four to a RAM word
      - k-induction, unbounded
      - every entry leaves once and in push order, ``count`` and ``in_ready``
-       agree with the reference queue, ``out_valid`` only with an entry, and
-       a head that is late is there in the next cycle
+       agree with the reference queue, and ``out_valid`` is high exactly
+       while ``count`` is not 0
    * - ``ctx_state_safety``
      - ``pln_ctx_state``, 6 contexts
      - k-induction, unbounded
@@ -1421,7 +1421,7 @@ machine.
      - the completion request is taken within 13 cycles of the last part
        taken, while ``cpl_ready`` is low for at most 2 cycles in a row
    * - ``ctx_lists``
-     - ``pln_ctx`` free lists, 8 I/O and 2 admin contexts
+     - ``pln_ctx`` free lists, 4 I/O and 2 admin contexts
      - k-induction, unbounded
      - no context is handed out twice without its release, each list hands
        out only its own range, handed-out and free contexts add up to all of
@@ -1440,10 +1440,6 @@ machine.
        and one that needed both parts (with the ``cpl_ready`` bound), a
        release and a pop of each list in one cycle after the fill, and a CQE
        write and a release
-   * - ``fifo_ram_nobubble``
-     - ``pln_fifo_ram``, Depth 8
-     - bounded, 10 steps
-     - fails: ``out_valid`` equals ``count != 0`` as in ``pln_fifo``
 
 The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
 assert how the unit's own registers match the shadow, which makes the
@@ -1499,7 +1495,7 @@ at both builds:
      - Assertions
    * - ``pln_fifo_ram_chk``
      - ``a_out_order``, ``a_none_lost``, ``a_count_bound``, ``a_no_push_full``,
-       ``a_valid_count``, ``a_head_late`` and the cover ``c_head_late``
+       ``a_no_bubble``
    * - ``pln_ctx_chk``
      - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``
    * - ``pln_ctx_state_chk``
@@ -1541,14 +1537,16 @@ undecided, which fails ``make formal`` all the same.
 
 Findings:
 
-- The formal size does not elaborate. With 4 I/O contexts ``pln_ctx`` builds
-  ``pln_fifo_ram`` with Depth 4 and 4 lanes, which its size check refuses,
-  so ``ctx_lists`` runs at 8 I/O contexts, the smallest that elaborates.
-- ``pln_fifo_ram`` can hold ``out_valid`` low for one cycle with entries in
-  it. With one push and one pop a cycle, a push that meets a RAM read in
-  flight goes into the RAM, and when the buffer drains before that word is
-  read the head is one cycle late (``fifo_ram_nobubble``). No entry is lost
-  or reordered, and the head returns in the next cycle.
+- The formal size did not elaborate. With 4 I/O contexts ``pln_ctx`` built
+  ``pln_fifo_ram`` with Depth 4 and 4 lanes, which its size check refused.
+  A shallow ``pln_fifo_ram`` now packs fewer lanes a word, and ``ctx_lists``
+  runs at 4 I/O contexts.
+- ``pln_fifo_ram`` could hold ``out_valid`` low for one cycle with entries in
+  it. With one push and one pop a cycle, a push that met a RAM read in
+  flight went into the RAM, and when the buffer drained before that word was
+  read the head was one cycle late. No entry was lost or reordered. Such a
+  push now takes the buffer slot behind the arriving word, and the proofs
+  and ``a_no_bubble`` hold ``out_valid`` to ``count != 0``.
 
 Not proved:
 

@@ -2,7 +2,7 @@
 module fv_ctx_lists
   import pln_pkg::*;
 #(
-    parameter int unsigned NumIoCtx  = 8,
+    parameter int unsigned NumIoCtx  = 4,
     parameter int unsigned NumAdmCtx = 2
 ) (
     input logic            clk,
@@ -114,8 +114,8 @@ module fv_ctx_lists
   // counted over the output buffer, the read in flight and the unread RAM
   // lanes of the I/O list and the slots of the admin list. These make the
   // induction step hold.
-  localparam int unsigned Lanes = 4;
-  localparam int unsigned LaneW = 2;
+  localparam int unsigned Lanes = (NumIoCtx >= 8) ? 4 : NumIoCtx / 2;  // as pln_fifo_ram packs them
+  localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned IoPtrW = $clog2(NumIoCtx);
   localparam int unsigned AdmPtrW = $clog2(NumAdmCtx);  // both depths are powers of two
 

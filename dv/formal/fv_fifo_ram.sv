@@ -2,7 +2,6 @@
 module fv_fifo_ram #(
     parameter int unsigned Width = 3,
     parameter int unsigned Depth = 8,
-    parameter bit NoBubble = 1'b0,  // out_valid exactly when the count is not zero
     localparam int unsigned CntW = $clog2(Depth + 1),
     localparam int unsigned PtrW = $clog2(Depth)
 ) (
@@ -72,14 +71,6 @@ module fv_fifo_ram #(
     end
   end
 
-  // HEAD WAIT
-  logic head_late;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clr) head_late <= 1'b0;
-    else head_late <= count != '0 && !out_valid;
-  end
-
   // STATE OF THE DESIGN
   // These tie the buffer, the read in flight and every unread RAM lane to the
   // reference queue, which makes the induction step hold.
@@ -125,9 +116,7 @@ module fv_fifo_ram #(
       assert (count == model_count);
       assert (count <= CntW'(Depth));
       assert (in_ready == (count != CntW'(Depth)));
-      if (out_valid) assert (count != '0);
-      if (head_late && count != '0) assert (out_valid);
-      if (NoBubble) assert (out_valid == (count != '0));
+      assert (out_valid == (count != '0));
       if (out_valid) assert (out_data == model_data[model_rd]);
     end
   end

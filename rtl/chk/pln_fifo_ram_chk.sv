@@ -69,16 +69,6 @@ module pln_fifo_ram_chk #(
   a_no_bubble :
   assert property (out_valid == (count != '0));
 
-  // HEAD
-  // The head may be late by one cycle when the buffer drains while the next
-  // entry is still in the RAM, but never by two.
-  a_valid_count :
-  assert property (out_valid |-> count != '0);
-  a_head_late :
-  assert property (count != '0 && !out_valid |=> out_valid || count == '0);
-  c_head_late :
-  cover property (count != '0 && !out_valid);
-
   // ORDER
   a_out_order :
   assert property (out_valid |-> out_data == expect_data[expect_rd]);
