@@ -26,7 +26,7 @@ set_layout_estimate -figures {pin_trees 8 hand_over 0}
 
 read_sdc $env(SYN_SDC)
 
-synthesize
+synthesize -stages $out_dir/stages
 
 # REPORTS
 report_results > $out_dir/results.txt

@@ -10,3 +10,9 @@ ELAB_TOOL ?= gatesyn
 define elab_cmd
 $(ELAB_TOOL) lint --top pln_top --rules chip --no-latches -f $(1)
 endef
+
+# Gate-level runs leave out the timing blocks of the cell models.
+export SIM_NETLIST_OPTS = -nospecify
+
+# A random start of the netlist's registers, which are the cells' sequential tables.
+export SIM_NETLIST_RANDOM_INIT_FMT = -initreg random:%s
