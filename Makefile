@@ -51,10 +51,21 @@ include tools/pnr.mk
 
 PNR_CORES ?= 3
 
-.PHONY: pnr $(BUILDS:%=pnr-%)
-pnr: $(BUILDS:%=pnr-%)
+.PHONY: pnr pnr-small pnr-large $(BUILDS:%=layout-%)
 
-$(BUILDS:%=pnr-%): pnr-%: synth-%
+# Sign-off runs on the small build whole. The large build is laid out by
+# pnr-large alone, with no equivalence or gate-level step.
+pnr: pnr-small
+
+pnr-small:
+	syn/signoff.sh small
+
+pnr-large: synth-large
+	$(MAKE) layout-large
+
+$(BUILDS:%=layout-%): layout-%:
+	@test -f $(BUILD_DIR)/syn/$*/pln_top.v || { echo "layout: no netlist, run make synth-$* first"; exit 1; }
+	rm -rf $(BUILD_DIR)/pnr/$*
 	mkdir -p $(BUILD_DIR)/pnr/$*
 	# The flow's stages run one after another, and under make -j its floorplan
 	# step can start before the netlist step has written its files.
@@ -63,6 +74,35 @@ $(BUILDS:%=pnr-%): pnr-%: synth-%
 	  $(call pnr_tool_vars,$*) finish > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; exit 1; }
 	python3 syn/pnr/summary.py $(BUILD_DIR)/pnr/$* pln_$* > $(BUILD_DIR)/pnr/$*/summary.txt; \
 	  status=$$?; cat $(BUILD_DIR)/pnr/$*/summary.txt; exit $$status
+
+# EQUIVALENCE
+# The routed netlist against the RTL, in build/equiv/<build>.
+include tools/equiv.mk
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist runs the top-level testbench with the cell models
+# of the platform. gls-<build> starts from a random state like the
+# regression, and xstart-<build> starts from unknown values and fails when a
+# control output is unknown after reset.
+.PHONY: $(BUILDS:%=gls-%) $(BUILDS:%=xstart-%)
+
+# A gate-level test can run past the 900 s that a regression test is given.
+GLS_TIMEOUT ?= 5400
+
+gate_list = awk -v build=$(2) '$$2 == build' $(1) > $(3)
+
+$(BUILDS:%=gls-%): gls-%:
+	dv/gls/filelist.sh $* $(BUILD_DIR)/syn/$*/pln_top.v $(BUILD_DIR)/gls/$*
+	$(call gate_list,dv/gls/gls.list,$*,$(BUILD_DIR)/gls/$*/gls.list)
+	FILELIST_DIR=$(BUILD_DIR)/gls/$* TB_FILELIST=dv/gls/tb.f REGRESS_OUT=$(BUILD_DIR)/gls/$*/random \
+	  JOBS=1 SIM_TIMEOUT=$(GLS_TIMEOUT) SIM_RANDOM_INIT_FMT="$(SIM_NETLIST_RANDOM_INIT_FMT)" \
+	  dv/regress.sh $(BUILD_DIR)/gls/$*/gls.list
+
+$(BUILDS:%=xstart-%): xstart-%:
+	dv/gls/filelist.sh $* $(BUILD_DIR)/syn/$*/pln_top.v $(BUILD_DIR)/gls/$*
+	$(call gate_list,dv/gls/xstart.list,$*,$(BUILD_DIR)/gls/$*/xstart.list)
+	FILELIST_DIR=$(BUILD_DIR)/gls/$* TB_FILELIST=dv/gls/tb_xstart.f REGRESS_OUT=$(BUILD_DIR)/gls/$*/xstart \
+	  JOBS=1 SIM_TIMEOUT=$(GLS_TIMEOUT) SIM_RANDOM_INIT_FMT= dv/regress.sh $(BUILD_DIR)/gls/$*/xstart.list
 
 # MUTATION CHECK
 # CI runs the rows of the units whose rows are all killed or proved equivalent.

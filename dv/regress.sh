@@ -102,7 +102,7 @@ run_one() {
       # shellcheck disable=SC2059
       read -r -a init <<<"$(printf -- "$SIM_RANDOM_INIT_FMT" "$seed")"
     fi
-    timeout 900 "${sim_cmd[@]}" -f "$lists/pln_$build.f" -f "$tb_list" $model_src --top tb \
+    timeout "${SIM_TIMEOUT:-900}" "${sim_cmd[@]}" -f "$lists/pln_$build.f" -f "$tb_list" $model_src --top tb \
       "${init[@]}" "+test=$name" "+seed=$seed" "${extra[@]}" >"$log" 2>&1
   fi
   rc=$?
