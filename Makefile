@@ -72,6 +72,8 @@ $(BUILDS:%=layout-%): layout-%:
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr/$* PNR_BUILD=$* NUM_CORES=$(PNR_CORES) \
 	  $(call pnr_tool_vars,$*) finish > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; exit 1; }
+	$(call pnr_wiring_cmd,$(BUILD_DIR)/pnr/$*/results/asap7/pln_$*/base/6_final.odb,$(BUILD_DIR)/pnr/$*/wiring.txt) \
+	  || { echo "layout: the wiring check did not run"; exit 1; }
 	python3 syn/pnr/summary.py $(BUILD_DIR)/pnr/$* pln_$* > $(BUILD_DIR)/pnr/$*/summary.txt; \
 	  status=$$?; cat $(BUILD_DIR)/pnr/$*/summary.txt; exit $$status
 
