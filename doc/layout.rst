@@ -2,16 +2,45 @@ Layout
 ======
 
 We place and route ``pln_top`` on ASAP7 with the OpenROAD flow scripts,
-starting from the netlist that synthesis writes for the build.
-``make pnr-small`` and ``make pnr-large`` synthesize the build, run the flow
-through to GDS in ``build/pnr/small`` or ``build/pnr/large``, and print the
-figures of the routed design. ``make pnr`` runs both builds. The design
-settings are in ``syn/pnr/config.mk`` and the constraints are those of
-synthesis (``syn/constraints.sdc``). The tool commands are in ``tools/``.
+starting from the netlist that synthesis writes for the build. ``make pnr``
+signs off the small build whole, in five steps that each have a target of
+their own:
 
-The target fails when a step of the flow fails or when detailed routing
-leaves DRC violations. A timing miss does not fail it, so the printed slacks
-must be read.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Fails when
+   * - Synthesis
+     - ``make synth-small``
+     - synthesis stops
+   * - Layout through to GDS in ``build/pnr/small``
+     - ``make layout-small``
+     - a flow step fails, the router leaves a DRC violation, a net has an
+       antenna violation, the routed wiring has an open or a dead end, or
+       the worst setup or hold slack of the two corners is negative
+   * - Equivalence of the routed netlist with the RTL
+     - ``make equiv-small``
+     - either proof ends without an answer or finds a difference
+   * - Gate-level test from a random start
+     - ``make gls-small``
+     - the test fails or does not finish
+   * - Gate-level start from unknown values
+     - ``make xstart-small``
+     - the test fails, or a control output is unknown after reset
+
+Every step runs even when an earlier one has failed, and a step whose
+input is missing fails. The target prints one line for each step with its
+time, and the figures of the routed design, and it fails when any step
+fails. The summary is kept in ``build/signoff/small/summary.txt``.
+
+``make pnr-large`` synthesizes the large build and lays it out with the same
+settings, without the equivalence and gate-level steps. A release signs off
+the small build with ``make pnr`` and synthesizes the large build with
+``make synth``. The design settings are in ``syn/pnr/config.mk``, the
+constraints are those of synthesis (``syn/constraints.sdc``), and the tool
+commands are in ``tools/``.
 
 Setup
 -----
@@ -55,10 +84,11 @@ each cell are still timed.
 Floorplan
 ---------
 
-The small build has a die of about 316 um by 316 um (97,503 um2 of core)
-and the large build one of about 402 um by 402 um (158,087 um2). The flow's macro placer
+The small build has a die of about 350 um by 350 um (119,906 um2 of core)
+at commit ``65246d1``. The large build had one of about 402 um by 402 um
+(158,087 um2) at commit ``f559848``. The flow's macro placer
 puts each RAM near the logic that uses it rather than on the die edge only.
-In the small build:
+In the small build of ``f559848``:
 
 - The stage banks fill the lower left corner and the left edge.
 - The context entry RAM and the fetch buffers sit on the right edge.
@@ -88,17 +118,22 @@ completion, queue and interrupt units line the left side.
      - ``u_ctx`` entry RAM
    * - ``fakeregfile_32x46``
      - 6.1 x 16.8
-     - 20
+     - 22
      - 91
      - ``u_cpl`` records and next pointers (4 small, 48 large), ``u_fetch``
-       buffer (12), ``u_xfer`` segment FIFOs (4), and in the large build only
-       the ``u_queue`` SQ and CQ state (9 each) and the ``u_intr`` table (9)
+       buffer (12), ``u_xfer`` segment FIFOs (4), and in the small build
+       the ``u_ctx`` I/O list and the ``u_xfer`` binder wait queue (1 each),
+       and in the large build the ``u_queue`` SQ and CQ state (9 each) and
+       the ``u_intr`` table (9)
    * - ``fakeregfile_64x64``
      - 8.4 x 28.0
      - 2
      - 7
      - ``u_xfer`` PRP rings (2), and in the large build only the ``u_ctx``
        state (5)
+
+The small column counts the macros of ``65246d1`` and the large column
+those of ``f559848``.
 
 We set the halo to 2 um instead of the platform's 10 um. Around register
 files of 6 um by 17 um, a 10 um halo would take more area than the macros
@@ -109,47 +144,49 @@ packs the other sides close.
 Results
 -------
 
-The figures of the small build were measured by ``make pnr-small`` and those
-of the large build by ``make pnr-large``, both on commit ``f559848`` with the
-netlist that the target synthesized from the same tree. With the machine
-heavily loaded, the small build took about 20 minutes on 3 threads,
-synthesis included, and the large build about 28 minutes.
+The small build was synthesized and laid out on commit ``65246d1``, which
+holds SGL, the error unit and the complete mailbox, and the equivalence and
+gate-level figures below are of the same netlists. The large build was last
+measured by ``make pnr-large`` on commit ``f559848``, before these were
+merged, and has not been laid out since. With the machine heavily loaded
+(a load average of 40 to 75 on 8 cores), synthesis of the small build took
+about 2 minutes and its layout about 43 minutes on 3 threads.
 
 .. list-table:: After routing
    :header-rows: 1
 
    * - Figure
-     - Small
-     - Large
+     - Small (``65246d1``)
+     - Large (``f559848``)
    * - Worst setup slack (WC)
-     - 421.9 ps
+     - 294.3 ps
      - 438.7 ps
    * - Setup total negative slack
      - 0 ps
      - 0 ps
    * - Worst hold slack (BC)
-     - 11.4 ps
+     - 8.0 ps
      - 15.0 ps
    * - Hold total negative slack
      - 0 ps
      - 0 ps
    * - Core area
-     - 97,503 um2
+     - 119,906 um2
      - 158,066 um2
    * - Utilization (fill excluded)
-     - 41.5%
+     - 41.6%
      - 41.9%
    * - Standard-cell area
-     - 23,652 um2
+     - 32,784 um2
      - 28,447 um2
    * - Macro area
-     - 16,859 um2
+     - 17,063 um2
      - 37,731 um2
    * - Clock skew (WC)
-     - 43 ps
+     - 47 ps
      - 32 ps
    * - Routed wire length
-     - 1.08 m
+     - 1.63 m
      - 1.70 m
    * - DRC violations after detailed route
      - 0
@@ -157,16 +194,22 @@ synthesis included, and the large build about 28 minutes.
    * - Antenna violations
      - 0
      - 0
+   * - Opens and dead ends in the wiring
+     - 0
+     - not counted
+   * - Hold buffers (after the clock tree, after global routing)
+     - 964 (96, 868)
+     - 5,506 (715, 4,791)
 
-The standard-cell area grows 6.5% (small) and 11% (large) over synthesis
-with the clock tree, the taps, the tie cells and the buffers of timing
-repair.
+The standard-cell area of the small build grows 5.9% over synthesis
+(30,963 um2) with the clock tree, the taps, the tie cells and the buffers of
+timing repair.
 
-Both builds keep more than 420 ps of setup slack at WC after routing. The
-worst hold path at BC ends on a register file in both builds,
-a completion record file of ``u_cpl`` in the small build and a CQ state file
-of ``u_queue`` in the large one. The Liberty of these files asks for 50 ps of
-hold time.
+The worst setup path of the small build runs inside ``u_queue``, from the
+credit counter of the flow control to its credit register. The worst hold
+path at BC ends on a data pin of the context entry RAM of ``u_ctx``,
+launched from the first decode stage. The Liberty of the RAM macros asks for
+50 ps of hold time.
 
 Port timing and hold repair
 ---------------------------
@@ -296,13 +339,106 @@ The worst port slacks of the routed large build are these:
      - 34.8 ps
      - 83.4 ps
 
+Equivalence
+-----------
+
+The routed netlist is proved equal to the RTL in two proofs of the
+equivalence checker, which both must pass:
+
+- The RTL against the synthesized netlist. Synthesis writes the design at
+  its inner stages beside the netlist, and the checker takes them as hints.
+  Registers may be merged or dropped, every power-up state of the netlist
+  must act as one of the RTL, and an unknown value in the RTL may hold
+  either value, so the netlist must agree whatever it holds.
+- The synthesized netlist against the routed one, register by register.
+  Layout adds the clock tree and buffers and resizes cells but keeps every
+  register under its name.
+
+The RAM macros are black boxes in both proofs and are compared at their
+pins. Synthesis keeps the polarity of every register, which the second
+proof needs. Both proofs take the whole design, not unit by unit.
+
+.. list-table:: Equivalence of the small build, commit ``65246d1``
+   :header-rows: 1
+
+   * - Proof
+     - Registers
+     - Macros
+     - Result
+     - Time
+   * - RTL against the synthesized netlist
+     - 52,003 bits in the RTL, 49,391 in the netlist
+     - 34
+     - equivalent
+     - 11.6 min
+   * - Synthesized against routed netlist
+     - 49,391 paired
+     - 34
+     - equivalent
+     - 2.8 min
+
+Without the hints the first proof had not ended after its 30 minute budget,
+with about 15,000 compare points still open. A direct proof of the RTL
+against the routed netlist with the same hints was not needed, since the
+two proofs chain.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the small build runs the top-level testbench
+and C model of the regression with the platform's RVT cell models, whose
+timing blocks are left out, and with our own models of the RAM macros
+(``rtl/macros``). The routed netlist is proved equal to it, and a zero-delay
+run of the clock tree would race. The bound checkers are left out, since
+they reach into the RTL hierarchy. The netlist's ``pln_top`` has no
+parameters, so ``dv/gls/filelist.sh`` declares the testbench's parameters
+on a copy of it. The tests are listed in ``dv/gls/gls.list`` and
+``dv/gls/xstart.list``.
+
+- ``make gls-small`` starts every register of the cells from a random value,
+  as the regression starts the RTL. The RAM contents start unknown.
+- ``make xstart-small`` starts every register and RAM from unknown values.
+  The checker ``dv/gls/tb_xcheck.sv`` fails the run at any clock edge after
+  the first edge with ``rst_n`` low where a valid, ready or flush request
+  output, ``fw_irq`` or ``be_abort_req`` is unknown. ``m_axi_wlast``,
+  ``be_wr_last`` and ``be_wr_err`` are checked only while their valid is
+  asserted, because ``m_axi_wlast`` has no reset and is unknown until the
+  first write beat.
+
+.. list-table:: Gate-level runs of the small build, commit ``65246d1``
+   :header-rows: 1
+
+   * - Target
+     - Test and seed
+     - Result
+     - Cycles
+     - Time
+   * - ``make gls-small``
+     - ``io_prp`` 8
+     - passed, 14 commands
+     - 82,957
+     - 9.3 min
+   * - ``make xstart-small``
+     - ``io_basic`` 6
+     - passed, 36 commands, no cycle with an unknown control output
+     - 78,745
+     - 8.2 min
+
+A gate-level test is given 5,400 s, because the regression's 900 s is too
+short for a netlist on a loaded machine.
+
 Not covered
 -----------
 
 - DRC beyond the router's own checks has not been run to the end. The
-  flow's KLayout deck was started by hand on the small build's GDS and was
-  stopped after 25 minutes, still in its first rules. The RAMs have no
-  layout to check in any case.
+  flow's KLayout deck was started by hand on the small build's GDS of
+  ``f559848`` and was stopped after 25 minutes, still in its first rules.
+  The RAMs have no layout to check in any case.
 - LVS was not run.
-- The routed netlist has not been proved equivalent to the RTL or simulated.
+- The routed netlist was not simulated, and no gate-level run used
+  back-annotated delays. Timing rests on static timing alone.
+- The RAM macros are black boxes in the equivalence proofs. Their models
+  are checked in simulation only.
+- The large build was not laid out at the release commit, and its netlists
+  were neither proved equivalent nor simulated.
 - IR drop and power were not analysed beyond the flow's own report.
