@@ -7,6 +7,9 @@ out=build/signoff/$build
 mkdir -p "$out"
 rm -f "$out"/*.log "$out"/summary.txt
 
+# Results of an earlier run are removed, so that a step never reads a stale input.
+rm -rf "build/syn/$build" "build/pnr/$build" "build/equiv/$build" "build/gls/$build"
+
 steps=(synth layout equiv gls xstart)
 declare -A label=(
   [synth]="synthesis"
