@@ -379,8 +379,8 @@ proof needs. Both proofs take the whole design, not unit by unit.
 
 Without the hints the first proof had not ended after its 30 minute budget,
 with about 15,000 compare points still open. A direct proof of the RTL
-against the routed netlist with the same hints was not needed, since the
-two proofs chain.
+against the routed netlist, with the same hints, also passed, in
+21 minutes. ``make equiv-small`` runs the two shorter proofs.
 
 Gate-level simulation
 ---------------------
