@@ -402,8 +402,9 @@ on a copy of it. The tests are listed in ``dv/gls/gls.list`` and
   the first edge with ``rst_n`` low where a valid, ready or flush request
   output, ``fw_irq`` or ``be_abort_req`` is unknown. ``m_axi_wlast``,
   ``be_wr_last`` and ``be_wr_err`` are checked only while their valid is
-  asserted, because ``m_axi_wlast`` has no reset and is unknown until the
-  first write beat.
+  asserted. ``m_axi_wlast`` is carried in the write data register of
+  ``pln_dma``, which has no reset, and it was unknown throughout
+  ``reg_reset``, which sends no write.
 
 .. list-table:: Gate-level runs of the small build, commit ``65246d1``
    :header-rows: 1
