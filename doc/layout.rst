@@ -355,8 +355,8 @@ equivalence checker, which both must pass:
   register under its name.
 
 The RAM macros are black boxes in both proofs and are compared at their
-pins. Synthesis keeps the polarity of every register, which the second
-proof needs. Both proofs take the whole design, not unit by unit.
+pins. Synthesis keeps the polarity of every register, which the proofs
+need. Both proofs take the whole design, not unit by unit.
 
 .. list-table:: Equivalence of the small build, commit ``65246d1``
    :header-rows: 1
@@ -388,8 +388,9 @@ Gate-level simulation
 The synthesized netlist of the small build runs the top-level testbench
 and C model of the regression with the platform's RVT cell models, whose
 timing blocks are left out, and with our own models of the RAM macros
-(``rtl/macros``). The routed netlist is proved equal to it, and a zero-delay
-run of the clock tree would race. The bound checkers are left out, since
+(``rtl/macros``). We simulate it rather than the routed netlist because a
+zero-delay run of the routed clock tree would race, and the routed netlist
+is proved equal to it. The bound checkers are left out, since
 they reach into the RTL hierarchy. The netlist's ``pln_top`` has no
 parameters, so ``dv/gls/filelist.sh`` declares the testbench's parameters
 on a copy of it. The tests are listed in ``dv/gls/gls.list`` and
