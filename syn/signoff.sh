@@ -4,6 +4,7 @@ cd "$(dirname "$0")/.."
 
 build=${1:-small}
 out=build/signoff/$build
+commit=$(git rev-parse --short HEAD)$(git diff --quiet HEAD -- rtl syn tools || echo ' with local changes')
 mkdir -p "$out"
 rm -f "$out"/*.log "$out"/summary.txt
 
@@ -39,7 +40,7 @@ done
 
 # SUMMARY
 {
-  echo "sign-off of the $build build at $(git rev-parse --short HEAD)$(git diff --quiet HEAD -- rtl syn || echo ' with local changes')"
+  echo "sign-off of the $build build at $commit"
   printf '%s\n' "${rows[@]}"
   if [ $status -eq 0 ]; then echo "sign-off: PASS"; else echo "sign-off: FAIL"; fi
 } >"$out/summary.txt"
