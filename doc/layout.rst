@@ -146,11 +146,38 @@ Results
 
 The small build was synthesized and laid out on commit ``65246d1``, which
 holds SGL, the error unit and the complete mailbox, and the equivalence and
-gate-level figures below are of the same netlists. The large build was last
-measured by ``make pnr-large`` on commit ``f559848``, before these were
-merged, and has not been laid out since. With the machine heavily loaded
-(a load average of 40 to 75 on 8 cores), synthesis of the small build took
-about 2 minutes and its layout about 43 minutes on 3 threads.
+gate-level figures below are of the same netlists. ``make pnr`` was then run
+whole on commit ``67b99d0``, whose RTL, constraints and layout settings are
+those of ``65246d1``. It wrote the same synthesized netlist, gave the same
+figures after routing, and passed every step. The large build was last
+measured by ``make pnr-large`` on commit ``f559848``, before SGL, the error
+unit and the complete mailbox were merged, and has not been laid out since.
+
+.. list-table:: ``make pnr`` on commit ``67b99d0``, 3 threads, machine heavily loaded
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - Synthesis
+     - pass
+     - 10.1 min
+   * - Layout
+     - pass
+     - 28.2 min
+   * - Equivalence
+     - pass
+     - 6.9 min
+   * - Gate-level test from a random start
+     - pass
+     - 1.3 min
+   * - Gate-level start from unknown values
+     - pass
+     - 1.1 min
+
+The machine was shared, with a load average of 40 to 75 on 8 cores, so the
+times vary by several times between runs. The first layout of ``65246d1``
+took 43 minutes and its synthesis 2.
 
 .. list-table:: After routing
    :header-rows: 1
@@ -370,12 +397,15 @@ need. Both proofs take the whole design, not unit by unit.
      - 52,003 bits in the RTL, 49,391 in the netlist
      - 34
      - equivalent
-     - 11.6 min
+     - 5 to 12 min
    * - Synthesized against routed netlist
      - 49,391 paired
      - 34
      - equivalent
-     - 2.8 min
+     - 1 to 3 min
+
+With one cell of the routed netlist changed by hand (an AND2 made an OR2 in
+``u_bar``), the second proof reports the netlists as not equivalent.
 
 Without the hints the first proof had not ended after its 30 minute budget,
 with about 15,000 compare points still open. A direct proof of the RTL
@@ -419,15 +449,18 @@ on a copy of it. The tests are listed in ``dv/gls/gls.list`` and
      - ``io_prp`` 8
      - passed, 14 commands
      - 82,957
-     - 9.3 min
+     - 1.3 to 9.3 min
    * - ``make xstart-small``
      - ``io_basic`` 6
      - passed, 36 commands, no cycle with an unknown control output
      - 78,745
-     - 8.2 min
+     - 1.1 to 8.2 min
 
-A gate-level test is given 5,400 s, because the regression's 900 s is too
-short for a netlist on a loaded machine.
+A gate-level test is given 5,400 s instead of the regression's 900 s,
+because the runs above took up to 9 minutes on the loaded machine. The
+checker of ``make xstart-small`` fails when a control output is unknown. A
+first version of it, which also checked ``m_axi_wlast`` without its valid,
+failed ``reg_reset`` in every cycle.
 
 Not covered
 -----------
