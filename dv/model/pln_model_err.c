@@ -15,6 +15,12 @@
 #define OPC_ABORT 0x08
 #define OPC_ASYNC_EVENT 0x0c
 
+#define OPC_NVM_FLUSH 0x00
+#define OPC_NVM_WRITE 0x01
+#define OPC_NVM_READ 0x02
+#define OPC_NVM_COMPARE 0x05
+#define OPC_NVM_WRITE_ZEROES 0x08
+
 /* OUTSTANDING COMMANDS
  * One record per command between pm_submit and its CQE. A record keeps what
  * the error log needs and, with the journal on, the bytes the command
@@ -42,6 +48,10 @@ struct err_record {
   int status;
   int alt_status;
   uint32_t dw0;
+  uint32_t nsid;      /* error log namespace, 0 where it does not apply */
+  uint64_t slba;      /* error log LBA base, 0 where it does not apply */
+  int nblk;
+  int fail_block;     /* -1 when the command failed before its data */
   int target;   /* named by an Abort that has not resolved it */
   int outcome;  /* -1 open, 0 completed normally, 1 aborted */
   struct err_host_undo *host_undo;
@@ -68,6 +78,9 @@ struct err_log_record {
   int status;
   int phase;
   uint32_t specific;
+  uint32_t nsid;
+  uint64_t lba_first; /* the LBA must lie within these two */
+  uint64_t lba_last;
   int matched;
 };
 
@@ -247,6 +260,24 @@ void pm_err_begin(int sqid, const uint32_t *sqe)
   record->cid = cid;
   record->opcode = (int)(sqe[0] & 0xff);
   record->outcome = -1;
+  record->fail_block = -1;
+  if (sqid != 0) {
+    switch (record->opcode) {
+    case OPC_NVM_WRITE:
+    case OPC_NVM_READ:
+    case OPC_NVM_COMPARE:
+    case OPC_NVM_WRITE_ZEROES:
+      record->slba = sqe[10] | ((uint64_t)sqe[11] << 32);
+      record->nblk = (int)(sqe[12] & 0xffff) + 1;
+      record->nsid = sqe[1];
+      break;
+    case OPC_NVM_FLUSH:
+      record->nsid = sqe[1];
+      break;
+    default:
+      break;
+    }
+  }
   record->next = err.records[bucket];
   err.records[bucket] = record;
   err.current = record;
@@ -274,10 +305,12 @@ void pm_err_end(int status, uint32_t dw0)
   record->status = status;
   record->alt_status = pm.alt_status;
   record->dw0 = dw0;
+  record->fail_block = pm.fail_block;
 }
 
 /* ERROR LOG */
-static void log_add(int sqid, int cid, int status, int phase, uint32_t specific)
+static struct err_log_record *log_add(int sqid, int cid, int status, int phase,
+                                       uint32_t specific)
 {
   struct err_log_record *entry;
 
@@ -295,12 +328,27 @@ static void log_add(int sqid, int cid, int status, int phase, uint32_t specific)
   entry->status = status;
   entry->phase = phase;
   entry->specific = specific;
+  entry->nsid = 0;
+  entry->lba_first = 0;
+  entry->lba_last = 0;
   entry->matched = 0;
+  return entry;
 }
 
+/* The LBA is the SLBA plus the first failing block. A status other than the
+ * one the model chose (an abort or an allowed alternative) can name any
+ * block of the command, so only the range is checked then. */
 static void log_command(const struct err_record *record, int status, int phase)
 {
-  log_add(record->sqid, record->cid, status, phase, 0);
+  struct err_log_record *entry = log_add(record->sqid, record->cid, status, phase, 0);
+
+  entry->nsid = record->nsid;
+  entry->lba_first = record->slba;
+  entry->lba_last = record->slba;
+  if (status != record->status)
+    entry->lba_last = record->slba + (uint64_t)(record->nblk > 0 ? record->nblk - 1 : 0);
+  else if (record->fail_block > 0)
+    entry->lba_first = entry->lba_last = record->slba + (uint64_t)record->fail_block;
 }
 
 int pm_err_log_count(void)
@@ -326,8 +374,8 @@ static uint32_t dword(const int entry[16], int index)
   return (uint32_t)entry[index];
 }
 
-/* Every field but the Error Count must match. The completion path carries no
- * failing field, LBA or namespace, so those read FFFFh, 0 and 0. */
+/* Every field but the Error Count must match. The parameter error location
+ * reads FFFFh. */
 int pm_err_log_match(const int entry[16])
 {
   uint32_t count = dword(entry, 0);
@@ -337,6 +385,8 @@ int pm_err_log_match(const int entry[16])
   int phase = (int)(dword(entry, 3) & 1);
   uint32_t location = dword(entry, 3) >> 16;
   uint32_t specific = dword(entry, 8);
+  uint64_t lba = dword(entry, 4) | ((uint64_t)dword(entry, 5) << 32);
+  uint32_t nsid = dword(entry, 6);
   int i;
 
   if (location != ERR_NOT_SPECIFIC) {
@@ -345,7 +395,7 @@ int pm_err_log_match(const int entry[16])
     return -1;
   }
   for (i = 1; i < 16; i++) {
-    if (i == 2 || i == 3 || i == 8)
+    if (i == 2 || i == 3 || (i >= 4 && i <= 6) || i == 8)
       continue;
     if (dword(entry, i) != 0) {
       snprintf(err.text, sizeof(err.text), "error count %u: dword %d is %08x", count, i,
@@ -357,15 +407,16 @@ int pm_err_log_match(const int entry[16])
     struct err_log_record *record = &err.log[i];
 
     if (record->matched || record->sqid != sqid || record->cid != cid ||
-        record->status != status || record->phase != phase || record->specific != specific)
+        record->status != status || record->phase != phase || record->specific != specific ||
+        record->nsid != nsid || lba < record->lba_first || lba > record->lba_last)
       continue;
     record->matched = 1;
     return i;
   }
   snprintf(err.text, sizeof(err.text),
-           "error count %u: SQID %04x CID %04x status %04x phase %d specific %08x matches no "
-           "error",
-           count, sqid, cid, status, phase, specific);
+           "error count %u: SQID %04x CID %04x status %04x phase %d specific %08x NSID %08x "
+           "LBA %016llx matches no error",
+           count, sqid, cid, status, phase, specific, nsid, (unsigned long long)lba);
   return -1;
 }
 

@@ -1138,9 +1138,12 @@ static void test_error_log(void)
   entry[0] = 1;
   entry[2] = 1 | (0x60 << 16);
   entry[3] = (int)((0x4080u << 1) | 1 | 0xffff0000u);
+  entry[4] = 2000;
+  expect("log namespace of the command", pm_err_log_match(entry), -1);
   entry[6] = 1;
-  expect("log namespace is 0", pm_err_log_match(entry), -1);
-  entry[6] = 0;
+  entry[4] = 2001;
+  expect("log lba is the slba", pm_err_log_match(entry), -1);
+  entry[4] = 2000;
   expect("log command entry", pm_err_log_match(entry), 0);
 }
 

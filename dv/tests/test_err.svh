@@ -588,12 +588,13 @@ endtask
 
 // ERROR LOG AFTER RANDOM ERROR TRAFFIC
 longint unsigned err_read_lba = 64;
+longint unsigned err_media_lba = 4096;
 
 task automatic err_random_error(int unsigned sqid);
   int unsigned key;
   sqe_t        sqe;
   case (host_rng.range(
-      0, 7
+      0, 8
   ))
     0: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key);
     1: io_command(sqid, pln_pkg::OPC_NVM_READ, 9, 0, 1, key);
@@ -605,6 +606,13 @@ task automatic err_random_error(int unsigned sqid);
       sqe_init(sqe, pln_pkg::OPC_ADM_DELETE_SQ, 0);
       sqe[10] = NumIoq + 1;
       submit(0, sqe, key);
+    end
+    7: begin
+      // an unrecovered block inside the command, logged at its own LBA
+      err_media_lba += 8;
+      media_fill(1, err_media_lba, 8);
+      media_error(1, err_media_lba + host_rng.range(1, 7), 1);
+      io_command(sqid, pln_pkg::OPC_NVM_READ, 1, err_media_lba, 8, key);
     end
     default: begin
       err_read_lba++;
