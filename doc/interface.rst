@@ -1627,11 +1627,11 @@ entry.
      - FFFFh
    * - 23:16
      - LBA
-     - 0
+     - see below
      - 0
    * - 27:24
      - Namespace
-     - 0
+     - see below
      - 0
    * - 35:32
      - Command Specific Information
@@ -1642,9 +1642,19 @@ entry.
      - 0
      - 0
 
-The completion path carries neither the failing field, the namespace nor the
-LBA, so Parameter Error Location reads FFFFh and LBA and Namespace read 0 in
-every entry.
+Namespace and LBA are filled for Read, Write, Compare, Write Zeroes and Flush
+on an I/O queue:
+
+- Namespace is the NSID of the command as written in the SQE, also when it
+  failed as an invalid namespace.
+- LBA is the SLBA plus the index of the first failing block, as merged by the
+  context unit. A command that fails at decode, before any block moves, logs
+  its SLBA.
+- Flush logs LBA 0.
+
+Every other command (admin commands, other I/O opcodes and commands that
+firmware completes) logs Namespace 0 and LBA 0. Parameter Error Location reads
+FFFFh in every entry.
 
 The Error Count starts at 1 for the first entry after ``rst_n`` and keeps
 counting when the ring wraps. It is 32 bits wide and goes from FFFF_FFFFh to
