@@ -52,6 +52,7 @@ struct err_record {
   uint64_t slba;      /* error log LBA base, 0 where it does not apply */
   int nblk;
   int fail_block;     /* -1 when the command failed before its data */
+  int location;
   int target;   /* named by an Abort that has not resolved it */
   int outcome;  /* -1 open, 0 completed normally, 1 aborted */
   struct err_host_undo *host_undo;
@@ -78,6 +79,7 @@ struct err_log_record {
   int status;
   int phase;
   uint32_t specific;
+  uint32_t location;
   uint32_t nsid;
   uint64_t lba_first; /* the LBA must lie within these two */
   uint64_t lba_last;
@@ -261,6 +263,7 @@ void pm_err_begin(int sqid, const uint32_t *sqe)
   record->opcode = (int)(sqe[0] & 0xff);
   record->outcome = -1;
   record->fail_block = -1;
+  record->location = ERR_NOT_SPECIFIC;
   if (sqid != 0) {
     switch (record->opcode) {
     case OPC_NVM_WRITE:
@@ -306,6 +309,7 @@ void pm_err_end(int status, uint32_t dw0)
   record->alt_status = pm.alt_status;
   record->dw0 = dw0;
   record->fail_block = pm.fail_block;
+  record->location = pm.error_location;
 }
 
 /* ERROR LOG */
@@ -328,6 +332,7 @@ static struct err_log_record *log_add(int sqid, int cid, int status, int phase,
   entry->status = status;
   entry->phase = phase;
   entry->specific = specific;
+  entry->location = ERR_NOT_SPECIFIC;
   entry->nsid = 0;
   entry->lba_first = 0;
   entry->lba_last = 0;
@@ -342,6 +347,8 @@ static void log_command(const struct err_record *record, int status, int phase)
 {
   struct err_log_record *entry = log_add(record->sqid, record->cid, status, phase, 0);
 
+  if (status == record->status)
+    entry->location = (uint32_t)record->location;
   entry->nsid = record->nsid;
   entry->lba_first = record->slba;
   entry->lba_last = record->slba;
@@ -374,8 +381,7 @@ static uint32_t dword(const int entry[16], int index)
   return (uint32_t)entry[index];
 }
 
-/* Every field but the Error Count must match. The parameter error location
- * reads FFFFh. */
+/* Every field but the Error Count must match. */
 int pm_err_log_match(const int entry[16])
 {
   uint32_t count = dword(entry, 0);
@@ -389,11 +395,6 @@ int pm_err_log_match(const int entry[16])
   uint32_t nsid = dword(entry, 6);
   int i;
 
-  if (location != ERR_NOT_SPECIFIC) {
-    snprintf(err.text, sizeof(err.text), "error count %u: parameter error location %04x", count,
-             location);
-    return -1;
-  }
   for (i = 1; i < 16; i++) {
     if (i == 2 || i == 3 || (i >= 4 && i <= 6) || i == 8)
       continue;
@@ -408,15 +409,16 @@ int pm_err_log_match(const int entry[16])
 
     if (record->matched || record->sqid != sqid || record->cid != cid ||
         record->status != status || record->phase != phase || record->specific != specific ||
-        record->nsid != nsid || lba < record->lba_first || lba > record->lba_last)
+        record->location != location || record->nsid != nsid || lba < record->lba_first ||
+        lba > record->lba_last)
       continue;
     record->matched = 1;
     return i;
   }
   snprintf(err.text, sizeof(err.text),
-           "error count %u: SQID %04x CID %04x status %04x phase %d specific %08x NSID %08x "
-           "LBA %016llx matches no error",
-           count, sqid, cid, status, phase, specific, nsid, (unsigned long long)lba);
+           "error count %u: SQID %04x CID %04x status %04x phase %d specific %08x location %04x "
+           "NSID %08x LBA %016llx matches no error",
+           count, sqid, cid, status, phase, specific, location, nsid, (unsigned long long)lba);
   return -1;
 }
 

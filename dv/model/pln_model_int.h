@@ -100,7 +100,10 @@ struct pm_model {
 
   int alt_status;
   int fail_block;
+  int error_location; /* Parameter Error Location of the last command */
 };
+
+#define PM_LOC_NONE 0xffff
 
 extern struct pm_model pm;
 

@@ -645,6 +645,21 @@ static int nsid_ok(uint32_t nsid)
   return nsid >= 1 && nsid <= (uint32_t)pm.num_ns && nsid <= PM_MAX_NS && pm.ns[nsid].active;
 }
 
+/* Parameter error locations, bit [10:8] and byte [7:0] in the SQE */
+#define LOC_FUSE 0x0001
+#define LOC_PSDT 0x0601
+#define LOC_NSID 0x0004
+#define LOC_PRP1 0x0018
+#define LOC_SLBA 0x0028
+#define LOC_NLB 0x0030
+#define LOC_ILBRT 0x0038
+
+static int field_error(int status, int location)
+{
+  pm.error_location = location;
+  return status;
+}
+
 static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
 {
   int data_command = cmd->opcode != OPC_WRITE_ZEROES;
@@ -652,29 +667,29 @@ static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
   uint64_t bytes;
 
   if ((sqe[0] >> 8) & 3)
-    return PM_INVALID_FIELD;
+    return field_error(PM_INVALID_FIELD, LOC_FUSE);
   if (!nsid_ok(sqe[1]))
-    return PM_INVALID_NAMESPACE;
+    return field_error(PM_INVALID_NAMESPACE, LOC_NSID);
   cmd->nsid = (int)sqe[1];
   cmd->ns = &pm.ns[cmd->nsid];
   derive_format(cmd);
 
   if (data_command && (cmd->psdt == 3 || (cmd->psdt != 0 && !pm.sw.sgl)))
-    return PM_INVALID_FIELD;
+    return field_error(PM_INVALID_FIELD, LOC_PSDT);
   if (data_command && cmd->psdt == 0 && (cmd->dptr1 & 3))
-    return PM_PRP_OFFSET_INVALID;
+    return field_error(PM_PRP_OFFSET_INVALID, LOC_PRP1);
 
   last = cmd->slba + (uint64_t)cmd->nblk;
   if (last < cmd->slba || last > cmd->ns->nsze)
-    return PM_LBA_OUT_OF_RANGE;
+    return field_error(PM_LBA_OUT_OF_RANGE, LOC_SLBA);
 
   bytes = (uint64_t)cmd->nblk * (uint64_t)(pm.sw.mdts_meta ? cmd->host_data : cmd->data_bytes);
   if (data_command && bytes > PM_MDTS_BYTES)
-    return PM_INVALID_FIELD;
+    return field_error(PM_INVALID_FIELD, LOC_NLB);
 
   if (cmd->ns->pit == 1 && cmd->ns->ms >= 8 && (cmd->prchk & PRCHK_REFTAG) &&
       cmd->ilbrt != (uint32_t)cmd->slba)
-    return PM_INVALID_PI;
+    return field_error(PM_INVALID_PI, LOC_ILBRT);
   return PM_SUCCESS;
 }
 
@@ -682,7 +697,7 @@ static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
 static int flush(const uint32_t *sqe)
 {
   if (!nsid_ok(sqe[1]))
-    return PM_INVALID_NAMESPACE;
+    return field_error(PM_INVALID_NAMESPACE, LOC_NSID);
   return PM_SUCCESS;
 }
 

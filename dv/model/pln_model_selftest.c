@@ -1144,6 +1144,8 @@ static void test_error_log(void)
   entry[4] = 2001;
   expect("log lba is the slba", pm_err_log_match(entry), -1);
   entry[4] = 2000;
+  expect("log location of slba", pm_err_log_match(entry), -1);
+  entry[3] = (int)((0x4080u << 1) | 1 | 0x00280000u);
   expect("log command entry", pm_err_log_match(entry), 0);
 }
 

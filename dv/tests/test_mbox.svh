@@ -208,6 +208,7 @@ task automatic test_mbox_get_log();
   wait_cmd(key);
   mbox_expect_status(key, StSuccess, "Get Log Page, Error Information");
   mbox_check_log(pages, prp1, 1024, 0);
+  pm_err_log_unmatch();
   foreach (keys[k]) begin
     bit found;
     found = 0;
@@ -219,14 +220,20 @@ task automatic test_mbox_get_log();
       cid = {fw_log_image[64*entry+11], fw_log_image[64*entry+10]};
       status = {fw_log_image[64*entry+13], fw_log_image[64*entry+12]} >> 1;
       if (sqid == cmds[keys[k]].sqid && cid == cmds[keys[k]].cid) begin
-        int unsigned location;
+        int dwords[16];
         found = 1;
-        location = {fw_log_image[64*entry+15], fw_log_image[64*entry+14]};
         if (status != cmds[keys[k]].status)
           tb_fail($sformatf("error log entry %0d: status %s, the command completed with %s", entry,
                             status_text(status), status_text(cmds[keys[k]].status)));
-        if (location != 'hFFFF)
-          tb_fail($sformatf("error log entry %0d: parameter error location %h", entry, location));
+        for (int unsigned d = 0; d < 16; d++)
+          dwords[d] = {
+            fw_log_image[64*entry+4*d+3],
+            fw_log_image[64*entry+4*d+2],
+            fw_log_image[64*entry+4*d+1],
+            fw_log_image[64*entry+4*d]
+          };
+        if (pm_err_log_match(dwords) < 0)
+          tb_fail($sformatf("error log entry %0d: %s", entry, pm_err_log_text()));
       end
     end
     if (!found)
