@@ -1623,7 +1623,7 @@ entry.
      - 0
    * - 15:14
      - Parameter Error Location
-     - FFFFh
+     - see below
      - FFFFh
    * - 23:16
      - LBA
@@ -1653,8 +1653,33 @@ on an I/O queue:
 - Flush logs LBA 0.
 
 Every other command (admin commands, other I/O opcodes and commands that
-firmware completes) logs Namespace 0 and LBA 0. Parameter Error Location reads
-FFFFh in every entry.
+firmware completes) logs Namespace 0 and LBA 0.
+
+Parameter Error Location gives the SQE byte (bits [7:0]) and bit (bits
+[10:8]) of the field whose check in `Field checks`_ failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed check
+     - Location
+   * - FUSE
+     - 0001h
+   * - NSID
+     - 0004h
+   * - PSDT
+     - 0601h
+   * - PRP1 offset
+     - 0018h
+   * - SLBA and NLB range
+     - 0028h
+   * - transfer size (NLB)
+     - 0030h
+   * - ILBRT
+     - 0038h
+
+Every other entry reads FFFFh, including a command that decode completes as
+Abort Requested.
 
 The Error Count starts at 1 for the first entry after ``rst_n`` and keeps
 counting when the ring wraps. It is 32 bits wide and goes from FFFF_FFFFh to

@@ -140,13 +140,14 @@ back pressure, so the log writes one entry every cycle if needed. Invalid
 doorbell events from pln_queue wait in a 2-entry FIFO for a cycle without a
 command error.
 
-The NSID, the SLBA and the failing block index travel with every completion
-request (``cpl_req_t``) and through the record RAM of pln_cpl. We fill them
-in two places:
+The NSID, the SLBA, the failing block index and the parameter error location
+travel with every completion request (``cpl_req_t``) and through the record
+RAM of pln_cpl. Every unit but decode sets the location to FFFFh. We fill the
+rest in two places:
 
-- pln_decode sets the NSID and SLBA of the five I/O opcodes, with block 0, for
-  commands it completes itself, and passes the NSID index and SLBA with the
-  arm event.
+- pln_decode sets the NSID and SLBA of the five I/O opcodes, with block 0, and
+  the location of the failed field check for commands it completes itself. It
+  passes the NSID index and SLBA with the arm event.
 - pln_ctx_state keeps the NSID index and SLBA in its state row beside the
   first failing block, and returns the NSID and that block on completion.
 
@@ -156,8 +157,8 @@ of one cycle. Command entries therefore reach the RAM two cycles after
 ``post_rsp``.
 
 The log RAM is 16 rows of ``pln_ram_1r1w`` and holds only the fields that
-vary: the count, SQID or queue, CID, status, phase tag, doorbell flags, NSID
-and LBA (168 bits). The row of a new entry is the new count minus 1, modulo 16.
+vary: the count, SQID or queue, CID, status, phase tag, doorbell flags, NSID,
+LBA and location (184 bits). The row of a new entry is the new count minus 1, modulo 16.
 A written bit per row makes a row that was never written read as 0. A
 firmware read gives the row a cycle later and the built dword a cycle after
 that. The count and the written bits are cleared by ``rst_n`` only.
