@@ -18,6 +18,20 @@
 #define COALESCING_MASK 0x0000ffffu
 
 /* QUEUE MANAGEMENT */
+/* Parameter error locations, bit [10:8] and byte [7:0] in the SQE */
+#define LOC_PRP1 0x0018
+#define LOC_CDW10_LOW 0x0028
+#define LOC_CDW10_HIGH 0x002a
+#define LOC_SAVE 0x072b
+#define LOC_CDW11_LOW 0x002c
+#define LOC_CDW11_HIGH 0x002e
+
+static int field_error(int status, int location)
+{
+  pm.error_location = location;
+  return status;
+}
+
 static int io_qid_ok(uint32_t qid)
 {
   return qid >= 1 && qid <= (uint32_t)pm.num_ioq;
@@ -40,13 +54,13 @@ static int create_cq(const uint32_t *sqe)
   struct pm_cq *cq;
 
   if (!io_qid_ok(qid) || pm.cq[qid].exists)
-    return PM_INVALID_QID;
+    return field_error(PM_INVALID_QID, LOC_CDW10_LOW);
   if (qsize == 0 || qsize > PM_MQES)
-    return PM_INVALID_QSIZE;
+    return field_error(PM_INVALID_QSIZE, LOC_CDW10_HIGH);
   if (!queue_base_ok(sqe, pc))
-    return PM_INVALID_FIELD;
+    return field_error(PM_INVALID_FIELD, pc ? LOC_PRP1 : LOC_CDW11_LOW);
   if (vector >= (uint32_t)pm.num_vec)
-    return PM_INVALID_VECTOR;
+    return field_error(PM_INVALID_VECTOR, LOC_CDW11_HIGH);
 
   cq = &pm.cq[qid];
   cq->exists = 1;
@@ -66,13 +80,13 @@ static int create_sq(const uint32_t *sqe)
   struct pm_sq *sq;
 
   if (!io_qid_ok(qid) || pm.sq[qid].exists)
-    return PM_INVALID_QID;
+    return field_error(PM_INVALID_QID, LOC_CDW10_LOW);
   if (qsize == 0 || qsize > PM_MQES)
-    return PM_INVALID_QSIZE;
+    return field_error(PM_INVALID_QSIZE, LOC_CDW10_HIGH);
   if (!queue_base_ok(sqe, pc))
-    return PM_INVALID_FIELD;
+    return field_error(PM_INVALID_FIELD, pc ? LOC_PRP1 : LOC_CDW11_LOW);
   if (!io_qid_ok(cqid) || !pm.cq[cqid].exists)
-    return PM_CQ_INVALID;
+    return field_error(PM_CQ_INVALID, LOC_CDW11_HIGH);
 
   sq = &pm.sq[qid];
   sq->exists = 1;
@@ -88,7 +102,7 @@ static int delete_sq(const uint32_t *sqe)
   uint32_t qid = sqe[10] & 0xffff;
 
   if (!io_qid_ok(qid) || !pm.sq[qid].exists)
-    return PM_INVALID_QID;
+    return field_error(PM_INVALID_QID, LOC_CDW10_LOW);
   pm.sq[qid].exists = 0;
   return PM_SUCCESS;
 }
@@ -99,10 +113,10 @@ static int delete_cq(const uint32_t *sqe)
   int sqid;
 
   if (!io_qid_ok(qid) || !pm.cq[qid].exists)
-    return PM_INVALID_QID;
+    return field_error(PM_INVALID_QID, LOC_CDW10_LOW);
   for (sqid = 1; sqid <= pm.num_ioq; sqid++)
     if (pm.sq[sqid].exists && pm.sq[sqid].cqid == (int)qid)
-      return PM_INVALID_QDELETE;
+      return field_error(PM_INVALID_QDELETE, LOC_CDW10_LOW);
   pm.cq[qid].exists = 0;
   return PM_SUCCESS;
 }
@@ -148,15 +162,17 @@ static int set_features(const uint32_t *sqe, uint32_t *dw0)
   if (!hardware_feature(fid))
     return pm_fw_command(1, sqe, dw0);
   if (save)
-    return PM_FEAT_NOT_SAVEABLE;
+    return field_error(PM_FEAT_NOT_SAVEABLE, LOC_SAVE);
 
   switch (fid) {
   case FID_ARBITRATION:
     pm.feat.arbitration = value & ARBITRATION_MASK;
     break;
   case FID_NUM_QUEUES:
-    if ((value & 0xffff) == 0xffff || (value >> 16) == 0xffff)
-      return PM_INVALID_FIELD;
+    if ((value & 0xffff) == 0xffff)
+      return field_error(PM_INVALID_FIELD, LOC_CDW11_LOW);
+    if ((value >> 16) == 0xffff)
+      return field_error(PM_INVALID_FIELD, LOC_CDW11_HIGH);
     *dw0 = queues_allocated();
     break;
   case FID_INT_COALESCING:
@@ -166,8 +182,10 @@ static int set_features(const uint32_t *sqe, uint32_t *dw0)
     uint32_t vector = value & 0xffff;
     int cd = (value >> 16) & 1;
 
-    if (vector >= (uint32_t)pm.num_vec || (cd && vector == 0))
-      return PM_INVALID_FIELD;
+    if (vector >= (uint32_t)pm.num_vec)
+      return field_error(PM_INVALID_FIELD, LOC_CDW11_LOW);
+    if (cd && vector == 0)
+      return field_error(PM_INVALID_FIELD, LOC_CDW11_HIGH);
     pm.feat.vector_cd[vector] = cd;
     break;
   }
@@ -187,7 +205,7 @@ static int get_features(const uint32_t *sqe, uint32_t *dw0)
     uint32_t vector = sqe[11] & 0xffff;
 
     if (vector >= (uint32_t)pm.num_vec)
-      return PM_INVALID_FIELD;
+      return field_error(PM_INVALID_FIELD, LOC_CDW11_LOW);
     *dw0 = (uint32_t)pm_feature_value((int)fid, (int)vector);
     return PM_SUCCESS;
   }
