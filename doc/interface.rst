@@ -1656,7 +1656,8 @@ Every other command (admin commands, other I/O opcodes and commands that
 firmware completes) logs Namespace 0 and LBA 0.
 
 Parameter Error Location gives the SQE byte (bits [7:0]) and bit (bits
-[10:8]) of the field whose check in `Field checks`_ failed:
+[10:8]) of the field whose check failed, for the checks of `Field checks`_,
+`Features`_ and `Queue management`_:
 
 .. list-table::
    :header-rows: 1
@@ -1677,9 +1678,25 @@ Parameter Error Location gives the SQE byte (bits [7:0]) and bit (bits
      - 0030h
    * - ILBRT
      - 0038h
+   * - QID of a queue operation, also Invalid Queue Deletion
+     - 0028h
+   * - QSIZE
+     - 002Ah
+   * - PC of a Create
+     - 002Ch
+   * - PRP1 base of a Create (PC set)
+     - 0018h
+   * - IV of Create I/O CQ, CQID of Create I/O SQ
+     - 002Eh
+   * - Set Features with SV on a hardware feature
+     - 072Bh
+   * - Number of Queues with NSQR FFFFh, or else NCQR FFFFh
+     - 002Ch, 002Eh
+   * - Interrupt Vector Configuration with IV out of range, or CD on IV 0
+     - 002Ch, 002Eh
 
 Every other entry reads FFFFh, including a command that decode completes as
-Abort Requested.
+Abort Requested and a Delete I/O SQ that ends with Command Sequence Error.
 
 The Error Count starts at 1 for the first entry after ``rst_n`` and keeps
 counting when the ring wraps. It is 32 bits wide and goes from FFFF_FFFFh to

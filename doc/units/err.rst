@@ -147,7 +147,9 @@ rest in two places:
 
 - pln_decode sets the NSID and SLBA of the five I/O opcodes, with block 0, and
   the location of the failed field check for commands it completes itself. It
-  passes the NSID index and SLBA with the arm event.
+  passes the NSID index and SLBA with the arm event. The location of a queue
+  operation is taken from the status that pln_queue returns, and the PC bit
+  tells a PC failure from a PRP1 one.
 - pln_ctx_state keeps the NSID index and SLBA in its state row beside the
   first failing block, and returns the NSID and that block on completion.
 
