@@ -594,7 +594,7 @@ task automatic err_random_error(int unsigned sqid);
   int unsigned key;
   sqe_t        sqe;
   case (host_rng.range(
-      0, 8
+      0, 10
   ))
     0: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - 1, 2, key);
     1: io_command(sqid, pln_pkg::OPC_NVM_READ, 9, 0, 1, key);
@@ -613,6 +613,18 @@ task automatic err_random_error(int unsigned sqid);
       media_fill(1, err_media_lba, 8);
       media_error(1, err_media_lba + host_rng.range(1, 7), 1);
       io_command(sqid, pln_pkg::OPC_NVM_READ, 1, err_media_lba, 8, key);
+    end
+    8: begin
+      sqe_init(sqe, pln_pkg::OPC_ADM_CREATE_CQ, 0);
+      sqe[10] = NumIoq;
+      sqe[11] = 1;
+      submit(0, sqe, key);
+    end
+    9: begin
+      sqe_init(sqe, pln_pkg::OPC_ADM_SET_FEAT, 0);
+      sqe[10] = 7;
+      sqe[11] = 'hFFFF_0000;
+      submit(0, sqe, key);
     end
     default: begin
       err_read_lba++;
