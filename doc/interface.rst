@@ -1651,6 +1651,8 @@ on an I/O queue:
   context unit. A command that fails at decode, before any block moves, logs
   its SLBA.
 - Flush logs LBA 0.
+- A Read, Write, Compare or Write Zeroes that ends as Abort Requested or as
+  Command Aborted due to SQ Deletion logs an LBA within its own blocks.
 
 Every other command (admin commands, other I/O opcodes and commands that
 firmware completes) logs Namespace 0 and LBA 0.

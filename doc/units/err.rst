@@ -160,8 +160,8 @@ of one cycle. Command entries therefore reach the RAM two cycles after
 
 The log RAM is 16 rows of ``pln_ram_1r1w`` and holds only the fields that
 vary: the count, SQID or queue, CID, status, phase tag, doorbell flags, NSID,
-LBA and location (184 bits). The row of a new entry is the new count minus 1, modulo 16.
-A written bit per row makes a row that was never written read as 0. A
+LBA and location (184 bits). The row of a new entry is the new count minus 1,
+modulo 16. A written bit per row makes a row that was never written read as 0. A
 firmware read gives the row a cycle later and the built dword a cycle after
 that. The count and the written bits are cleared by ``rst_n`` only.
 
