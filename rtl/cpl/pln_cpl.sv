@@ -33,6 +33,7 @@ module pln_cpl
     logic [15:0]     cid;
     status_t         status;
     logic [31:0]     dw0;
+    logic            dw0_detail;
   } rec_t;
 
   typedef struct packed {
@@ -141,7 +142,8 @@ module pln_cpl
           sqid: acc_req.sqid,
           cid: acc_req.cid,
           status: acc_req.status,
-          dw0: acc_req.dw0
+          dw0: acc_req.dw0,
+          dw0_detail: acc_req.dw0_detail
       };
 
   // APPEND STAGE
@@ -359,7 +361,7 @@ module pln_cpl
 
   always_comb begin
     cqe_built       = '0;
-    cqe_built.dw0   = wait_out.rec.dw0;
+    cqe_built.dw0   = wait_out.rec.dw0_detail ? '0 : wait_out.rec.dw0;
     cqe_built.sqhd  = queue_if.post_rsp_sqhd;
     cqe_built.sqid  = 16'(wait_out.rec.sqid);
     cqe_built.cid   = wait_out.rec.cid;

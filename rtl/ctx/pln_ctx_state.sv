@@ -269,12 +269,16 @@ module pln_ctx_state
   // COMPLETION QUEUE
   cpl_req_t done_req;
 
+  // A failed command's DW0 is 0, so that field carries the first failing
+  // block to the error log.
   always_comb begin
-    done_req.ctx    = s2_ev.ctx;
-    done_req.sqid   = wr_row.sqid;
-    done_req.cid    = wr_row.cid;
-    done_req.status = wr_row.failed ? wr_row.status : ST_SUCCESS;
-    done_req.dw0    = '0;
+    done_req            = '0;
+    done_req.ctx        = s2_ev.ctx;
+    done_req.sqid       = wr_row.sqid;
+    done_req.cid        = wr_row.cid;
+    done_req.status     = wr_row.failed ? wr_row.status : ST_SUCCESS;
+    done_req.dw0_detail = wr_row.failed;
+    if (wr_row.failed) done_req.dw0 = err_detail_t'{zero: '0, loc: LOC_NONE, blk: wr_row.blk};
   end
 
   pln_fifo #(

@@ -66,6 +66,7 @@ module pln_decode
     logic            pract;
     logic [2:0]      prchk;
     logic [NsW-1:0]  ns;
+    err_loc_e        loc;         // field of a failed check
     logic [63:0]     prp1;
     logic [31:0]     cdw10;
     logic [31:0]     cdw11;
@@ -207,16 +208,23 @@ module pln_decode
             FID_ARBITRATION: s1_cmd.feat = FEAT_ARB;
             FID_NUM_QUEUES: begin
               s1_cmd.feat = FEAT_NQ;
-              if ((s1_sqe.cdw11[15:0] == 16'hFFFF) || (s1_sqe.cdw11[31:16] == 16'hFFFF)) begin
+              if (s1_sqe.cdw11[15:0] == 16'hFFFF) begin
                 s1_cmd.status = ST_INVALID_FIELD;
+                s1_cmd.loc    = LOC_CDW11_LOW;
+              end else if (s1_sqe.cdw11[31:16] == 16'hFFFF) begin
+                s1_cmd.status = ST_INVALID_FIELD;
+                s1_cmd.loc    = LOC_CDW11_HIGH;
               end
             end
             FID_INT_COALESCING: s1_cmd.feat = FEAT_COAL;
             FID_INT_VEC_CONFIG: begin
               // The admin vector is never coalesced.
-              if ((s1_sqe.cdw11[15:0] == 16'd0) && s1_sqe.cdw11[16])
+              if ((s1_sqe.cdw11[15:0] == 16'd0) && s1_sqe.cdw11[16]) begin
                 s1_cmd.status = ST_INVALID_FIELD;
-              else s1_cmd.route = ROUTE_IVC;
+                s1_cmd.loc    = LOC_CDW11_HIGH;
+              end else begin
+                s1_cmd.route = ROUTE_IVC;
+              end
             end
             default: s1_cmd.route = ROUTE_FWD;
           endcase
@@ -224,6 +232,7 @@ module pln_decode
           if (s1_sqe.cdw10[31] && (s1_cmd.route != ROUTE_FWD)) begin
             s1_cmd.route  = ROUTE_CPL;
             s1_cmd.status = ST_FEAT_NOT_SAVEABLE;
+            s1_cmd.loc    = LOC_SAVE;
           end
         end
         OPC_ADM_ABORT: s1_cmd.route = ROUTE_ERR;
@@ -259,11 +268,21 @@ module pln_decode
         default: s1_cmd.op = BE_OP_FLUSH;
       endcase
       s1_cmd.early_fail = 1'b1;
-      if (!io_flush && fuse_fail) s1_cmd.status = ST_INVALID_FIELD;
-      else if (!ns_ok) s1_cmd.status = ST_INVALID_NAMESPACE;
-      else if (io_rw && psdt_fail) s1_cmd.status = ST_INVALID_FIELD;
-      else if (io_rw && (s1_sqe.psdt == 2'b00) && prp_fail) s1_cmd.status = ST_PRP_OFFSET_INVALID;
-      else s1_cmd.early_fail = 1'b0;
+      if (!io_flush && fuse_fail) begin
+        s1_cmd.status = ST_INVALID_FIELD;
+        s1_cmd.loc    = LOC_FUSE;
+      end else if (!ns_ok) begin
+        s1_cmd.status = ST_INVALID_NAMESPACE;
+        s1_cmd.loc    = LOC_NSID;
+      end else if (io_rw && psdt_fail) begin
+        s1_cmd.status = ST_INVALID_FIELD;
+        s1_cmd.loc    = LOC_PSDT;
+      end else if (io_rw && (s1_sqe.psdt == 2'b00) && prp_fail) begin
+        s1_cmd.status = ST_PRP_OFFSET_INVALID;
+        s1_cmd.loc    = LOC_PRP1;
+      end else begin
+        s1_cmd.early_fail = 1'b0;
+      end
       s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
           (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
       s1_cmd.ilbrt_fail = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26] &&
@@ -355,17 +374,21 @@ module pln_decode
       end else if (s3_cmd.check_lba && lba_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_LBA_OUT_OF_RANGE;
+        s3_final.loc    = LOC_CDW10_LOW;
       end else if (s3_cmd.mdts_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_FIELD;
+        s3_final.loc    = LOC_CDW12;
       end else if (s3_cmd.ilbrt_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_PI;
+        s3_final.loc    = LOC_CDW14;
       end
     end
     if (abort_hit) begin
       s3_final.route  = ROUTE_CPL;
       s3_final.status = ST_ABORT_REQUESTED;
+      s3_final.loc    = LOC_NONE;
     end
   end
 
@@ -509,14 +532,20 @@ module pln_decode
   assign intr_if.ivc_cd    = s4_cmd.cdw11[16];
 
   // ROUTE STAGE COMPLETION
+  // A failed command's DW0 is 0, so that field carries the failed check's
+  // location to the error log.
+  err_loc_e s4_loc;
+
   always_comb begin
+    s4_cpl_req        = '0;
     s4_cpl_req.ctx    = s4_cmd.ctx;
     s4_cpl_req.sqid   = s4_cmd.sqid;
     s4_cpl_req.cid    = s4_cmd.cid;
     s4_cpl_req.status = s4_cmd.status;
-    s4_cpl_req.dw0    = '0;
+    s4_loc            = s4_cmd.loc;
     if (s4_cmd.route == ROUTE_IVC) begin
       s4_cpl_req.status = ivc_ok ? ST_SUCCESS : ST_INVALID_FIELD;
+      s4_loc            = LOC_CDW11_LOW;
       if (ivc_ok && !s4_cmd.set) s4_cpl_req.dw0 = {15'd0, ivc_cd, s4_cmd.cdw11[15:0]};
     end else if (s4_cmd.status == ST_SUCCESS) begin
       case (s4_cmd.feat)
@@ -525,6 +554,10 @@ module pln_decode
         FEAT_COAL: if (!s4_cmd.set) s4_cpl_req.dw0 = {16'd0, coal_time, coal_thr};
         default:   s4_cpl_req.dw0 = '0;
       endcase
+    end
+    if ({s4_cpl_req.status.sct, s4_cpl_req.status.sc} != '0) begin
+      s4_cpl_req.dw0        = err_detail_t'{zero: '0, loc: s4_loc, blk: '0};
+      s4_cpl_req.dw0_detail = 1'b1;
     end
   end
 
@@ -645,6 +678,7 @@ module pln_decode
       .push_ctx   (s4_cmd.ctx),
       .push_sqid  (s4_cmd.sqid),
       .push_cid   (s4_cmd.cid),
+      .push_pc    (s4_cmd.cdw11[0]),
       .done_valid (queue_if.qop_done_valid),
       .done_status(queue_if.qop_done_status),
       .cpl_valid  (qt_cpl_valid),

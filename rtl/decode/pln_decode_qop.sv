@@ -12,6 +12,7 @@ module pln_decode_qop
     input  logic     [CtxW-1:0] push_ctx,
     input  logic     [QidW-1:0] push_sqid,
     input  logic     [    15:0] push_cid,
+    input  logic                push_pc,      // CDW11 bit 0 of a Create
     input  logic                done_valid,   // pulse, in push order
     input  status_t             done_status,
     output logic                cpl_valid,
@@ -25,6 +26,7 @@ module pln_decode_qop
   logic    [Depth-1:0][CtxW-1:0] slot_ctx;
   logic    [Depth-1:0][QidW-1:0] slot_sqid;
   logic    [Depth-1:0][    15:0] slot_cid;
+  logic    [Depth-1:0]           slot_pc;
   logic    [Depth-1:0]           slot_done;
   status_t [Depth-1:0]           slot_status;
   logic    [ PtrW-1:0]           wr_ptr;
@@ -33,6 +35,17 @@ module pln_decode_qop
   logic    [ CntW-1:0]           count;
   logic                          pop;
   logic                          empty;
+
+  // PARAMETER ERROR LOCATION
+  // Every failed check of a queue operation has a status of its own except
+  // Invalid Field, where PC tells a PC failure from a PRP1 one.
+  function automatic err_loc_e location_of(input status_t status, input logic pc);
+    if ((status == ST_INVALID_QID) || (status == ST_INVALID_QDELETE)) return LOC_CDW10_LOW;
+    if (status == ST_INVALID_QSIZE) return LOC_CDW10_HIGH;
+    if (status == ST_INVALID_FIELD) return pc ? LOC_PRP1 : LOC_CDW11_LOW;
+    if ((status == ST_INVALID_VECTOR) || (status == ST_CQ_INVALID)) return LOC_CDW11_HIGH;
+    return LOC_NONE;
+  endfunction
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -44,11 +57,19 @@ module pln_decode_qop
   assign pop        = cpl_valid && cpl_ready;
 
   always_comb begin
-    cpl_req.ctx    = slot_ctx[rd_ptr];
-    cpl_req.sqid   = slot_sqid[rd_ptr];
-    cpl_req.cid    = slot_cid[rd_ptr];
-    cpl_req.status = slot_status[rd_ptr];
-    cpl_req.dw0    = '0;
+    cpl_req            = '0;
+    cpl_req.ctx        = slot_ctx[rd_ptr];
+    cpl_req.sqid       = slot_sqid[rd_ptr];
+    cpl_req.cid        = slot_cid[rd_ptr];
+    cpl_req.status     = slot_status[rd_ptr];
+    cpl_req.dw0_detail = {cpl_req.status.sct, cpl_req.status.sc} != '0;
+    if (cpl_req.dw0_detail) begin
+      cpl_req.dw0 = err_detail_t'{
+          zero: '0,
+          loc: location_of(slot_status[rd_ptr], slot_pc[rd_ptr]),
+          blk: '0
+      };
+    end
   end
 
   // POINTERS AND FLAGS
@@ -80,6 +101,7 @@ module pln_decode_qop
       slot_ctx[wr_ptr]  <= push_ctx;
       slot_sqid[wr_ptr] <= push_sqid;
       slot_cid[wr_ptr]  <= push_cid;
+      slot_pc[wr_ptr]   <= push_pc;
     end
     if (done_valid) slot_status[done_ptr] <= done_status;
   end

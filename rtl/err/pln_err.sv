@@ -261,10 +261,18 @@ module pln_err
             sqid: '0,
             cid: entry[done_idx].cid,
             status: ST_SUCCESS,
-            dw0: {31'd0, !aborted[done_idx]}
+            dw0: {31'd0, !aborted[done_idx]},
+            dw0_detail: 1'b0
         };
       end else if (rep_take) begin
-        out_req <= '{ctx: rep_ctx, sqid: '0, cid: rep_cid, status: ST_SUCCESS, dw0: rep_dw0};
+        out_req <= '{
+            ctx: rep_ctx,
+            sqid: '0,
+            cid: rep_cid,
+            status: ST_SUCCESS,
+            dw0: rep_dw0,
+            dw0_detail: 1'b0
+        };
       end else begin
         out_req <= cmd_cpl;
       end

@@ -69,7 +69,14 @@ module pln_mbox_cpl
   // RECORD OUTPUT REGISTER
   always_ff @(posedge clk) begin
     if (state == C_READ) begin
-      push_req <= '{ctx: tag, sqid: rec_sqid, cid: rec_cid, status: status, dw0: dw0};
+      push_req <= '{
+          ctx: tag,
+          sqid: rec_sqid,
+          cid: rec_cid,
+          status: status,
+          dw0: dw0,
+          dw0_detail: 1'b0
+      };
     end
   end
 

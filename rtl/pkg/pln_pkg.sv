@@ -332,7 +332,34 @@ package pln_pkg;
     logic [15:0]     cid;
     status_t         status;
     logic [31:0]     dw0;
+    logic            dw0_detail;  // dw0 holds an err_detail_t, and the CQE gets DW0 0
   } cpl_req_t;
+
+  // ERROR LOG DETAIL
+  // The parameter error location travels as a code and the error log expands
+  // it to the SQE byte [7:0] and bit [10:8].
+  typedef enum logic [3:0] {
+    LOC_NONE       = 4'd0,   // FFFFh
+    LOC_FUSE       = 4'd1,   // 0001h
+    LOC_NSID       = 4'd2,   // 0004h
+    LOC_PSDT       = 4'd3,   // 0601h
+    LOC_PRP1       = 4'd4,   // 0018h
+    LOC_CDW10_LOW  = 4'd5,   // 0028h: SLBA, QID
+    LOC_CDW10_HIGH = 4'd6,   // 002Ah: QSIZE
+    LOC_SAVE       = 4'd7,   // 072Bh: SV
+    LOC_CDW11_LOW  = 4'd8,   // 002Ch
+    LOC_CDW11_HIGH = 4'd9,   // 002Eh
+    LOC_CDW12      = 4'd10,  // 0030h: NLB
+    LOC_CDW14      = 4'd11   // 0038h: ILBRT
+  } err_loc_e;
+
+  // A failed completion from decode or the context unit has DW0 0, so its dw0
+  // field carries this record to the error log instead.
+  typedef struct packed {
+    logic [31-4-BlkW:0] zero;
+    err_loc_e           loc;
+    logic [BlkW-1:0]    blk;   // first failing block
+  } err_detail_t;
 
   // A context state event, merged by pln_ctx.
   typedef enum logic [1:0] {
