@@ -21,3 +21,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_dma_if.sv" -match "*'lrsp_last'*"
 // their upper bits and the entries of absent queues unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_queue_if.sv" -match "*'cq_room'[64:9]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_ctx_if.sv" -match "*_ctx'[8:6]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pln_err_if.sv" -match "*'ent_rd_ctx'[8:6]*"

@@ -392,11 +392,21 @@ module pln_cpl
     end
   end
 
+  // Only the location and the block are logged.
+  /* verilator lint_off UNUSEDSIGNAL */
+  err_detail_t log_detail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign log_detail = wait_out.rec.dw0_detail ? err_detail_t'(wait_out.rec.dw0) : '0;
+
   always_ff @(posedge clk) begin
+    err_if.log_ctx    <= wait_out.ctx;
     err_if.log_sqid   <= wait_out.rec.sqid;
     err_if.log_cid    <= wait_out.rec.cid;
     err_if.log_status <= wait_out.rec.status;
     err_if.log_phase  <= queue_if.post_rsp_phase;
+    err_if.log_loc    <= log_detail.loc;
+    err_if.log_blk    <= log_detail.blk;
   end
 
   // CQE WRITE

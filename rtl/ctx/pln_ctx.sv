@@ -126,7 +126,9 @@ module pln_ctx
 
   // ENTRY RAM
   // Writes and the two readers share the single port in round robin. The read
-  // word is only valid in the cycle of its rvalid.
+  // word is only valid in the cycle of its rvalid. The error log's read goes
+  // ahead of all three because the log has no back pressure. It comes at most
+  // once per CQ post, and only for a failed command.
   localparam int unsigned EntSrcWr = 0;
   localparam int unsigned EntSrcX = 1;
   localparam int unsigned EntSrcM = 2;
@@ -140,7 +142,8 @@ module pln_ctx
   logic                xrd_pending;
   logic                mrd_pending;
 
-  assign ent_req = {ctx_if.mrd_valid, ctx_if.xrd_valid, ctx_if.ent_wr_valid};
+  assign ent_req = {ctx_if.mrd_valid, ctx_if.xrd_valid, ctx_if.ent_wr_valid}
+                 & {3{!err_if.ent_rd_valid}};
 
   pln_rr_arb #(
       .Num(3)
@@ -160,6 +163,7 @@ module pln_ctx
       2'(EntSrcM): ent_addr = EntAddrW'(ctx_if.mrd_ctx);
       default: ent_addr = EntAddrW'(ctx_if.ent_wr_ctx);
     endcase
+    if (err_if.ent_rd_valid) ent_addr = EntAddrW'(err_if.ent_rd_ctx);
   end
 
   assign ctx_if.ent_wr_ready = ent_gnt[EntSrcWr];
@@ -171,7 +175,7 @@ module pln_ctx
       .Width(SqeBits)
   ) u_ent_ram (
       .clk  (clk),
-      .ce   (ent_any),
+      .ce   (ent_any || err_if.ent_rd_valid),
       .we   (ent_gnt[EntSrcWr]),
       .addr (ent_addr),
       .wdata(ctx_if.ent_wr_sqe),
@@ -192,6 +196,7 @@ module pln_ctx
   assign ctx_if.xrd_sqe    = ent_rdata;
   assign ctx_if.mrd_rvalid = mrd_pending;
   assign ctx_if.mrd_sqe    = ent_rdata;
+  assign err_if.ent_rd_sqe = ent_rdata;
 
   // STATE MERGE
   pln_ctx_state #(

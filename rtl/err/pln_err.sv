@@ -392,22 +392,28 @@ module pln_err
   // ERROR LOG
   // The log takes a command error every cycle, because CQ posts have no back pressure.
   pln_err_log u_log (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cmd_valid (err_if.log_valid),
-      .cmd_sqid  (err_if.log_sqid),
-      .cmd_cid   (err_if.log_cid),
-      .cmd_status(err_if.log_status),
-      .cmd_phase (err_if.log_phase),
-      .db_valid  (err_if.dberr_valid),
-      .db_value  (err_if.dberr_value),
-      .db_cq     (err_if.dberr_cq),
-      .db_qid    (err_if.dberr_qid),
-      .rd_valid  (err_if.fw_log_rd_valid),
-      .rd_addr   (err_if.fw_log_rd_addr),
-      .rvalid    (err_if.fw_log_rvalid),
-      .rdata     (err_if.fw_log_rdata),
-      .count     (err_if.log_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (err_if.log_valid),
+      .cmd_ctx     (err_if.log_ctx),
+      .cmd_sqid    (err_if.log_sqid),
+      .cmd_cid     (err_if.log_cid),
+      .cmd_status  (err_if.log_status),
+      .cmd_phase   (err_if.log_phase),
+      .cmd_loc     (err_if.log_loc),
+      .cmd_blk     (err_if.log_blk),
+      .ent_rd_valid(err_if.ent_rd_valid),
+      .ent_rd_ctx  (err_if.ent_rd_ctx),
+      .ent_rd_sqe  (err_if.ent_rd_sqe),
+      .db_valid    (err_if.dberr_valid),
+      .db_value    (err_if.dberr_value),
+      .db_cq       (err_if.dberr_cq),
+      .db_qid      (err_if.dberr_qid),
+      .rd_valid    (err_if.fw_log_rd_valid),
+      .rd_addr     (err_if.fw_log_rd_addr),
+      .rvalid      (err_if.fw_log_rvalid),
+      .rdata       (err_if.fw_log_rdata),
+      .count       (err_if.log_count)
   );
 
 endmodule

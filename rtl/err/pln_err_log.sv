@@ -2,25 +2,34 @@
 module pln_err_log
   import pln_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // COMMAND ERRORS (pln_cpl)
-    input  logic               cmd_valid,
-    input  logic    [QidW-1:0] cmd_sqid,
-    input  logic    [    15:0] cmd_cid,
-    input  status_t            cmd_status,
-    input  logic               cmd_phase,
+    input  logic                cmd_valid,
+    input  logic     [CtxW-1:0] cmd_ctx,
+    input  logic     [QidW-1:0] cmd_sqid,
+    input  logic     [    15:0] cmd_cid,
+    input  status_t             cmd_status,
+    input  logic                cmd_phase,
+    input  err_loc_e            cmd_loc,
+    input  logic     [BlkW-1:0] cmd_blk,
+    // COMMAND ENTRY (pln_ctx), of which the opcode, NSID and SLBA are used
+    output logic                ent_rd_valid,
+    output logic     [CtxW-1:0] ent_rd_ctx,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sqe_t                ent_rd_sqe,
+    /* verilator lint_on UNUSEDSIGNAL */
     // INVALID DOORBELLS (pln_queue)
-    input  logic               db_valid,
-    input  logic               db_value,
-    input  logic               db_cq,
-    input  logic    [QidW-1:0] db_qid,
+    input  logic                db_valid,
+    input  logic                db_value,
+    input  logic                db_cq,
+    input  logic     [QidW-1:0] db_qid,
     // FIRMWARE READS
-    input  logic               rd_valid,
-    input  logic    [     7:0] rd_addr,
-    output logic               rvalid,
-    output logic    [    31:0] rdata,
-    output logic    [    31:0] count
+    input  logic                rd_valid,
+    input  logic     [     7:0] rd_addr,
+    output logic                rvalid,
+    output logic     [    31:0] rdata,
+    output logic     [    31:0] count
 );
 
   localparam int unsigned Entries = 16;
@@ -34,7 +43,18 @@ module pln_err_log
     logic            phase;
     logic            db_cq;
     logic            db_value;
+    err_loc_e        loc;
+    logic [31:0]     nsid;
+    logic [63:0]     lba;
   } entry_t;
+
+  typedef struct packed {
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+    status_t         status;
+    logic            phase;
+    err_loc_e        loc;
+  } cmd_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
 
@@ -43,6 +63,89 @@ module pln_err_log
     logic            cq;
     logic [QidW-1:0] qid;
   } dbev_t;
+
+  // COMMAND ENTRY READ
+  // The SQE of a failed command is still in its context's entry, because the
+  // context is released only after the CQE write. Its NSID and SLBA are read
+  // from there rather than carried with every completion.
+  logic            read_valid;
+  cmd_t            read_cmd;
+  logic [BlkW-1:0] read_blk;
+
+  assign ent_rd_valid = cmd_valid;
+  assign ent_rd_ctx   = cmd_ctx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_valid <= 1'b0;
+    else read_valid <= cmd_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      read_cmd.sqid   <= cmd_sqid;
+      read_cmd.cid    <= cmd_cid;
+      read_cmd.status <= cmd_status;
+      read_cmd.phase  <= cmd_phase;
+      read_cmd.loc    <= cmd_loc;
+      read_blk        <= cmd_blk;
+    end
+  end
+
+  // SQE FIELDS
+  // The RAM word is registered before any logic.
+  logic            sqe_valid;
+  cmd_t            sqe_cmd;
+  logic [BlkW-1:0] sqe_blk;
+  logic [     7:0] sqe_opc;
+  logic [    31:0] sqe_nsid;
+  logic [    63:0] sqe_slba;
+  logic            sqe_ns;
+  logic            sqe_lba;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sqe_valid <= 1'b0;
+    else sqe_valid <= read_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      sqe_cmd  <= read_cmd;
+      sqe_blk  <= read_blk;
+      sqe_opc  <= ent_rd_sqe.opc;
+      sqe_nsid <= ent_rd_sqe.nsid;
+      sqe_slba <= {ent_rd_sqe.cdw11, ent_rd_sqe.cdw10};
+    end
+  end
+
+  // NAMESPACE AND LBA
+  // Only the NVM commands that name a namespace log it, and Flush logs LBA 0.
+  // The LBA is SLBA plus the failing block, added in two 32-bit halves on two
+  // cycles to keep a 64-bit carry chain out of one cycle.
+  logic        add_valid;
+  cmd_t        add_cmd;
+  logic [31:0] add_nsid;
+  logic [31:0] add_low;
+  logic        add_carry;
+  logic [31:0] add_high;
+
+  assign sqe_lba = (sqe_cmd.sqid != '0) && ((sqe_opc == OPC_NVM_READ) ||
+      (sqe_opc == OPC_NVM_WRITE) || (sqe_opc == OPC_NVM_COMPARE) ||
+      (sqe_opc == OPC_NVM_WRITE_ZEROES));
+  assign sqe_ns = sqe_lba || ((sqe_cmd.sqid != '0) && (sqe_opc == OPC_NVM_FLUSH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) add_valid <= 1'b0;
+    else add_valid <= sqe_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sqe_valid) begin
+      add_cmd              <= sqe_cmd;
+      add_nsid             <= sqe_ns ? sqe_nsid : '0;
+      {add_carry, add_low} <= sqe_lba ? {1'b0, sqe_slba[31:0]} + 33'(sqe_blk) : '0;
+      add_high             <= sqe_lba ? sqe_slba[63:32] : '0;
+    end
+  end
 
   // DOORBELL EVENTS
   // Command errors have no back pressure, so a doorbell entry that meets one
@@ -74,7 +177,7 @@ module pln_err_log
       .count    (db_count)
   );
 
-  assign db_take = db_out_valid && !cmd_valid;
+  assign db_take = db_out_valid && !add_valid;
 
   // ENTRY WRITE
   logic                 wr_en;
@@ -85,17 +188,20 @@ module pln_err_log
 
   // The count skips 0, which marks an empty log.
   assign count_next = (count == '1) ? 32'd1 : count + 32'd1;
-  assign wr_en = cmd_valid || db_take;
+  assign wr_en = add_valid || db_take;
   assign wr_slot = count_next[3:0] - 4'd1;
 
   always_comb begin
     wr_entry       = '0;
     wr_entry.count = count_next;
-    if (cmd_valid) begin
-      wr_entry.qid    = cmd_sqid;
-      wr_entry.cid    = cmd_cid;
-      wr_entry.status = cmd_status;
-      wr_entry.phase  = cmd_phase;
+    if (add_valid) begin
+      wr_entry.qid    = add_cmd.sqid;
+      wr_entry.cid    = add_cmd.cid;
+      wr_entry.status = add_cmd.status;
+      wr_entry.phase  = add_cmd.phase;
+      wr_entry.loc    = add_cmd.loc;
+      wr_entry.nsid   = add_nsid;
+      wr_entry.lba    = {add_high + 32'(add_carry), add_low};
     end else begin
       wr_entry.doorbell = 1'b1;
       wr_entry.qid      = db_out.qid;
@@ -133,6 +239,23 @@ module pln_err_log
 
   // DWORD BUILD
   // Only the fields that vary are stored, and the rest of the 64-byte entry is built here.
+  function automatic logic [15:0] location_of(input err_loc_e loc);
+    case (loc)
+      LOC_FUSE:       return 16'h0001;
+      LOC_NSID:       return 16'h0004;
+      LOC_PSDT:       return 16'h0601;
+      LOC_PRP1:       return 16'h0018;
+      LOC_CDW10_LOW:  return 16'h0028;
+      LOC_CDW10_HIGH: return 16'h002A;
+      LOC_SAVE:       return 16'h072B;
+      LOC_CDW11_LOW:  return 16'h002C;
+      LOC_CDW11_HIGH: return 16'h002E;
+      LOC_CDW12:      return 16'h0030;
+      LOC_CDW14:      return 16'h0038;
+      default:        return 16'hFFFF;
+    endcase
+  endfunction
+
   logic        rd_q;
   logic [ 3:0] rd_dword;
   logic        rd_written;
@@ -174,7 +297,10 @@ module pln_err_log
     case (rd_dword)
       4'd0: dword = rd_entry.count;
       4'd2: dword = {cid_field, sqid_field};
-      4'd3: dword = {16'hFFFF, status_field};
+      4'd3: dword = {location_of(rd_entry.loc), status_field};
+      4'd4: dword = rd_entry.lba[31:0];
+      4'd5: dword = rd_entry.lba[63:32];
+      4'd6: dword = rd_entry.nsid;
       4'd8: begin
         if (rd_entry.doorbell)
           dword = {14'd0, rd_entry.db_value, rd_entry.db_cq, 16'(rd_entry.qid)};

@@ -38,10 +38,18 @@ interface pln_err_if;
   logic dberr_cq;  // 1: CQ head doorbell
   logic [QidW-1:0] dberr_qid;
   logic log_valid;  // pln_cpl: a command completed with an error
+  logic [CtxW-1:0] log_ctx;
   logic [QidW-1:0] log_sqid;
   logic [15:0] log_cid;
   status_t log_status;
   logic log_phase;  // phase tag of its CQ slot
+  err_loc_e log_loc;
+  logic [BlkW-1:0] log_blk;  // first failing block
+
+  // COMMAND ENTRY READ (pln_ctx), served in the cycle it is asked for
+  logic ent_rd_valid;
+  logic [CtxW-1:0] ent_rd_ctx;
+  sqe_t ent_rd_sqe;  // the cycle after
 
   // FIRMWARE (pln_mbox)
   logic fw_ev_valid;  // inject an asynchronous event
@@ -83,10 +91,16 @@ interface pln_err_if;
       input dberr_cq,
       input dberr_qid,
       input log_valid,
+      input log_ctx,
       input log_sqid,
       input log_cid,
       input log_status,
       input log_phase,
+      input log_loc,
+      input log_blk,
+      output ent_rd_valid,
+      output ent_rd_ctx,
+      input ent_rd_sqe,
       input fw_ev_valid,
       output fw_ev_ready,
       input fw_ev_dw0,
@@ -137,14 +151,17 @@ interface pln_err_if;
       output dberr_qid
   );
 
-  modport ctx(input aer_out);
+  modport ctx(input aer_out, input ent_rd_valid, input ent_rd_ctx, output ent_rd_sqe);
 
   modport cpl(
       output log_valid,
+      output log_ctx,
       output log_sqid,
       output log_cid,
       output log_status,
-      output log_phase
+      output log_phase,
+      output log_loc,
+      output log_blk
   );
 
   modport mbox(
