@@ -12,6 +12,8 @@ module pln_cpl_chk
     input logic                    halt,
     input logic                    acc_valid,
     input logic [        CtxW-1:0] acc_ctx,
+    input logic                    acc_failed,
+    input logic                    acc_detail,
     input logic                    post_valid,
     input logic                    post_ready,
     input logic [        QidW-1:0] post_cqid,
@@ -98,6 +100,11 @@ module pln_cpl_chk
   a_ready_nonempty :
   assert property ((cq_ready & ~nonempty) == '0);
 
+  // ERROR LOG DETAIL
+  // DW0 may carry the error log's detail only where the CQE's DW0 would be 0.
+  a_detail_failed :
+  assert property (acc_valid && acc_detail |-> acc_failed);
+
 endmodule
 
 bind pln_cpl pln_cpl_chk #(
@@ -111,6 +118,8 @@ bind pln_cpl pln_cpl_chk #(
     .halt          (ctrl_if.halt),
     .acc_valid     (acc_valid),
     .acc_ctx       (acc_req.ctx),
+    .acc_failed    ({acc_req.status.sct, acc_req.status.sc} != '0),
+    .acc_detail    (acc_req.dw0_detail),
     .post_valid    (post_valid),
     .post_ready    (queue_if.post_ready),
     .post_cqid     (queue_if.post_cqid),

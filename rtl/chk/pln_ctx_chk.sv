@@ -24,6 +24,8 @@ module pln_ctx_chk
     input logic     [     2:0] ent_gnt,
     input logic                xrd_rvalid,
     input logic                mrd_rvalid,
+    input logic                lrd_valid,
+    input logic     [CtxW-1:0] lrd_ctx,
     input logic                cpl_valid,
     input logic                cpl_ready,
     input cpl_req_t            cpl_req
@@ -73,6 +75,12 @@ module pln_ctx_chk
   assert property ($onehot0(ent_gnt));
   a_rvalid_excl :
   assert property (!(xrd_rvalid && mrd_rvalid));
+  // The error log reads a failed command's entry after its CQ post, and the
+  // context must still be held then.
+  a_lrd_alone :
+  assert property (lrd_valid |-> ent_gnt == '0);
+  a_lrd_held :
+  assert property (lrd_valid |-> taken[lrd_ctx]);
   a_cpl_stable :
   assert property (cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_req));
   a_cpl_known :
@@ -103,6 +111,8 @@ bind pln_ctx pln_ctx_chk #(
     .ent_gnt   (ent_gnt),
     .xrd_rvalid(ctx_if.xrd_rvalid),
     .mrd_rvalid(ctx_if.mrd_rvalid),
+    .lrd_valid (err_if.ent_rd_valid),
+    .lrd_ctx   (err_if.ent_rd_ctx),
     .cpl_valid (cpl_if.ctx_valid),
     .cpl_ready (cpl_if.ctx_ready),
     .cpl_req   (cpl_if.ctx_req)
