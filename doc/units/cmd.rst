@@ -219,7 +219,7 @@ Routing
    * - Write Zeroes, Flush
      - arm (need_xfer 0, need_media 1), then ``be_if.cmd``
    * - Create/Delete I/O SQ/CQ
-     - ``queue_if.qop``, completion with ``qop_done_status`` and dw0 0
+     - ``queue_if.qop``, completion with ``qop_done_status``
    * - Set/Get Features 01h, 07h, 08h, 09h
      - answered in decode (09h through ``intr_if.ivc``)
    * - Abort, Asynchronous Event Request
@@ -227,7 +227,12 @@ Routing
    * - Other admin opcodes, other FIDs, Get Features with SEL != 000b
      - ``mbox_if.fwd``
    * - Failed check, unknown I/O opcode
-     - ``cpl_if.dec`` with the status, dw0 0
+     - ``cpl_if.dec`` with the status
+
+A failed check also sets a location code (``err_loc_e``), one per row of the
+Parameter Error Location table in ``doc/interface.rst``. A failed completion
+of decode carries the code to the error log in ``dw0`` with ``dw0_detail``
+set, and the CQE still gets DW0 0 (``doc/units/err.rst``).
 
 The descriptor and the dispatch to ``pln_xfer`` are queued in the cycle the
 arm is accepted, so neither leaves before ``pln_ctx`` has the arm. The
@@ -348,6 +353,11 @@ one access a cycle, and ``ready`` is the grant. ``xrd_rvalid`` or
 ``mrd_sqe`` carry the RAM output. The word is only guaranteed in the
 ``rvalid`` cycle, because both readers share the output.
 
+The error log of ``pln_err`` reads the entry of a failed command after its CQ
+post (``err_if.ent_rd``). That read has no ready and takes the port ahead of
+the round robin, and its word is on ``ent_rd_sqe`` in the next cycle. It comes
+at most once per CQ post, which is one in four cycles.
+
 State merge
 ~~~~~~~~~~~
 
@@ -390,10 +400,12 @@ lower, or if its block is equal and its rank is lower:
      - any other error
 
 Success is any status with SCT 0 and SC 00h. Its block number is ignored. An
-event that completes every needed part pushes a ``cpl_req_t`` (dw0 0) into a
+event that completes every needed part pushes a ``cpl_req_t`` into a
 four-entry queue in front of ``cpl_if.ctx``. An event is accepted only while
 the queue has room for it and for the events already in the pipeline, so a
-slow ``ctx_ready`` holds back events, never a completion in flight.
+slow ``ctx_ready`` holds back events, never a completion in flight. The
+request of a failed command carries its first failing block to the error log
+in ``dw0`` with ``dw0_detail`` set.
 
 Verification notes
 ------------------

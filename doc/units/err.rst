@@ -134,36 +134,84 @@ Error log
 ---------
 
 pln_cpl reports every completion whose SCT or SC is not 0 from a register,
-one cycle after its ``post_rsp``, with the phase tag of the slot
-(``log_valid``). That path has no
-back pressure, so the log writes one entry every cycle if needed. Invalid
-doorbell events from pln_queue wait in a 2-entry FIFO for a cycle without a
-command error.
+one cycle after its ``post_rsp``, with the phase tag of the slot, its context
+and the detail described below (``log_valid``). That path has no back
+pressure, so the log takes one entry every cycle if needed. Invalid doorbell
+events from pln_queue wait in a 2-entry FIFO for a cycle without a command
+entry to write.
 
-The NSID, the SLBA, the failing block index and the parameter error location
-travel with every completion request (``cpl_req_t``) and through the record
-RAM of pln_cpl. Every unit but decode sets the location to FFFFh. We fill the
-rest in two places:
+Namespace, LBA and location
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- pln_decode sets the NSID and SLBA of the five I/O opcodes, with block 0, and
-  the location of the failed field check for commands it completes itself. It
-  passes the NSID index and SLBA with the arm event. The location of a queue
-  operation is taken from the status that pln_queue returns, and the PC bit
-  tells a PC failure from a PRP1 one.
-- pln_ctx_state keeps the NSID index and SLBA in its state row beside the
-  first failing block, and returns the NSID and that block on completion.
+We carry only what no unit keeps until the log. The SQE of every command
+stays in its context's entry until the context is released, so the log reads
+the NSID and SLBA from there. The failing block and the parameter error
+location are carried with the completion, in the ``dw0`` field that a failed
+command does not use:
 
-The log adds the block to the SLBA over two cycles, the low 32 bits with a
-carry first and the high half on the write, to keep a 64-bit carry chain out
-of one cycle. Command entries therefore reach the RAM two cycles after
-``post_rsp``.
+- A failed completion from decode (including queue operations) or from
+  pln_ctx_state has DW0 0 by the specification. These units put an
+  ``err_detail_t`` in ``dw0`` (a 4-bit location code and the 16-bit failing
+  block) and set ``dw0_detail``. pln_cpl keeps the flag in its record RAM and
+  sends DW0 0 in the CQE when it is set.
+- Decode gives the code of the check that failed. pln_decode_qop derives it
+  from the status that pln_queue returns, and the PC bit of the Create tells a
+  PC failure from a PRP1 one. pln_ctx_state gives the first failing block of
+  its state row with no location.
+- Completions from firmware, Abort and AER never set the flag, so they log
+  FFFFh and no block.
+
+pln_err reads the entry in the cycle of ``log_valid`` (``err_if.ent_rd``).
+That read goes ahead of the decode write and the two other readers of the
+entry RAM, so it needs no ready. The context is released only after the
+CQE's write response, which is many cycles after the post, and the checker of
+pln_ctx asserts that the context read is still held.
+
+The log then runs three stages, one entry a cycle:
+
+#. The RAM word is registered with the completion's fields.
+#. The opcode selects the fields. A command on an I/O SQ logs its NSID for
+   Read, Write, Compare, Write Zeroes and Flush, and its SLBA for all but
+   Flush. The low 32 bits of the LBA are added to the failing block and
+   registered with the carry.
+#. The carry is added to the high half as the entry is written.
+
+A command entry therefore reaches the log RAM four cycles after its
+``post_rsp``, and the count moves with it. The 16-bit location is built from
+the code only when firmware reads the entry.
+
+The costs of the three fields are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Added
+   * - ``cpl_req_t`` and the record RAM row of pln_cpl
+     - 1 bit (``dw0_detail``). A record row grows from 68 to 69 bits and
+       still fits the two 46-bit macro columns.
+   * - per-context state
+     - none
+   * - decode pipeline
+     - a 4-bit code in stages 2 to 4, and the PC bit of each of the 4
+       queue operation slots
+   * - entry RAM port
+     - one read cycle per failed completion
+   * - pln_err_log stages
+     - about 360 flops
+   * - log RAM
+     - 100 bits a row (NSID, LBA and location code), 16 rows of flops
+
+Log RAM
+~~~~~~~
 
 The log RAM is 16 rows of ``pln_ram_1r1w`` and holds only the fields that
-vary: the count, SQID or queue, CID, status, phase tag, doorbell flags, NSID,
-LBA and location (184 bits). The row of a new entry is the new count minus 1,
-modulo 16. A written bit per row makes a row that was never written read as 0. A
-firmware read gives the row a cycle later and the built dword a cycle after
-that. The count and the written bits are cleared by ``rst_n`` only.
+vary: the count, SQID or queue, CID, status, phase tag, doorbell flags,
+location code, NSID and LBA (172 bits). The row of a new entry is the new
+count minus 1, modulo 16. A written bit per row makes a row that was never
+written read as 0. A firmware read gives the row a cycle later and the built
+dword a cycle after that. The count and the written bits are cleared by
+``rst_n`` only.
 
 Verification
 ------------
@@ -180,4 +228,11 @@ The bound checker ``pln_err_chk`` asserts:
   was taken,
 - no log entry is written while ``rst_n`` is low.
 
+For the log's fields, ``pln_ctx_chk`` asserts that the entry read is served
+alone and names a context that is still held, and ``pln_cpl_chk`` that only a
+failed completion carries the detail in ``dw0``.
+
 The top-level tests of the unit are in ``dv/tests/test_err.svh``.
+``error_log`` compares every entry, NSID, LBA and location included, with the
+C model, and ``mbox_get_log`` does the same for the entries that firmware
+copies into the log page.

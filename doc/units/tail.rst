@@ -15,7 +15,8 @@ arbiter that takes one request a cycle, so the ready of a source is its grant
 and no source waits for a CQ. The request then passes two stages:
 
 - intake: the CQ is looked up from ``queue_if.sq_cqid`` and the CQE fields
-  (sqid, cid, status, dw0) are written to the record RAM at the context index;
+  (sqid, cid, status, dw0 and ``dw0_detail``) are written to the record RAM
+  at the context index;
 - append: the context joins the tail of its CQ's pending list.
 
 Each CQ has a head, a tail and a non-empty bit in flops, and the lists are
@@ -45,8 +46,9 @@ the write succeeded, sends ``intr_if.ev``. The release and the event are sent
 independently, and the entry retires when both are done.
 
 When the post response of a completion whose SCT or SC is not 0 arrives, its
-SQID, CID, status and the phase tag of its slot go to the error log of
-``pln_err`` (``err_if.log_*``) from a register in the next cycle. The log takes one entry every cycle, so this
+context, SQID, CID, status and the phase tag of its slot go to the error log
+of ``pln_err`` (``err_if.log_*``) from a register in the next cycle, with the
+location code and failing block of ``dw0`` when ``dw0_detail`` is set. The log takes one entry every cycle, so this
 port has no ready.
 
 The CQE is built as follows.
@@ -57,7 +59,7 @@ The CQE is built as follows.
    * - Field
      - Value
    * - DW0
-     - ``dw0`` of the request
+     - ``dw0`` of the request, or 0 when ``dw0_detail`` is set
    * - DW1
      - 0
    * - SQHD
