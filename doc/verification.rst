@@ -520,6 +520,12 @@ Tests
        time (logged in completion order), after 70 random errors and invalid
        doorbell registers and values from two queues (the ring wraps), and
        across a controller reset, which keeps the log
+   * - ``error_log_fields``
+     - NSID, LBA and location of errors one at a time on a namespace of 2^40
+       blocks: failing blocks that carry into the upper half of the LBA or
+       lie past block 255, an SLBA with upper bits set, checks failed at
+       decode, a Flush with NSID FFFF_FFFFh, firmware's I/O command, an
+       admin check and an invalid doorbell
    * - ``err_reset``
      - CC.EN cleared and then ``rst_n`` alone with four AERs and four Aborts
        outstanding: no completion after either reset, four new AERs and four

@@ -20,6 +20,7 @@
 `include "test_err.svh"
 `include "test_mbox.svh"
 `include "test_reset_enable.svh"
+`include "test_err_log.svh"
 
 // TEST SELECTION
 initial begin
@@ -114,6 +115,7 @@ initial begin
     "aer_admin_cq": test_aer_admin_cq();
     "shutdown_err": test_shutdown_err();
     "error_log": test_error_log();
+    "error_log_fields": test_error_log_fields();
     "err_reset": test_err_reset();
     "mbox_identify": test_mbox_identify();
     "mbox_get_log": test_mbox_get_log();
