@@ -82,10 +82,24 @@ the number of entries it adds (``sqdb_added``, the ring distance from the old
 tail), and decode reports every command of an I/O SQ that leaves stage 3
 (``dec_pass``), with a flag when it joins the channel wait queue. The unit
 keeps two counts per SQ, entries rung and entries taken by decode, both
-modulo 4,096. Their difference is the number of entries before decode. They
-are flops (two arrays of 65 x 12 bits in the large build) because each can
-change one row a cycle and an arm reads both. The doorbell sum is registered
-before its row is written, so each update is one adder behind a row select.
+modulo 4,096. Their difference is the number of entries before decode. The
+doorbell sum is registered before its row is written, so each update is one
+adder behind a row select.
+
+The counts are two arrays of flops (65 x 12 bits each in the large build),
+not ``pln_ram_1r1w`` RAMs, for these reasons:
+
+- At 780 bits an array is under the 4,096-bit limit of ``pln_ram_1r1w``,
+  which would build it from flops as well. Only the row selects would become
+  registered reads, and no storage would go.
+- A register file macro does not save area here. The smallest that fits, the
+  128 x 64 macro of the platform, is 281 um2 against about 230 um2 for the
+  780 flops.
+- A doorbell and a decode pass each update a row in any cycle and cannot
+  wait, and an arm reads both arrays in the cycle it is taken. One read port
+  per array would have to stall the Abort behind every doorbell and decode
+  pass, and the registered read would move the arm a cycle away from the
+  updates that ``abort_meet`` sweeps.
 
 An Abort copies the difference for its SQ at the arm, less a decode pass of
 that cycle. A doorbell whose sum is still on its way counts as later than the
