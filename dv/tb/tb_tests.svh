@@ -20,7 +20,7 @@
 `include "test_err.svh"
 `include "test_mbox.svh"
 `include "test_reset_enable.svh"
-`include "test_err_log.svh"
+`include "test_err_fields.svh"
 
 // TEST SELECTION
 initial begin
