@@ -699,6 +699,12 @@ int pm_err_cqe(int sqid, int cid, int status, int dw0, int phase, int *expect_st
     decided = 0;
   }
 
+  /* A command of a deleted SQ is never executed, so its changes are undone
+     like those of an aborted one. The testbench decides whether that status
+     was allowed. */
+  if (status == PM_ABORT_SQ_DELETED && record->status != PM_ABORT_SQ_DELETED)
+    rollback(record);
+
   /* A wrong status fails in the testbench, so the log takes what was seen. */
   if (status != PM_SUCCESS)
     log_command(record, status, phase);
