@@ -21,6 +21,7 @@
 `include "test_mbox.svh"
 `include "test_reset_enable.svh"
 `include "test_err_log.svh"
+`include "test_abort_sgl.svh"
 
 // TEST SELECTION
 initial begin
@@ -134,6 +135,10 @@ initial begin
     "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
     "reset_enable_early": test_reset_enable_early();
     "error_log_random": test_error_log_random();
+    "abort_sgl": test_abort_sgl();
+    "sgl_rst_n": test_sgl_rst_n();
+    "abort_write_cancel_pool": test_abort_write_cancel_pool();
+    "abort_sgl_meet": test_abort_sgl_meet();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
