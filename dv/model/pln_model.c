@@ -338,6 +338,7 @@ void pm_reset(void)
   pm.cq[0].ien = 1;
   pm.alt_status = PM_NO_ALT;
   pm.fail_block = -1;
+  pm.maybe_block = -1;
   pm.error_location = PM_LOC_NONE;
 }
 
@@ -417,6 +418,7 @@ void pm_submit(int sqid, const int sqe[16], int *status, int *dw0)
     entry[i] = (uint32_t)sqe[i];
   pm.alt_status = PM_NO_ALT;
   pm.fail_block = -1;
+  pm.maybe_block = -1;
   pm.error_location = PM_LOC_NONE;
 
   pm_err_begin(sqid, entry);

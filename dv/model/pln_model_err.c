@@ -52,6 +52,7 @@ struct err_record {
   uint64_t slba;      /* error log LBA base, 0 where it does not apply */
   int nblk;
   int fail_block;     /* -1 when the command failed before its data */
+  int maybe_block;    /* a grouped read may fail the command from here */
   int location;
   int target;   /* named by an Abort that has not resolved it */
   int outcome;  /* -1 open, 0 completed normally, 1 aborted */
@@ -263,6 +264,7 @@ void pm_err_begin(int sqid, const uint32_t *sqe)
   record->opcode = (int)(sqe[0] & 0xff);
   record->outcome = -1;
   record->fail_block = -1;
+  record->maybe_block = -1;
   record->location = ERR_NOT_SPECIFIC;
   if (sqid != 0) {
     switch (record->opcode) {
@@ -309,6 +311,7 @@ void pm_err_end(int status, uint32_t dw0)
   record->alt_status = pm.alt_status;
   record->dw0 = dw0;
   record->fail_block = pm.fail_block;
+  record->maybe_block = pm.maybe_block;
   record->location = pm.error_location;
 }
 
@@ -356,6 +359,13 @@ static void log_command(const struct err_record *record, int status, int phase)
     entry->lba_last = record->slba + (uint64_t)(record->nblk > 0 ? record->nblk - 1 : 0);
   else if (record->fail_block > 0)
     entry->lba_first = entry->lba_last = record->slba + (uint64_t)record->fail_block;
+
+  /* A list or descriptor read that fails may have held entries of earlier
+     blocks too, and then the first of those blocks fails with the same
+     status. */
+  if (status == record->status && record->maybe_block >= 0 &&
+      record->maybe_block < record->fail_block)
+    entry->lba_first = record->slba + (uint64_t)record->maybe_block;
 }
 
 int pm_err_log_count(void)

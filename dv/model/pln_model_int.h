@@ -100,6 +100,7 @@ struct pm_model {
 
   int alt_status;
   int fail_block;
+  int maybe_block;    /* earliest block that a grouped list or descriptor read may fail, or -1 */
   int error_location; /* Parameter Error Location of the last command */
 };
 

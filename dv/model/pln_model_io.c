@@ -739,6 +739,7 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
       do_read(&cmd, &result);
     else
       do_write(&cmd, &result, cmd.opcode == OPC_COMPARE);
+    pm.maybe_block = uncertain_block(&cmd) < cmd.nblk ? uncertain_block(&cmd) : -1;
     stream_free(&cmd.data);
     stream_free(&cmd.meta);
   }
