@@ -110,6 +110,10 @@ task automatic err_log_prp(int unsigned sqid, bit write, int unsigned target);
   if (!write) media_fill(1, slba, blocks);
   io_command(sqid, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, 1, slba, blocks, key,
              .err_target(target));
+  if (verbose)
+    $display("%0d PRP fault %0d: SQ %0d CID %0h LBA %0d, %0d blocks, model %s at block %0d", cycle,
+             target, sqid, cmds[key].cid, slba, blocks, status_text(cmds[key].expect_status),
+             pm_last_fail_block());
 endtask
 
 task automatic err_log_sgl(int unsigned sqid);
@@ -126,6 +130,9 @@ task automatic err_log_sgl(int unsigned sqid);
   blocks = host_rng.range(8, 16);
   slba = err_log_next_lba(nsid, blocks);
   if (opcode == pln_pkg::OPC_NVM_READ) media_fill(nsid, slba, blocks);
+  if (verbose)
+    $display("%0d SGL fault %0d: SQ %0d opcode %02h namespace %0d LBA %0d, %0d blocks", cycle, kind,
+             sqid, opcode, nsid, slba, blocks);
   sgl_error_command(kind, opcode, nsid, slba, sqid, blocks, 0);
 endtask
 
@@ -353,6 +360,8 @@ endtask
 // LOG CHECK
 // Every entry added since the last check must record an error of this batch
 // with all its fields, so a batch stays below the 16 entries of the ring.
+// Matches are kept from batch to batch, because an invalid doorbell entry
+// can repeat an earlier one field for field.
 task automatic err_log_check_batch(string when, int unsigned first);
   int unsigned count;
   int unsigned expected;
@@ -363,7 +372,6 @@ task automatic err_log_check_batch(string when, int unsigned first);
     tb_fail($sformatf("%s: ERROR_COUNT %0d, expected %0d", when, count, expected));
   if (expected - first > 16)
     tb_fail($sformatf("%s: %0d entries in one batch", when, expected - first));
-  pm_err_log_unmatch();
   for (int unsigned number = first + 1; number <= expected; number++) begin
     int          entry[16];
     int          index;
