@@ -403,6 +403,8 @@ endtask
 
 task automatic test_error_log_random();
   int unsigned batches;
+  int unsigned ran         [8+ErrLogDecodeKinds];
+  int unsigned decode_turn;  // decode kinds are taken in turn
   bring_up();
   pm_err_journal(1);
   set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
@@ -415,6 +417,8 @@ task automatic test_error_log_random();
   u_mem.read_latency_min = 10;
   u_mem.read_latency_max = 200;
   batches = plusarg_int("batches", 24);
+  foreach (ran[i]) ran[i] = 0;
+  decode_turn = 0;
 
   for (int unsigned batch = 0; batch < batches; batch++) begin
     int unsigned first;
@@ -423,8 +427,14 @@ task automatic test_error_log_random();
     items = host_rng.range(4, 11);
     for (int unsigned i = 0; i < items; i++) begin
       int unsigned sqid;
+      int unsigned pick;
+      int unsigned kind;
       sqid = host_rng.range(1, 3);
-      case (host_rng.range(0, 9))
+      pick = host_rng.range(0, 9);
+      kind = decode_turn % ErrLogDecodeKinds;
+      if (pick >= 6) decode_turn++;
+      ran[(pick < 6) ? pick : 6 + kind]++;
+      case (pick)
         0: err_log_pi_read(sqid, host_rng.range(0, 2));
         1: err_log_pi_write(sqid, host_rng.range(0, 2));
         2:
@@ -433,17 +443,26 @@ task automatic test_error_log_random();
         3: err_log_prp(sqid, host_rng.chance(50), host_rng.chance(50) ? ErrDataLine : ErrListFirst);
         4: err_log_sgl(sqid);
         5: err_bad_doorbell(NumIoq + 1 + host_rng.range(0, 126 - NumIoq), host_rng.range(0, 1), 1);
-        default: err_log_decode(sqid, host_rng.range(0, ErrLogDecodeKinds - 1));
+        default: err_log_decode(sqid, kind);
       endcase
       if (host_rng.chance(20)) wait_cycles(host_rng.range(1, 200));
     end
     case (host_rng.range(0, 2))
-      0: err_log_abort_targets();
-      1: err_log_delete_targets();
+      0: begin
+        err_log_abort_targets();
+        ran[6+ErrLogDecodeKinds]++;
+      end
+      1: begin
+        err_log_delete_targets();
+        ran[7+ErrLogDecodeKinds]++;
+      end
       default: ;
     endcase
     wait_idle();
     err_log_check_batch($sformatf("batch %0d", batch), first);
   end
+
+  // every kind of error must have run at least once
+  foreach (ran[i]) if (ran[i] == 0) tb_fail($sformatf("error kind %0d never ran", i));
   pm_err_journal(0);
 endtask
