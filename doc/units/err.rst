@@ -17,9 +17,9 @@ Command intake
 
 Decode routes opcodes 08h and 0Ch of the admin SQ to ``err_if.cmd`` from its
 route stage. The unit takes a command when it can finish with it in that
-cycle: an Abort that arms or an AER that joins the outstanding FIFO is always
-taken, and a command that completes at once is taken only in a cycle that
-also loads its completion. The checks follow the table in
+cycle: an AER that joins the outstanding FIFO is always taken, an Abort that
+arms is taken from its second cycle on, and a command that completes at once
+is taken only in a cycle that also loads its completion. The checks follow the table in
 ``doc/interface.rst`` (Abort). The existence of the SQ comes from
 ``err_if.sq_live``, a flag per SQ that pln_queue drives from its created and
 deleting bits.
@@ -103,7 +103,12 @@ not ``pln_ram_1r1w`` RAMs, for these reasons:
 
 An Abort copies the difference for its SQ at the arm, less a decode pass of
 that cycle. A doorbell whose sum is still on its way counts as later than the
-arm. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
+arm. The two rows of the Abort's SQ are selected and registered in the cycle
+before the arm, as they will stand after that cycle's updates, so the arm
+subtracts registers. Without this the row select and the 12-bit subtraction
+fill the period. At an ideal clock, synthesis of the small build gave that
+path 210.5 ps of slack before the error log grew and -27.2 ps after, with the
+path's own RTL unchanged. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
 cycle, which keeps the counts off the entry state.
 
 Note that a command leaves the wait queue only when a channel is free, so an

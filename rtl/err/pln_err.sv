@@ -150,6 +150,9 @@ module pln_err
   logic                   aer_full;
   logic     [  QIdxW-1:0] held_arm;
   logic                   pass_same;
+  logic                   arm_ready;
+  logic     [  QIdxW-1:0] arm_rung;
+  logic     [  QIdxW-1:0] arm_taken;
   logic                   cmd_quick;  // completes at once
   cpl_req_t               cmd_cpl;
   logic                   cmd_take;
@@ -196,12 +199,25 @@ module pln_err
   // still on its way to the count is taken as later than the arm. An entry
   // armed with nothing to wait for leaves A_DECODE in the next cycle, which
   // keeps the counts off the entry state.
+  // The rows of the SQ are registered as they will stand in the next cycle,
+  // and the Abort arms from them in its second cycle at the earliest. This
+  // keeps the row select out of the subtraction.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) arm_ready <= 1'b0;
+    else arm_ready <= err_if.cmd_valid && !cmd_take;
+  end
+
+  always_ff @(posedge clk) begin
+    arm_rung <= (db_q && (db_qid_q == abort_sqid[QidW-1:0])) ? db_sum_q : row_at(
+        rung, abort_sqid[QidW-1:0]
+    );
+    arm_taken <= row_at(
+        taken, abort_sqid[QidW-1:0]
+    ) + QIdxW'(pass_q && (pass_sqid == abort_sqid[QidW-1:0]));
+  end
+
   assign pass_same = pass_q && (pass_sqid == abort_sqid[QidW-1:0]);
-  assign held_arm = row_at(
-      rung, abort_sqid[QidW-1:0]
-  ) + ~row_at(
-      taken, abort_sqid[QidW-1:0]
-  ) + QIdxW'(!pass_same);
+  assign held_arm  = arm_rung + ~arm_taken + QIdxW'(!pass_same);
 
   // COMPLETION SELECT
   // Finished aborts go first, then event reports, then commands that
@@ -240,7 +256,7 @@ module pln_err
   assign rep_take = out_load && !take_done && rep_valid;
   assign take_quick = !out_valid && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick;
 
-  assign cmd_take = err_if.cmd_valid && (cmd_quick ? take_quick : 1'b1);
+  assign cmd_take = err_if.cmd_valid && (cmd_quick ? take_quick : (err_if.cmd_aer || arm_ready));
   assign err_if.cmd_ready = cmd_take;
   assign arm_now = cmd_take && !err_if.cmd_aer && !cmd_quick;
   assign aer_push = cmd_take && err_if.cmd_aer && !cmd_quick;
