@@ -199,12 +199,15 @@ module pln_err
   // still on its way to the count is taken as later than the arm. An entry
   // armed with nothing to wait for leaves A_DECODE in the next cycle, which
   // keeps the counts off the entry state.
-  // The rows of the SQ are registered as they will stand in the next cycle,
-  // and the Abort arms from them in its second cycle at the earliest. This
-  // keeps the row select out of the subtraction.
+  // The decision to arm and the rows of the SQ are registered, the rows as
+  // they will stand in the next cycle, and the Abort arms from them in its
+  // second cycle. This keeps the checks and the row selects off the entry
+  // loads. A change of those checks in between cannot make a wrong arm: no
+  // other command arms, and an entry whose SQ went or that met a shutdown
+  // still completes as not aborted.
   always_ff @(posedge clk) begin
     if (!rst_n || clr) arm_ready <= 1'b0;
-    else arm_ready <= err_if.cmd_valid && !cmd_take;
+    else arm_ready <= err_if.cmd_valid && !cmd_take && !err_if.cmd_aer && !cmd_quick;
   end
 
   always_ff @(posedge clk) begin
@@ -254,12 +257,13 @@ module pln_err
   assign out_load = !out_valid || cpl_if.err_ready;
   assign take_done = out_load && (done != '0);
   assign rep_take = out_load && !take_done && rep_valid;
-  assign take_quick = !out_valid && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick;
+  assign take_quick = !out_valid && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick &&
+      !arm_ready;
 
-  assign cmd_take = err_if.cmd_valid && (cmd_quick ? take_quick : (err_if.cmd_aer || arm_ready));
+  assign arm_now = err_if.cmd_valid && arm_ready;
+  assign aer_push = err_if.cmd_valid && err_if.cmd_aer && !aer_full;
+  assign cmd_take = arm_now || aer_push || take_quick;
   assign err_if.cmd_ready = cmd_take;
-  assign arm_now = cmd_take && !err_if.cmd_aer && !cmd_quick;
-  assign aer_push = cmd_take && err_if.cmd_aer && !cmd_quick;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
