@@ -23,7 +23,8 @@ module pln_err_chk
     input logic                 out_ready,
     input cpl_req_t             out_req,
     input logic                 log_write,
-    input logic                 log_valid
+    input logic                 log_valid,
+    input logic                 log_slot_ok
 );
 
   localparam int unsigned NumCtx = 1 << CtxW;
@@ -77,6 +78,11 @@ module pln_err_chk
   a_complete_owned :
   assert property (out_valid && out_ready |-> owned[out_req.ctx]);
 
+  // LOG ROW
+  // The row register must follow the count, the count minus 1 modulo 16.
+  a_log_slot :
+  assert property (log_write |-> log_slot_ok);
+
   // NO LOG WRITE IN RESET
   // The registers are cleared one edge after rst_n falls.
   a_log_quiet_reset :
@@ -107,5 +113,6 @@ bind pln_err pln_err_chk u_pln_err_chk (
     .out_ready     (cpl_if.err_ready),
     .out_req       (cpl_if.err_req),
     .log_write     (u_log.wr_en),
-    .log_valid     (err_if.log_valid)
+    .log_valid     (err_if.log_valid),
+    .log_slot_ok   (u_log.wr_slot == u_log.count_next[3:0] - 4'd1)
 );

@@ -186,10 +186,11 @@ module pln_err_log
   entry_t               wr_entry;
   logic   [Entries-1:0] written;
 
-  // The count skips 0, which marks an empty log.
+  // The count skips 0, which marks an empty log. The row of the next entry
+  // is kept in a register of its own, which keeps the count's compare and
+  // increment off the row enables.
   assign count_next = (count == '1) ? 32'd1 : count + 32'd1;
   assign wr_en = add_valid || db_take;
-  assign wr_slot = count_next[3:0] - 4'd1;
 
   always_comb begin
     wr_entry       = '0;
@@ -213,9 +214,11 @@ module pln_err_log
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count   <= '0;
+      wr_slot <= '0;
       written <= '0;
     end else if (wr_en) begin
       count            <= count_next;
+      wr_slot          <= (count_next == '1) ? 4'd0 : wr_slot + 4'd1;
       written[wr_slot] <= 1'b1;
     end
   end
