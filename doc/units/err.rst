@@ -105,10 +105,16 @@ An Abort copies the difference for its SQ at the arm, less a decode pass of
 that cycle. A doorbell whose sum is still on its way counts as later than the
 arm. The two rows of the Abort's SQ are selected and registered in the cycle
 before the arm, as they will stand after that cycle's updates, so the arm
-subtracts registers. Without this the row select and the 12-bit subtraction
-fill the period. At an ideal clock, synthesis of the small build gave that
-path 210.5 ps of slack before the error log grew and -27.2 ps after, with the
-path's own RTL unchanged. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
+subtracts registers. The decision to arm is registered in the same cycle, so
+the checks of the Abort do not reach the load enables of the entries either.
+No other command arms in between, and an entry whose SQ went or that met a
+shutdown in that cycle still ends as not aborted.
+
+Without these registers the row select and the 12-bit subtraction, or the
+checks and the load enables, fill the period. At an ideal clock, synthesis of
+the small build gave the first path 210.5 ps of slack before the error log
+grew and -27.2 ps after, with the path's own RTL unchanged, and then the
+second -26.2 ps. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
 cycle, which keeps the counts off the entry state.
 
 Note that a command leaves the wait queue only when a channel is free, so an
