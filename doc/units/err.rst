@@ -227,13 +227,49 @@ The costs of the three fields are:
    * - log RAM
      - 100 bits a row (NSID, LBA and location code), 16 rows of flops
 
+We ran ``make synth`` on the small build before the change (commit
+``65246d1``) and after it (commit ``22d0ac4``). The standard-cell area grew
+by 1,125 um2 (3.6%), nearly all of it in pln_err, and the macro area did not
+change. Both timing views still meet the clock.
+
+.. list-table:: Small build, area in um2 and worst setup slack
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Standard-cell area
+     - 30,963.3
+     - 32,088.7
+   * - ``pln_err``
+     - 1,231.7
+     - 2,308.1
+   * - ``pln_ctx``, ``pln_cpl``, ``pln_decode``
+     - 1,591.2, 1,112.2, 1,161.4
+     - 1,628.7, 1,131.0, 1,174.1
+   * - Macro area
+     - 16,314.1
+     - 16,314.1
+   * - Slack by the layout estimate
+     - 8.4 ps
+     - 7.5 ps
+   * - Slack at an ideal clock
+     - 21.4 ps
+     - 37.9 ps
+
+The large build was synthesized at commit ``57b611d``, before the last two
+changes to the arm and the log row. It gave 33,549.4 um2 of standard cells
+with 3,239.5 um2 in pln_err, 19.9 ps by the layout estimate and -5.2 ps at
+an ideal clock in ``pln_xfer``, whose RTL this change does not touch.
+
 Log RAM
 ~~~~~~~
 
 The log RAM is 16 rows of ``pln_ram_1r1w`` and holds only the fields that
 vary: the count, SQID or queue, CID, status, phase tag, doorbell flags,
 location code, NSID and LBA (172 bits). The row of a new entry is the new
-count minus 1, modulo 16. A written bit per row makes a row that was never
+count minus 1, modulo 16, and a 4-bit register that follows the count holds
+it, so the count's increment stays off the row enables. A written bit per row makes a row that was never
 written read as 0. A firmware read gives the row a cycle later and the built
 dword a cycle after that. The count and the written bits are cleared by
 ``rst_n`` only.
