@@ -96,14 +96,16 @@ not ``pln_ram_1r1w`` RAMs, for these reasons:
   128 x 64 macro of the platform, is 281 um2 against about 230 um2 for the
   780 flops.
 - A doorbell and a decode pass each update a row in any cycle and cannot
-  wait, and an arm reads both arrays in the cycle it is taken. One read port
-  per array would have to stall the Abort behind every doorbell and decode
-  pass, and the registered read would move the arm a cycle away from the
-  updates that ``abort_meet`` sweeps.
+  wait, and an Abort reads both arrays in one cycle before it arms. One read
+  port per array would have to stall the Abort behind every doorbell and
+  decode pass.
 
 An Abort copies the difference for its SQ at the arm, less a decode pass of
 that cycle. A doorbell whose sum is still on its way counts as later than the
-arm. The two rows of the Abort's SQ are selected and registered in the cycle
+arm. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
+cycle, which keeps the counts off the entry state.
+
+The two rows of the Abort's SQ are selected and registered in the cycle
 before the arm, as they will stand after that cycle's updates, so the arm
 subtracts registers. The decision to arm is registered in the same cycle, so
 the checks of the Abort do not reach the load enables of the entries either.
@@ -114,8 +116,7 @@ Without these registers the row select and the 12-bit subtraction, or the
 checks and the load enables, fill the period. At an ideal clock, synthesis of
 the small build gave the first path 210.5 ps of slack before the error log
 grew and -27.2 ps after, with the path's own RTL unchanged, and then the
-second -26.2 ps. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
-cycle, which keeps the counts off the entry state.
+second -26.2 ps.
 
 Note that a command leaves the wait queue only when a channel is free, so an
 Abort of a command waiting for a channel can take as long as the transfers
