@@ -1633,15 +1633,15 @@ entry.
      - 0
    * - 15:14
      - Parameter Error Location
-     - FFFFh
+     - see below
      - FFFFh
    * - 23:16
      - LBA
-     - 0
+     - see below
      - 0
    * - 27:24
      - Namespace
-     - 0
+     - see below
      - 0
    * - 35:32
      - Command Specific Information
@@ -1652,9 +1652,63 @@ entry.
      - 0
      - 0
 
-The completion path carries neither the failing field, the namespace nor the
-LBA, so Parameter Error Location reads FFFFh and LBA and Namespace read 0 in
-every entry.
+Namespace and LBA are filled for Read, Write, Compare, Write Zeroes and Flush
+on an I/O queue:
+
+- Namespace is the NSID of the command as written in the SQE, also when it
+  failed as an invalid namespace.
+- LBA is the SLBA plus the index of the first failing block, as merged by the
+  context unit. A command that fails at decode, before any block moves, logs
+  its SLBA.
+- Flush logs LBA 0.
+- A Read, Write, Compare or Write Zeroes that ends as Abort Requested or as
+  Command Aborted due to SQ Deletion logs an LBA within its own blocks.
+
+Every other command (admin commands, other I/O opcodes and commands that
+firmware completes) logs Namespace 0 and LBA 0.
+
+Parameter Error Location gives the SQE byte (bits [7:0]) and bit (bits
+[10:8]) of the field whose check failed, for the checks of `Field checks`_,
+`Features`_ and `Queue management`_:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failed check
+     - Location
+   * - FUSE
+     - 0001h
+   * - NSID
+     - 0004h
+   * - PSDT
+     - 0601h
+   * - PRP1 offset
+     - 0018h
+   * - SLBA and NLB range
+     - 0028h
+   * - transfer size (NLB)
+     - 0030h
+   * - ILBRT
+     - 0038h
+   * - QID of a queue operation, also Invalid Queue Deletion
+     - 0028h
+   * - QSIZE
+     - 002Ah
+   * - PC of a Create
+     - 002Ch
+   * - PRP1 base of a Create (PC set)
+     - 0018h
+   * - IV of Create I/O CQ, CQID of Create I/O SQ
+     - 002Eh
+   * - Set Features with SV on a hardware feature
+     - 072Bh
+   * - Number of Queues with NSQR FFFFh, or else NCQR FFFFh
+     - 002Ch, 002Eh
+   * - Interrupt Vector Configuration with IV out of range, or CD on IV 0
+     - 002Ch, 002Eh
+
+Every other entry reads FFFFh, including a command that decode completes as
+Abort Requested and a Delete I/O SQ that ends with Command Sequence Error.
 
 The Error Count starts at 1 for the first entry after ``rst_n`` and keeps
 counting when the ring wraps. It is 32 bits wide and goes from FFFF_FFFFh to

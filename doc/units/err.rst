@@ -17,9 +17,9 @@ Command intake
 
 Decode routes opcodes 08h and 0Ch of the admin SQ to ``err_if.cmd`` from its
 route stage. The unit takes a command when it can finish with it in that
-cycle: an Abort that arms or an AER that joins the outstanding FIFO is always
-taken, and a command that completes at once is taken only in a cycle that
-also loads its completion. The checks follow the table in
+cycle: an AER that joins the outstanding FIFO is always taken, an Abort that
+arms is taken from its second cycle on, and a command that completes at once
+is taken only in a cycle that also loads its completion. The checks follow the table in
 ``doc/interface.rst`` (Abort). The existence of the SQ comes from
 ``err_if.sq_live``, a flag per SQ that pln_queue drives from its created and
 deleting bits.
@@ -82,15 +82,41 @@ the number of entries it adds (``sqdb_added``, the ring distance from the old
 tail), and decode reports every command of an I/O SQ that leaves stage 3
 (``dec_pass``), with a flag when it joins the channel wait queue. The unit
 keeps two counts per SQ, entries rung and entries taken by decode, both
-modulo 4,096. Their difference is the number of entries before decode. They
-are flops (two arrays of 65 x 12 bits in the large build) because each can
-change one row a cycle and an arm reads both. The doorbell sum is registered
-before its row is written, so each update is one adder behind a row select.
+modulo 4,096. Their difference is the number of entries before decode. The
+doorbell sum is registered before its row is written, so each update is one
+adder behind a row select.
+
+The counts are two arrays of flops (65 x 12 bits each in the large build),
+not ``pln_ram_1r1w`` RAMs, for these reasons:
+
+- At 780 bits an array is under the 4,096-bit limit of ``pln_ram_1r1w``,
+  which would build it from flops as well. Only the row selects would become
+  registered reads, and no storage would go.
+- A register file macro does not save area here. The smallest that fits, the
+  128 x 64 macro of the platform, is 281 um2 against about 230 um2 for the
+  780 flops.
+- A doorbell and a decode pass each update a row in any cycle and cannot
+  wait, and an Abort reads both arrays in one cycle before it arms. One read
+  port per array would have to stall the Abort behind every doorbell and
+  decode pass.
 
 An Abort copies the difference for its SQ at the arm, less a decode pass of
 that cycle. A doorbell whose sum is still on its way counts as later than the
 arm. An entry armed with nothing to wait for leaves ``A_DECODE`` in the next
 cycle, which keeps the counts off the entry state.
+
+The two rows of the Abort's SQ are selected and registered in the cycle
+before the arm, as they will stand after that cycle's updates, so the arm
+subtracts registers. The decision to arm is registered in the same cycle, so
+the checks of the Abort do not reach the load enables of the entries either.
+No other command arms in between, and an entry whose SQ went or that met a
+shutdown in that cycle still ends as not aborted.
+
+Without these registers the row select and the 12-bit subtraction, or the
+checks and the load enables, fill the period. At an ideal clock, synthesis of
+the small build gave the first path 210.5 ps of slack before the error log
+grew and -27.2 ps after, with the path's own RTL unchanged, and then the
+second -26.2 ps.
 
 Note that a command leaves the wait queue only when a channel is free, so an
 Abort of a command waiting for a channel can take as long as the transfers
@@ -134,18 +160,120 @@ Error log
 ---------
 
 pln_cpl reports every completion whose SCT or SC is not 0 from a register,
-one cycle after its ``post_rsp``, with the phase tag of the slot
-(``log_valid``). That path has no
-back pressure, so the log writes one entry every cycle if needed. Invalid
-doorbell events from pln_queue wait in a 2-entry FIFO for a cycle without a
-command error.
+one cycle after its ``post_rsp``, with the phase tag of the slot, its context
+and the detail described below (``log_valid``). That path has no back
+pressure, so the log takes one entry every cycle if needed. Invalid doorbell
+events from pln_queue wait in a 2-entry FIFO for a cycle without a command
+entry to write.
+
+Namespace, LBA and location
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We carry only what no unit keeps until the log. The SQE of every command
+stays in its context's entry until the context is released, so the log reads
+the NSID and SLBA from there. The failing block and the parameter error
+location are carried with the completion, in the ``dw0`` field that a failed
+command does not use:
+
+- A failed completion from decode (including queue operations) or from
+  pln_ctx_state has DW0 0 by the specification. These units put an
+  ``err_detail_t`` in ``dw0`` (a 4-bit location code and the 16-bit failing
+  block) and set ``dw0_detail``. pln_cpl keeps the flag in its record RAM and
+  sends DW0 0 in the CQE when it is set.
+- Decode gives the code of the check that failed. pln_decode_qop derives it
+  from the status that pln_queue returns, and the PC bit of the Create tells a
+  PC failure from a PRP1 one. pln_ctx_state gives the first failing block of
+  its state row with no location.
+- Completions from firmware, Abort and AER never set the flag, so they log
+  FFFFh and no block.
+
+pln_err reads the entry in the cycle of ``log_valid`` (``err_if.ent_rd``).
+That read goes ahead of the decode write and the two other readers of the
+entry RAM, so it needs no ready. The context is released only after the
+CQE's write response, which is many cycles after the post, and the checker of
+pln_ctx asserts that the context read is still held.
+
+The log then runs three stages, one entry a cycle:
+
+#. The RAM word is registered with the completion's fields.
+#. The opcode selects the fields. A command on an I/O SQ logs its NSID for
+   Read, Write, Compare, Write Zeroes and Flush, and its SLBA for all but
+   Flush. The low 32 bits of the LBA are added to the failing block and
+   registered with the carry.
+#. The carry is added to the high half as the entry is written.
+
+A command entry therefore reaches the log RAM four cycles after its
+``post_rsp``, and the count moves with it. The 16-bit location is built from
+the code only when firmware reads the entry.
+
+The costs of the three fields are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Added
+   * - ``cpl_req_t`` and the record RAM row of pln_cpl
+     - 1 bit (``dw0_detail``). A record row grows from 68 to 69 bits and
+       still fits the two 46-bit macro columns.
+   * - per-context state
+     - none
+   * - decode pipeline
+     - a 4-bit code in stages 2 to 4, and the PC bit of each of the 4
+       queue operation slots
+   * - entry RAM port
+     - one read cycle per failed completion
+   * - pln_err_log stages
+     - about 360 flops
+   * - log RAM
+     - 100 bits a row (NSID, LBA and location code), 16 rows of flops
+
+We ran ``make synth`` on the small build before the change (commit
+``65246d1``) and after it (commit ``22d0ac4``). The standard-cell area grew
+by 1,125 um2 (3.6%), nearly all of it in pln_err, and the macro area did not
+change. Both timing views still meet the clock.
+
+.. list-table:: Small build, area in um2 and worst setup slack
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Standard-cell area
+     - 30,963.3
+     - 32,088.7
+   * - ``pln_err``
+     - 1,231.7
+     - 2,308.1
+   * - ``pln_ctx``, ``pln_cpl``, ``pln_decode``
+     - 1,591.2, 1,112.2, 1,161.4
+     - 1,628.7, 1,131.0, 1,174.1
+   * - Macro area
+     - 16,314.1
+     - 16,314.1
+   * - Slack by the layout estimate
+     - 8.4 ps
+     - 7.5 ps
+   * - Slack at an ideal clock
+     - 21.4 ps
+     - 37.9 ps
+
+The large build was synthesized at commit ``57b611d``, before the last two
+changes to the arm and the log row. It gave 33,549.4 um2 of standard cells
+with 3,239.5 um2 in pln_err, 19.9 ps by the layout estimate and -5.2 ps at
+an ideal clock in ``pln_xfer``, whose RTL this change does not touch.
+
+Log RAM
+~~~~~~~
 
 The log RAM is 16 rows of ``pln_ram_1r1w`` and holds only the fields that
-vary: the count, SQID or queue, CID, status, phase tag and the doorbell
-flags (72 bits). The row of a new entry is the new count minus 1, modulo 16.
-A written bit per row makes a row that was never written read as 0. A
-firmware read gives the row a cycle later and the built dword a cycle after
-that. The count and the written bits are cleared by ``rst_n`` only.
+vary: the count, SQID or queue, CID, status, phase tag, doorbell flags,
+location code, NSID and LBA (172 bits). The row of a new entry is the new
+count minus 1, modulo 16, and a 4-bit register that follows the count holds
+it, so the count's increment stays off the row enables. A written bit per row makes a row that was never
+written read as 0. A firmware read gives the row a cycle later and the built
+dword a cycle after that. The count and the written bits are cleared by
+``rst_n`` only.
 
 Verification
 ------------
@@ -162,4 +290,11 @@ The bound checker ``pln_err_chk`` asserts:
   was taken,
 - no log entry is written while ``rst_n`` is low.
 
+For the log's fields, ``pln_ctx_chk`` asserts that the entry read is served
+alone and names a context that is still held, and ``pln_cpl_chk`` that only a
+failed completion carries the detail in ``dw0``.
+
 The top-level tests of the unit are in ``dv/tests/test_err.svh``.
+``error_log`` compares every entry, NSID, LBA and location included, with the
+C model, and ``mbox_get_log`` does the same for the entries that firmware
+copies into the log page.

@@ -21,6 +21,9 @@
 `include "test_mbox.svh"
 `include "test_reset_enable.svh"
 `include "test_model.svh"
+`include "test_err_log.svh"
+`include "test_abort_sgl.svh"
+`include "test_err_fields.svh"
 
 // TEST SELECTION
 initial begin
@@ -115,6 +118,7 @@ initial begin
     "aer_admin_cq": test_aer_admin_cq();
     "shutdown_err": test_shutdown_err();
     "error_log": test_error_log();
+    "error_log_fields": test_error_log_fields();
     "err_reset": test_err_reset();
     "mbox_identify": test_mbox_identify();
     "mbox_get_log": test_mbox_get_log();
@@ -136,6 +140,11 @@ initial begin
     "batch_head": test_batch_head();
     "cqe_after_data": test_cqe_after_data();
     "reset_admin_cq_full": test_reset_admin_cq_full();
+    "error_log_random": test_error_log_random();
+    "abort_sgl": test_abort_sgl();
+    "sgl_rst_n": test_sgl_rst_n();
+    "abort_write_cancel_pool": test_abort_write_cancel_pool();
+    "abort_sgl_meet": test_abort_sgl_meet();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();

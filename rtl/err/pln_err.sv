@@ -150,6 +150,9 @@ module pln_err
   logic                   aer_full;
   logic     [  QIdxW-1:0] held_arm;
   logic                   pass_same;
+  logic                   arm_ready;
+  logic     [  QIdxW-1:0] arm_rung;
+  logic     [  QIdxW-1:0] arm_taken;
   logic                   cmd_quick;  // completes at once
   cpl_req_t               cmd_cpl;
   logic                   cmd_take;
@@ -196,12 +199,28 @@ module pln_err
   // still on its way to the count is taken as later than the arm. An entry
   // armed with nothing to wait for leaves A_DECODE in the next cycle, which
   // keeps the counts off the entry state.
+  // The decision to arm and the rows of the SQ are registered, the rows as
+  // they will stand in the next cycle, and the Abort arms from them in its
+  // second cycle. This keeps the checks and the row selects off the entry
+  // loads. A change of those checks in between cannot make a wrong arm: no
+  // other command arms, and an entry whose SQ went or that met a shutdown
+  // still completes as not aborted.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) arm_ready <= 1'b0;
+    else arm_ready <= err_if.cmd_valid && !cmd_take && !err_if.cmd_aer && !cmd_quick;
+  end
+
+  always_ff @(posedge clk) begin
+    arm_rung <= (db_q && (db_qid_q == abort_sqid[QidW-1:0])) ? db_sum_q : row_at(
+        rung, abort_sqid[QidW-1:0]
+    );
+    arm_taken <= row_at(
+        taken, abort_sqid[QidW-1:0]
+    ) + QIdxW'(pass_q && (pass_sqid == abort_sqid[QidW-1:0]));
+  end
+
   assign pass_same = pass_q && (pass_sqid == abort_sqid[QidW-1:0]);
-  assign held_arm = row_at(
-      rung, abort_sqid[QidW-1:0]
-  ) + ~row_at(
-      taken, abort_sqid[QidW-1:0]
-  ) + QIdxW'(!pass_same);
+  assign held_arm  = arm_rung + ~arm_taken + QIdxW'(!pass_same);
 
   // COMPLETION SELECT
   // Finished aborts go first, then event reports, then commands that
@@ -238,12 +257,13 @@ module pln_err
   assign out_load = !out_valid || cpl_if.err_ready;
   assign take_done = out_load && (done != '0);
   assign rep_take = out_load && !take_done && rep_valid;
-  assign take_quick = !out_valid && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick;
+  assign take_quick = !out_valid && !take_done && !rep_valid && err_if.cmd_valid && cmd_quick &&
+      !arm_ready;
 
-  assign cmd_take = err_if.cmd_valid && (cmd_quick ? take_quick : 1'b1);
+  assign arm_now = err_if.cmd_valid && arm_ready;
+  assign aer_push = err_if.cmd_valid && err_if.cmd_aer && !aer_full;
+  assign cmd_take = arm_now || aer_push || take_quick;
   assign err_if.cmd_ready = cmd_take;
-  assign arm_now = cmd_take && !err_if.cmd_aer && !cmd_quick;
-  assign aer_push = cmd_take && err_if.cmd_aer && !cmd_quick;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
@@ -261,10 +281,18 @@ module pln_err
             sqid: '0,
             cid: entry[done_idx].cid,
             status: ST_SUCCESS,
-            dw0: {31'd0, !aborted[done_idx]}
+            dw0: {31'd0, !aborted[done_idx]},
+            dw0_detail: 1'b0
         };
       end else if (rep_take) begin
-        out_req <= '{ctx: rep_ctx, sqid: '0, cid: rep_cid, status: ST_SUCCESS, dw0: rep_dw0};
+        out_req <= '{
+            ctx: rep_ctx,
+            sqid: '0,
+            cid: rep_cid,
+            status: ST_SUCCESS,
+            dw0: rep_dw0,
+            dw0_detail: 1'b0
+        };
       end else begin
         out_req <= cmd_cpl;
       end
@@ -384,22 +412,28 @@ module pln_err
   // ERROR LOG
   // The log takes a command error every cycle, because CQ posts have no back pressure.
   pln_err_log u_log (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cmd_valid (err_if.log_valid),
-      .cmd_sqid  (err_if.log_sqid),
-      .cmd_cid   (err_if.log_cid),
-      .cmd_status(err_if.log_status),
-      .cmd_phase (err_if.log_phase),
-      .db_valid  (err_if.dberr_valid),
-      .db_value  (err_if.dberr_value),
-      .db_cq     (err_if.dberr_cq),
-      .db_qid    (err_if.dberr_qid),
-      .rd_valid  (err_if.fw_log_rd_valid),
-      .rd_addr   (err_if.fw_log_rd_addr),
-      .rvalid    (err_if.fw_log_rvalid),
-      .rdata     (err_if.fw_log_rdata),
-      .count     (err_if.log_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (err_if.log_valid),
+      .cmd_ctx     (err_if.log_ctx),
+      .cmd_sqid    (err_if.log_sqid),
+      .cmd_cid     (err_if.log_cid),
+      .cmd_status  (err_if.log_status),
+      .cmd_phase   (err_if.log_phase),
+      .cmd_loc     (err_if.log_loc),
+      .cmd_blk     (err_if.log_blk),
+      .ent_rd_valid(err_if.ent_rd_valid),
+      .ent_rd_ctx  (err_if.ent_rd_ctx),
+      .ent_rd_sqe  (err_if.ent_rd_sqe),
+      .db_valid    (err_if.dberr_valid),
+      .db_value    (err_if.dberr_value),
+      .db_cq       (err_if.dberr_cq),
+      .db_qid      (err_if.dberr_qid),
+      .rd_valid    (err_if.fw_log_rd_valid),
+      .rd_addr     (err_if.fw_log_rd_addr),
+      .rvalid      (err_if.fw_log_rvalid),
+      .rdata       (err_if.fw_log_rdata),
+      .count       (err_if.log_count)
   );
 
 endmodule
