@@ -141,8 +141,8 @@ task automatic test_sgl_rst_n();
   delay = host_rng.range(1, 3);
   fork
     begin
-      @(posedge clk iff !rst_n);
-      @(posedge clk iff rst_n);
+      do @(posedge clk); while (rst_n);
+      do @(posedge clk); while (!rst_n);
       stale_watch = 1;
     end
   join_none
