@@ -22,6 +22,7 @@
 `include "test_reset_enable.svh"
 `include "test_err_log.svh"
 `include "test_abort_sgl.svh"
+`include "test_err_fields.svh"
 
 // TEST SELECTION
 initial begin
@@ -116,6 +117,7 @@ initial begin
     "aer_admin_cq": test_aer_admin_cq();
     "shutdown_err": test_shutdown_err();
     "error_log": test_error_log();
+    "error_log_fields": test_error_log_fields();
     "err_reset": test_err_reset();
     "mbox_identify": test_mbox_identify();
     "mbox_get_log": test_mbox_get_log();

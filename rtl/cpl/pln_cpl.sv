@@ -33,6 +33,7 @@ module pln_cpl
     logic [15:0]     cid;
     status_t         status;
     logic [31:0]     dw0;
+    logic            dw0_detail;
   } rec_t;
 
   typedef struct packed {
@@ -141,7 +142,8 @@ module pln_cpl
           sqid: acc_req.sqid,
           cid: acc_req.cid,
           status: acc_req.status,
-          dw0: acc_req.dw0
+          dw0: acc_req.dw0,
+          dw0_detail: acc_req.dw0_detail
       };
 
   // APPEND STAGE
@@ -359,7 +361,7 @@ module pln_cpl
 
   always_comb begin
     cqe_built       = '0;
-    cqe_built.dw0   = wait_out.rec.dw0;
+    cqe_built.dw0   = wait_out.rec.dw0_detail ? '0 : wait_out.rec.dw0;
     cqe_built.sqhd  = queue_if.post_rsp_sqhd;
     cqe_built.sqid  = 16'(wait_out.rec.sqid);
     cqe_built.cid   = wait_out.rec.cid;
@@ -390,11 +392,21 @@ module pln_cpl
     end
   end
 
+  // Only the location and the block are logged.
+  /* verilator lint_off UNUSEDSIGNAL */
+  err_detail_t log_detail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign log_detail = wait_out.rec.dw0_detail ? err_detail_t'(wait_out.rec.dw0) : '0;
+
   always_ff @(posedge clk) begin
+    err_if.log_ctx    <= wait_out.ctx;
     err_if.log_sqid   <= wait_out.rec.sqid;
     err_if.log_cid    <= wait_out.rec.cid;
     err_if.log_status <= wait_out.rec.status;
     err_if.log_phase  <= queue_if.post_rsp_phase;
+    err_if.log_loc    <= log_detail.loc;
+    err_if.log_blk    <= log_detail.blk;
   end
 
   // CQE WRITE
