@@ -5,7 +5,7 @@
 // its status taken before the completion.
 task automatic abort_sgl_unfetched();
   int unsigned targets[$];
-  int unsigned aborts [$];
+  int unsigned aborts[$];
   int unsigned key;
   int unsigned descriptors;
   err_block_sq1();
@@ -24,7 +24,8 @@ task automatic abort_sgl_unfetched();
     aborts.push_back(key);
   end
   wait_cycles(500);
-  foreach (aborts[i]) if (cmds[aborts[i]].done) tb_fail("an Abort ended before its unfetched target");
+  foreach (aborts[i])
+    if (cmds[aborts[i]].done) tb_fail("an Abort ended before its unfetched target");
   err_unblock_sq1();
   foreach (targets[i]) err_expect_outcome(targets[i], aborts[i], 1, "unfetched SGL target");
   if (u_be.desc_count[0] + u_be.desc_count[1] != descriptors)
@@ -35,7 +36,7 @@ task automatic abort_sgl_waiting(bit write);
   int unsigned     key;
   int unsigned     abort_key;
   int unsigned     cancels;
-  int unsigned     holders   [$];
+  int unsigned     holders      [$];
   int unsigned     opcode;
   int              tag;
   longint unsigned slba;
@@ -59,8 +60,8 @@ task automatic abort_sgl_waiting(bit write);
   u_be.wr_ready_percent = 85;
   for (int unsigned i = 0; i < 50000 && u_be.desc_count[6] == cancels; i++) @(posedge clk);
   cancel_cycle = cycle;
-  err_expect_outcome(key, abort_key, 1, write ? "SGL Write waiting for a channel" :
-                         "SGL Read waiting for a channel");
+  err_expect_outcome(key, abort_key, 1,
+                     write ? "SGL Write waiting for a channel" : "SGL Read waiting for a channel");
   if (u_be.desc_count[6] != cancels + 1)
     tb_fail($sformatf("%0d cancels for one aborted SGL command", u_be.desc_count[6] - cancels));
   if (tag >= 0) begin
@@ -101,7 +102,7 @@ endtask
 // No host access may touch a buffer, segment or queue of the traffic from
 // before the reset once the block leaves it.
 bit stale_watch;
-bit stale_page[longint unsigned];
+bit stale_page  [longint unsigned];
 
 always @(posedge clk) begin
   if (stale_watch && rst_n) begin
@@ -126,14 +127,12 @@ task automatic test_sgl_rst_n();
 
   // Pages are handed out in rising order, so the new traffic never reuses one.
   stale_page.delete();
-  foreach (check_pages[p]) stale_page[check_pages[p] >> 12] = 1;
+  foreach (check_pages[p]) stale_page[check_pages[p]>>12] = 1;
   for (int unsigned q = 0; q < NumQ; q++) begin
     if (sq_live[q])
-      for (int unsigned b = 0; b < sq_size[q] * 64; b += 4096)
-      stale_page[(sq_base[q] + b) >> 12] = 1;
+      for (int unsigned b = 0; b < sq_size[q] * 64; b += 4096) stale_page[(sq_base[q]+b)>>12] = 1;
     if (cq_live[q])
-      for (int unsigned b = 0; b < cq_size[q] * 16; b += 4096)
-      stale_page[(cq_base[q] + b) >> 12] = 1;
+      for (int unsigned b = 0; b < cq_size[q] * 16; b += 4096) stale_page[(cq_base[q]+b)>>12] = 1;
   end
   $display("tb: %0d commands in flight at rst_n", outstanding);
 
@@ -224,7 +223,7 @@ task automatic test_abort_write_cancel_pool();
   cancel_cycle = cycle;
   if (u_be.desc_count[6] != cancels + 1) tb_fail("no cancel for the aborted write");
 
-  pool_peak  = 0;
+  pool_peak = 0;
   pool_watch = 1;
   flushes = NumIoCtx + 32;
   for (int unsigned i = 0; i < flushes; i++) begin
@@ -268,7 +267,7 @@ endtask
 // As abort_meet, with a Read or Write of one to four blocks through a
 // random SGL as the target. Both outcomes must occur for each kind.
 task automatic test_abort_sgl_meet();
-  int unsigned aborted [2];
+  int unsigned aborted[2];
   int unsigned survived[2];
   longint unsigned lba;
   sgl_bring_up();
@@ -311,8 +310,8 @@ task automatic test_abort_sgl_meet();
     $display("tb: SGL target kind %0d was aborted %0d times and completed %0d times", kind,
              aborted[kind], survived[kind]);
     if (aborted[kind] == 0 || survived[kind] == 0)
-      tb_fail($sformatf("SGL target kind %0d: the sweep did not cross the moment of the Abort",
-                        kind));
+      tb_fail($sformatf("SGL target kind %0d: the sweep did not cross the moment of the Abort", kind
+              ));
   end
   wait_idle();
   pm_err_journal(0);

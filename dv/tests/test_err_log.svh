@@ -6,7 +6,7 @@ localparam int unsigned ErrLogHoldQueue = 4;
 localparam int unsigned ErrLogApptag = 'h3C5A;
 
 longint unsigned err_log_lba[4];
-int unsigned     err_log_targets[$];
+int unsigned err_log_targets[$];
 
 function automatic longint unsigned err_log_next_lba(int unsigned nsid, int unsigned blocks);
   longint unsigned lba;
@@ -70,7 +70,9 @@ task automatic err_log_pi_write(int unsigned sqid, int unsigned field);
   build_prp(blocks * bytes, offset, 0, prp1, prp2);
   host_stream_pi(2, blocks, offset, slba[31:0], ErrLogApptag);
   case (field)
-    0: err_log_host_flip(stream_addr(offset, k * bytes + host_rng.range(0, 511)), 1 << host_rng.range(0, 7));
+    0:
+    err_log_host_flip(stream_addr(offset, k * bytes + host_rng.range(0, 511)), 1 << host_rng.range(
+                      0, 7));
     1: err_log_host_flip(stream_addr(offset, k * bytes + 515), 1);
     default: err_log_host_flip(stream_addr(offset, k * bytes + 519), 1);
   endcase
@@ -106,14 +108,24 @@ task automatic err_log_prp(int unsigned sqid, bit write, int unsigned target);
   int unsigned     blocks;
   longint unsigned slba;
   blocks = (target == ErrDataLine) ? host_rng.range(2, 16) : host_rng.range(20, 40);
-  slba = err_log_next_lba(1, blocks);
+  slba   = err_log_next_lba(1, blocks);
   if (!write) media_fill(1, slba, blocks);
   io_command(sqid, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, 1, slba, blocks, key,
              .err_target(target));
   if (verbose)
-    $display("%0d PRP fault %0d: SQ %0d CID %0h LBA %0d, %0d blocks, model %s at block %0d", cycle,
-             target, sqid, cmds[key].cid, slba, blocks, status_text(cmds[key].expect_status),
-             pm_last_fail_block());
+    $display(
+        "%0d PRP fault %0d: SQ %0d CID %0h LBA %0d, %0d blocks, model %s at block %0d",
+        cycle,
+        target,
+        sqid,
+        cmds[key].cid,
+        slba,
+        blocks,
+        status_text(
+            cmds[key].expect_status
+        ),
+        pm_last_fail_block()
+    );
 endtask
 
 task automatic err_log_sgl(int unsigned sqid);
@@ -123,7 +135,7 @@ task automatic err_log_sgl(int unsigned sqid);
   int unsigned     opcode;
   longint unsigned slba;
   opcode = host_rng.chance(50) ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE;
-  kind = host_rng.range(0, SglErrCount - 1);
+  kind   = host_rng.range(0, SglErrCount - 1);
   if (kind == SglErrBucketWrite) opcode = pln_pkg::OPC_NVM_WRITE;
   nsid = (kind == SglErrMetaType || kind == SglErrMetaShort || kind == SglErrMetaSlverr ||
           host_rng.chance(30)) ? 3 : 1;
@@ -131,8 +143,16 @@ task automatic err_log_sgl(int unsigned sqid);
   slba = err_log_next_lba(nsid, blocks);
   if (opcode == pln_pkg::OPC_NVM_READ) media_fill(nsid, slba, blocks);
   if (verbose)
-    $display("%0d SGL fault %0d: SQ %0d opcode %02h namespace %0d LBA %0d, %0d blocks", cycle, kind,
-             sqid, opcode, nsid, slba, blocks);
+    $display(
+        "%0d SGL fault %0d: SQ %0d opcode %02h namespace %0d LBA %0d, %0d blocks",
+        cycle,
+        kind,
+        sqid,
+        opcode,
+        nsid,
+        slba,
+        blocks
+    );
   sgl_error_command(kind, opcode, nsid, slba, sqid, blocks, 0);
 endtask
 
@@ -168,8 +188,8 @@ task automatic err_log_decode(int unsigned sqid, int unsigned kind);
     end
     4: begin
       offset = 4 * host_rng.range(0, 1000) + host_rng.range(1, 3);
-      io_command(sqid, pln_pkg::OPC_NVM_READ, 1, host_rng.range(0, 1000), host_rng.range(1, 8),
-                 key, offset);
+      io_command(sqid, pln_pkg::OPC_NVM_READ, 1, host_rng.range(0, 1000), host_rng.range(1, 8), key,
+                 offset);
     end
     5: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, (1 << 16) - host_rng.range(0, 3), 8, key);
     6: begin
@@ -178,8 +198,9 @@ task automatic err_log_decode(int unsigned sqid, int unsigned kind);
       sqe_lba(sqe, 64'hFFFF_FFFF_FFFF_FFFF - host_rng.range(0, 2), 4);
       submit(sqid, sqe, key);
     end
-    7: io_command(sqid, pln_pkg::OPC_NVM_READ, 1, host_rng.range(0, 1000), host_rng.range(257, 400),
-                  key);
+    7:
+    io_command(sqid, pln_pkg::OPC_NVM_READ, 1, host_rng.range(0, 1000), host_rng.range(257, 400),
+               key);
     8: begin
       slba = host_rng.range(0, 1000);
       io_command(sqid, pln_pkg::OPC_NVM_READ, 2, slba, host_rng.range(1, 4), key,
@@ -247,8 +268,8 @@ task automatic err_log_decode(int unsigned sqid, int unsigned kind);
     17: begin
       sqe_init(sqe, pln_pkg::OPC_ADM_SET_FEAT, 0);
       sqe[10] = 7;
-      sqe[11] = host_rng.chance(50) ? (host_rng.range(0, 'hFFFF) << 16) | 'hFFFF :
-          (32'hFFFF << 16) | host_rng.range(0, 'hFFFE);
+      sqe[11] = host_rng.chance(50) ?
+          (host_rng.range(0, 'hFFFF) << 16) | 'hFFFF : (32'hFFFF << 16) | host_rng.range(0, 'hFFFE);
       submit(0, sqe, key);
     end
     18: begin
@@ -259,7 +280,9 @@ task automatic err_log_decode(int unsigned sqid, int unsigned kind);
     end
     default: begin
       // firmware completes these
-      case (host_rng.range(0, 2))
+      case (host_rng.range(
+          0, 2
+      ))
         0: io_command(sqid, 8'h7F, 1, host_rng.range(0, 1000), 1, key);
         1: begin
           sqe_init(sqe, 8'hC1, 0);
@@ -294,9 +317,8 @@ task automatic err_log_hold();
   cq_hold[ErrLogHoldQueue] = 1;
   posted = cq_posted[ErrLogHoldQueue];
   for (int unsigned i = 0; i < 3; i++)
-  io_command(ErrLogHoldQueue, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
-  for (int unsigned i = 0; i < 5000 && cq_posted[ErrLogHoldQueue] < posted + 3; i++)
-  @(posedge clk);
+    io_command(ErrLogHoldQueue, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
+  for (int unsigned i = 0; i < 5000 && cq_posted[ErrLogHoldQueue] < posted + 3; i++) @(posedge clk);
   if (cq_posted[ErrLogHoldQueue] != posted + 3) tb_fail("the Flushes of SQ 4 did not complete");
 endtask
 
@@ -313,10 +335,10 @@ task automatic err_log_targets_submit(int unsigned count);
     int unsigned     blocks;
     longint unsigned slba;
     blocks = host_rng.range(1, 8);
-    slba = err_log_next_lba(1, blocks);
+    slba   = err_log_next_lba(1, blocks);
     media_fill(1, slba, blocks);
-    io_command(ErrLogHoldQueue, host_rng.chance(50) ? pln_pkg::OPC_NVM_WRITE :
-                   pln_pkg::OPC_NVM_READ, 1, slba, blocks, key);
+    io_command(ErrLogHoldQueue, host_rng.chance(50
+               ) ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, 1, slba, blocks, key);
     err_log_targets.push_back(key);
   end
 endtask
@@ -334,7 +356,7 @@ task automatic err_log_abort_targets();
   wait_cycles(500);
   err_log_release();
   foreach (err_log_targets[i])
-  err_expect_outcome(err_log_targets[i], aborts[i], 1, "unfetched target on SQ 4");
+    err_expect_outcome(err_log_targets[i], aborts[i], 1, "unfetched target on SQ 4");
 endtask
 
 task automatic err_log_delete_targets();
@@ -373,7 +395,7 @@ task automatic err_log_check_batch(string when, int unsigned first);
   if (expected - first > 16)
     tb_fail($sformatf("%s: %0d entries in one batch", when, expected - first));
   for (int unsigned number = first + 1; number <= expected; number++) begin
-    int          entry[16];
+    int          entry [16];
     int          index;
     int unsigned slot;
     slot = (number - 1) % 16;
@@ -396,14 +418,15 @@ task automatic err_log_check_batch(string when, int unsigned first);
     index = pm_err_log_match(entry);
     if (index < 0) tb_fail($sformatf("%s: error log entry %0d: %s", when, slot, pm_err_log_text()));
     else if (index < first)
-      tb_fail($sformatf("%s: error log entry %0d records error %0d of an earlier batch", when, slot,
-                        index + 1));
+      tb_fail($sformatf(
+              "%s: error log entry %0d records error %0d of an earlier batch", when, slot, index + 1
+              ));
   end
 endtask
 
 task automatic test_error_log_random();
   int unsigned batches;
-  int unsigned ran         [8+ErrLogDecodeKinds];
+  int unsigned ran                                            [8+ErrLogDecodeKinds];
   int unsigned decode_turn;  // decode kinds are taken in turn
   bring_up();
   pm_err_journal(1);
@@ -433,13 +456,13 @@ task automatic test_error_log_random();
       pick = host_rng.range(0, 9);
       kind = decode_turn % ErrLogDecodeKinds;
       if (pick >= 6) decode_turn++;
-      ran[(pick < 6) ? pick : 6 + kind]++;
+      ran[(pick<6)?pick : 6+kind]++;
       case (pick)
         0: err_log_pi_read(sqid, host_rng.range(0, 2));
         1: err_log_pi_write(sqid, host_rng.range(0, 2));
         2:
-        err_log_media(sqid, host_rng.chance(50) ? pln_pkg::OPC_NVM_READ : (host_rng.chance(50) ?
-                          pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_WRITE_ZEROES));
+        err_log_media(sqid, host_rng.chance(50) ? pln_pkg::OPC_NVM_READ : (host_rng.chance(50
+                      ) ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_WRITE_ZEROES));
         3: err_log_prp(sqid, host_rng.chance(50), host_rng.chance(50) ? ErrDataLine : ErrListFirst);
         4: err_log_sgl(sqid);
         5: err_bad_doorbell(NumIoq + 1 + host_rng.range(0, 126 - NumIoq), host_rng.range(0, 1), 1);
@@ -447,7 +470,9 @@ task automatic test_error_log_random();
       endcase
       if (host_rng.chance(20)) wait_cycles(host_rng.range(1, 200));
     end
-    case (host_rng.range(0, 2))
+    case (host_rng.range(
+        0, 2
+    ))
       0: begin
         err_log_abort_targets();
         ran[6+ErrLogDecodeKinds]++;
