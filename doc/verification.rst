@@ -531,6 +531,37 @@ Tests
        outstanding: no completion after either reset, four new AERs and four
        new Aborts fit, no event or mask survives, the first access after
        ``rst_n`` is accepted, and ``rst_n`` clears the error log
+   * - ``error_log_random``
+     - 24 batches of 4 to 11 errors over three queues, each batch checked
+       entry by entry against the model with every field (count, SQID, CID,
+       status and phase, location, LBA, namespace, specific information and
+       the reserved dwords). The mix holds guard, application tag and
+       reference tag errors at block k of Reads and Writes of a Type 1
+       namespace, unrecovered reads and write faults at block k, PRP data
+       and list faults, SGL faults of every kind, every row of the
+       Parameter Error Location table, firmware-completed errors and invalid
+       doorbells. Some batches add Reads and Writes aborted at decode or
+       aborted by the deletion of their SQ, which wait behind a full CQ
+   * - ``abort_sgl``
+     - SGL Reads and Writes aborted before they are fetched (no backend
+       descriptor), and an SGL Write and Read aborted while eight long writes
+       hold every channel: one cancel each, no data or credit, the status
+       taken before the completion, and no backend command left without its
+       status
+   * - ``sgl_rst_n``
+     - ``rst_n`` alone with up to 100 SGL commands in flight, the first
+       access in one of the three cycles after the release, then 40 SGL
+       commands. No read or write may reach a buffer, segment or queue page
+       of the old traffic after the release
+   * - ``abort_write_cancel_pool``
+     - ``abort_write_cancel`` with statuses 12,000 cycles late and
+       ``NumIoCtx`` + 32 Flushes over four queues, so the backend must hold
+       exactly ``NumIoCtx`` commands at once in both builds, which would hand
+       out the Write's context again if it were freed early
+   * - ``abort_sgl_meet``
+     - ``abort_meet`` with a Read or Write of one to four blocks through a
+       random SGL as the target, swept over 100 offsets, and both outcomes
+       seen for each kind
    * - ``mbox_identify``
      - Identify CNS 00h for every NSID from 0 to ``NumNs`` + 1 and
        FFFF_FFFFh, CNS 01h and 02h, CNS 02h at FFFF_FFFEh and CNS 03h, each
@@ -722,6 +753,27 @@ from the model. Against copies of the model with one change each,
 ``err_reset`` (masks kept over a controller reset) and ``abort_meet`` (the
 Abort's DW0 inverted) failed. We did not change the model for
 ``shutdown_err``, whose checks do not come from it.
+
+The later tests were also seen to fail once each, on the small build:
+
+- ``error_log_random`` failed against the RTL before the error log carried
+  the namespace, LBA and location, whose entries read 0, 0 and FFFFh. With
+  the RTL that fills them it passes seeds 1, 2 and 150 of both builds.
+  Against the RTL of an earlier attempt at these fields it passed seeds 1
+  to 3 of both builds, and failed with a model that logs one block past the
+  failing one and gives 0031h for the transfer size check.
+- ``abort_sgl`` failed when it expected the unfetched targets not to be
+  aborted, ``abort_write_cancel_pool`` when it sent only ``NumIoCtx`` / 2
+  Flushes (25 backend commands at most instead of 32), ``abort_sgl_meet``
+  with the Abort's DW0 inverted in the model, and ``sgl_rst_n`` when its
+  page watch started 20 cycles before the reset.
+
+``error_log_random`` takes the LBA of a Read or Write whose PRP list or SGL
+descriptor read fails as any block from the first one that the failed read
+may hold entries for up to the exact one, because the controller may read
+list entries and descriptors in groups of up to 64 bytes. An Abort at the
+channel wait queue is not part of its mix, so the LBA of that entry is not
+checked.
 
 ``ns_format_sweep`` takes ``+rounds=N`` and ``+commands=N`` (per round).
 For debugging, ``+sweep_combo=N`` fixes the format (bit 0 for 4,096-byte
