@@ -273,6 +273,47 @@ module pln_xfer
   // The binder loads a channel in the cycle it pops the wait queue.
   assign err_if.xfer_pop = load != '0;
 
+  // WALKER LOAD
+  // The walkers load a cycle after their channel, from a copy of the load
+  // fields. Their load select reaches several hundred flops each, and the
+  // binder forms it late from the channels' busy bits. A walker is cleared
+  // at the release, long before its channel can be bound again.
+  logic [NumChan-1:0] prp_load;
+  logic [NumChan-1:0] sgl_load;
+  logic [  AddrW-1:0] walk_prp1;
+  logic [  AddrW-1:0] walk_prp2;
+  logic [  AddrW-1:0] walk_mptr;
+  logic [        1:0] walk_psdt;
+  logic               walk_write;
+  logic [       16:0] walk_skip;
+  logic [   EntW-1:0] walk_entries;
+  logic [   LenW-1:0] walk_prp_bytes;
+  logic [        6:0] walk_meta_bytes;
+  logic [   BlkW-1:0] walk_nblk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      prp_load <= '0;
+      sgl_load <= '0;
+    end else begin
+      prp_load <= load & {NumChan{ld_psdt == 2'b00}};
+      sgl_load <= load & {NumChan{ld_psdt != 2'b00}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_prp1       <= ld_prp1;
+    walk_prp2       <= ld_prp2;
+    walk_mptr       <= ld_mptr;
+    walk_psdt       <= ld_psdt;
+    walk_write      <= ld_write;
+    walk_skip       <= ld_skip;
+    walk_entries    <= ld_entries;
+    walk_prp_bytes  <= ld_prp_bytes;
+    walk_meta_bytes <= ld_meta_bytes;
+    walk_nblk       <= ld_nblk;
+  end
+
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
     assign walker_clr[c]   = init || release_chan[c];
@@ -289,16 +330,16 @@ module pln_xfer
         .clk         (clk),
         .rst_n       (rst_n),
         .clr         (walker_clr[c]),
-        .load        (load[c] && (ld_psdt == 2'b00)),
-        .prp1        (ld_prp1),
-        .prp2        (ld_prp2),
-        .mptr        (ld_mptr),
-        .entries     (ld_entries),
-        .prp_bytes   (ld_prp_bytes),
-        .meta_bytes  (ld_meta_bytes),
-        .nblk        (ld_nblk),
+        .load        (prp_load[c]),
+        .prp1        (walk_prp1),
+        .prp2        (walk_prp2),
+        .mptr        (walk_mptr),
+        .entries     (walk_entries),
+        .prp_bytes   (walk_prp_bytes),
+        .meta_bytes  (walk_meta_bytes),
+        .nblk        (walk_nblk),
         .stop        (list_stop[c]),
-        .start_skip  (ld_skip),
+        .start_skip  (walk_skip),
         .lrd_req     (prp_lrd_req[c]),
         .lrd_take    (lrd_take[c] && !sgl[c]),
         .lrd_addr    (prp_lrd_addr[c]),
@@ -327,15 +368,15 @@ module pln_xfer
         .clk         (clk),
         .rst_n       (rst_n),
         .clr         (walker_clr[c]),
-        .load        (load[c] && (ld_psdt != 2'b00)),
-        .sgl1        ({ld_prp2, ld_prp1}),
-        .mptr        (ld_mptr),
-        .meta_desc   (ld_psdt == 2'b10),
-        .write       (ld_write),
-        .start_skip  (ld_skip),
-        .prp_bytes   (ld_prp_bytes),
-        .meta_bytes  (ld_meta_bytes),
-        .nblk        (ld_nblk),
+        .load        (sgl_load[c]),
+        .sgl1        ({walk_prp2, walk_prp1}),
+        .mptr        (walk_mptr),
+        .meta_desc   (walk_psdt == 2'b10),
+        .write       (walk_write),
+        .start_skip  (walk_skip),
+        .prp_bytes   (walk_prp_bytes),
+        .meta_bytes  (walk_meta_bytes),
+        .nblk        (walk_nblk),
         .stop        (sgl_stop[c]),
         .lrd_req     (sgl_lrd_req[c]),
         .lrd_take    (lrd_take[c] && sgl[c]),
@@ -464,6 +505,8 @@ module pln_xfer
   logic [NumChan-1:0][SegPtrW-1:0] seg_rd_ptr;
   logic [NumChan-1:0] seg_fetch;  // the head loads from the RAM next cycle
   logic [NumChan-1:0] seg_wr_req;
+  logic [NumChan-1:0] seg_wr_elig;
+  logic [NumChan-1:0] seg_wr_gnt;
   logic [NumChan-1:0] seg_rd_req;
   logic [NumChan-1:0] seg_rd_gnt;
   logic [NumChan-1:0] seg_take;
@@ -491,18 +534,29 @@ module pln_xfer
   end
 
   // Several walkers can emit in one cycle, so the write port is granted
-  // round robin as well as the read port.
+  // round robin as well as the read port. The write pick works on the
+  // requests of the cycle before and is taken only while its walker still
+  // emits, which keeps the walkers' segment decode off the pick and the
+  // write data select. A walker that emits every other cycle then gets the
+  // port every third cycle, the rate at which its head register is refilled.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) seg_wr_elig <= '0;
+    else seg_wr_elig <= seg_wr_req;
+  end
+
   pln_rr_arb #(
       .Num(NumChan)
   ) u_seg_wr_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (seg_wr_req),
+      .req      (seg_wr_elig),
       .take     (1'b1),
-      .gnt      (emit_ready),
+      .gnt      (seg_wr_gnt),
       .gnt_idx  (seg_wr_chan),
       .gnt_valid(seg_wr_any)
   );
+
+  assign emit_ready = seg_wr_gnt & seg_wr_req;
 
   pln_rr_arb #(
       .Num(NumChan)
@@ -522,7 +576,7 @@ module pln_xfer
   // in the cycle of its write.
   always_ff @(posedge clk) begin
     if (!rst_n) wq_valid <= 1'b0;
-    else wq_valid <= seg_wr_any && !walker_clr[seg_wr_chan];
+    else wq_valid <= (emit_ready != '0) && !walker_clr[seg_wr_chan];
   end
 
   always_ff @(posedge clk) begin

@@ -90,7 +90,7 @@ module pln_xfer_chan
 
   // COMMAND
   logic    [  BlkW-1:0] nblk;
-  logic    [  CntW-1:0] total;
+  logic    [  CntW-1:0] total;  // nblk + 1, kept in a register off the cancel path
   logic                 lba4k;
   logic    [       6:0] ms;
   logic    [       1:0] pit;
@@ -148,7 +148,6 @@ module pln_xfer_chan
   logic                 res_fail;
   logic                 mbox_grant;
 
-  assign total = CntW'(nblk) + 1'b1;
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || aborted || !busy || halt;
@@ -248,6 +247,7 @@ module pln_xfer_chan
       write      <= 1'b0;
       pages      <= '0;
       nblk       <= '0;
+      total      <= '0;
       lba4k      <= 1'b0;
       ms         <= '0;
       pit        <= '0;
@@ -266,6 +266,7 @@ module pln_xfer_chan
       write      <= ld_write;
       pages      <= ld_pages;
       nblk       <= ld_nblk;
+      total      <= CntW'(ld_nblk) + 1'b1;
       lba4k      <= ld_fmt.lba4k;
       ms         <= ld_fmt.ms;
       pit        <= ld_fmt.pit;
