@@ -126,6 +126,21 @@ module pln_xfer
   logic     [  NumChan-1:0]                sgl_seg_open;
   logic     [  NumChan-1:0]                sgl_partial;
 
+  // WALKER LOAD AND CLEAR
+  logic     [  NumChan-1:0]                prp_load;
+  logic     [  NumChan-1:0]                sgl_load;
+  logic     [  NumChan-1:0]                walker_release;
+  logic     [    AddrW-1:0]                walk_prp1;
+  logic     [    AddrW-1:0]                walk_prp2;
+  logic     [    AddrW-1:0]                walk_mptr;
+  logic     [          1:0]                walk_psdt;
+  logic                                    walk_write;
+  logic     [         16:0]                walk_skip;
+  logic     [     EntW-1:0]                walk_entries;
+  logic     [     LenW-1:0]                walk_prp_bytes;
+  logic     [          6:0]                walk_meta_bytes;
+  logic     [     BlkW-1:0]                walk_nblk;
+
   // BLOCK FLOW
   logic     [  NumChan-1:0]                rsv_req;
   logic     [  NumChan-1:0]                rsv_push;
@@ -273,47 +288,6 @@ module pln_xfer
   // The binder loads a channel in the cycle it pops the wait queue.
   assign err_if.xfer_pop = load != '0;
 
-  // WALKER LOAD
-  // The walkers load a cycle after their channel, from a copy of the load
-  // fields. Their load select reaches several hundred flops each, and the
-  // binder forms it late from the channels' busy bits. A walker is cleared
-  // at the release, long before its channel can be bound again.
-  logic [NumChan-1:0] prp_load;
-  logic [NumChan-1:0] sgl_load;
-  logic [  AddrW-1:0] walk_prp1;
-  logic [  AddrW-1:0] walk_prp2;
-  logic [  AddrW-1:0] walk_mptr;
-  logic [        1:0] walk_psdt;
-  logic               walk_write;
-  logic [       16:0] walk_skip;
-  logic [   EntW-1:0] walk_entries;
-  logic [   LenW-1:0] walk_prp_bytes;
-  logic [        6:0] walk_meta_bytes;
-  logic [   BlkW-1:0] walk_nblk;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || init) begin
-      prp_load <= '0;
-      sgl_load <= '0;
-    end else begin
-      prp_load <= load & {NumChan{ld_psdt == 2'b00}};
-      sgl_load <= load & {NumChan{ld_psdt != 2'b00}};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    walk_prp1       <= ld_prp1;
-    walk_prp2       <= ld_prp2;
-    walk_mptr       <= ld_mptr;
-    walk_psdt       <= ld_psdt;
-    walk_write      <= ld_write;
-    walk_skip       <= ld_skip;
-    walk_entries    <= ld_entries;
-    walk_prp_bytes  <= ld_prp_bytes;
-    walk_meta_bytes <= ld_meta_bytes;
-    walk_nblk       <= ld_nblk;
-  end
-
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan
     assign walker_clr[c]   = init || release_chan[c];
@@ -329,7 +303,7 @@ module pln_xfer
     ) u_prp (
         .clk         (clk),
         .rst_n       (rst_n),
-        .clr         (walker_clr[c]),
+        .clr         (init || walker_release[c]),
         .load        (prp_load[c]),
         .prp1        (walk_prp1),
         .prp2        (walk_prp2),
@@ -367,7 +341,7 @@ module pln_xfer
     ) u_sgl (
         .clk         (clk),
         .rst_n       (rst_n),
-        .clr         (walker_clr[c]),
+        .clr         (init || walker_release[c]),
         .load        (sgl_load[c]),
         .sgl1        ({walk_prp2, walk_prp1}),
         .mptr        (walk_mptr),
@@ -489,6 +463,42 @@ module pln_xfer
         .xev_blk      (xev_blk[c]),
         .xev_take     (xev_take[c])
     );
+  end
+
+  // WALKER LOAD AND CLEAR
+  // The walkers load a cycle after their channel, from a copy of the load
+  // fields. Their load select reaches several hundred flops each, and the
+  // binder forms it late from the channels' busy bits.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      prp_load <= '0;
+      sgl_load <= '0;
+    end else begin
+      prp_load <= load & {NumChan{ld_psdt == 2'b00}};
+      sgl_load <= load & {NumChan{ld_psdt != 2'b00}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_prp1       <= ld_prp1;
+    walk_prp2       <= ld_prp2;
+    walk_mptr       <= ld_mptr;
+    walk_psdt       <= ld_psdt;
+    walk_write      <= ld_write;
+    walk_skip       <= ld_skip;
+    walk_entries    <= ld_entries;
+    walk_prp_bytes  <= ld_prp_bytes;
+    walk_meta_bytes <= ld_meta_bytes;
+    walk_nblk       <= ld_nblk;
+  end
+
+  // The walkers are cleared a cycle after the release as well, which keeps
+  // the event pick off their clear. A released channel has stopped its
+  // walker, and a channel bound again at once loads its walker after the
+  // clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) walker_release <= '0;
+    else walker_release <= release_chan;
   end
 
   // SHARED SEGMENT QUEUES
@@ -631,30 +641,43 @@ module pln_xfer
   // SHARED PRP RING
   // Every channel owns RingRows rows of one RAM. List beats arrive for one
   // channel at a time, so the write port needs no arbitration. A walker reads
-  // once per memory page, and the read port is granted round robin.
+  // once per memory page, and the read port is granted round robin. As on the
+  // segment write port, the pick works on the requests of the cycle before,
+  // which keeps the walkers' request logic off the macro's read address.
+  logic [   NumChan-1:0] ring_rd_elig;
+  logic [   NumChan-1:0] ring_rd_pick;
   logic [     ChanW-1:0] ring_rd_chan;
-  logic                  ring_rd_any;
   logic                  ring_rd_en;
   logic                  ring_wr_en;
   logic [ChanW+RowW-1:0] ring_rd_addr;
   logic [ChanW+RowW-1:0] ring_wr_addr;
   logic [           1:0] ring_wr_sel;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) ring_rd_elig <= '0;
+    else ring_rd_elig <= ring_rd_req;
+  end
+
   pln_rr_arb #(
       .Num(NumChan)
   ) u_ring_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (ring_rd_req),
+      .req      (ring_rd_elig),
       .take     (1'b1),
-      .gnt      (ring_rd_gnt),
+      .gnt      (ring_rd_pick),
       .gnt_idx  (ring_rd_chan),
-      .gnt_valid(ring_rd_any)
+      // The read is enabled by the grant itself.
+      // verilator lint_off PINCONNECTEMPTY
+      .gnt_valid()
+      // verilator lint_on PINCONNECTEMPTY
   );
+
+  assign ring_rd_gnt  = ring_rd_pick & ring_rd_req;
 
   // The enables are held low in reset, where the walker flops behind them
   // may still be unknown.
-  assign ring_rd_en   = rst_n && ring_rd_any;
+  assign ring_rd_en   = rst_n && (ring_rd_gnt != '0);
   assign ring_rd_addr = {ring_rd_chan, ring_rd_row[ring_rd_chan]};
   assign ring_wr_en   = rst_n && (ring_wr != '0);
   assign ring_wr_addr = {dma_if.lrsp_chan, ring_wr_row[dma_if.lrsp_chan]};

@@ -68,7 +68,7 @@ module pln_xfer_sgl
   logic                   c_write;
   logic    [        23:0] c_meta_total;
   logic    [        18:0] c_meta_low;  // blocks x MS[3:2]
-  logic    [        19:0] c_meta_high;  // blocks x MS[6:4]
+  logic    [        18:0] c_meta_high;  // blocks x MS[5:4]
 
   // DESCRIPTOR FETCH
   logic                   f_idle;
@@ -227,11 +227,16 @@ module pln_xfer_sgl
       c_blocks     <= (BlkW + 1)'(nblk) + 1'b1;
       c_write      <= write;
     end else begin
-      // The product is formed in two partial products and a sum, a cycle
-      // each. MS is a multiple of 4, so its low two bits are not used.
-      c_meta_low   <= 19'(c_blocks) * 19'(c_meta_bytes[3:2]);
-      c_meta_high  <= 20'(c_blocks) * 20'(c_meta_bytes[6:4]);
-      c_meta_total <= {22'(c_meta_low) + {c_meta_high, 2'b00}, 2'b00};
+      // The product is formed in two partial products of two bits of MS and
+      // a sum that adds MS[6] as a shifted copy, a cycle each. MS is a
+      // multiple of 4, so its low two bits are not used.
+      c_meta_low <= 19'(c_blocks) * 19'(c_meta_bytes[3:2]);
+      c_meta_high <= 19'(c_blocks) * 19'(c_meta_bytes[5:4]);
+      c_meta_total <= {
+        22'(c_meta_low) + {1'b0, c_meta_high, 2'b00} +
+            (c_meta_bytes[6] ? {1'b0, c_blocks, 4'b0000} : 22'd0),
+        2'b00
+      };
     end
   end
 
