@@ -98,6 +98,12 @@ make PRP2 a list pointer.
 Each channel holds both walkers. PSDT selects one of them at the load, and
 the other stays cleared, so the channel's list reads, ring accesses and
 segments are taken from the selected walker by a multiplexer per channel.
+The walker is loaded a cycle after the channel, from registered copies of
+the load fields, because its load select reaches several hundred flops and
+the binder forms it from the channels' busy bits. For the same reason the
+walker is cleared a cycle after the channel's release. The released channel
+has already stopped its walker, and a channel bound again in the cycle after
+its release loads its walker after the clear.
 The binder compares the SQID (CDW2 of the stored entry) and the CID of the
 command it binds with the armed aborts of ``pln_err``, from registers in the
 first derive cycle. A match pulses ``xfer_hit`` and loads the channel with
@@ -146,9 +152,10 @@ the ends of data blocks, in the same segment format as the PRP walker plus a
 drop flag for Bit Bucket bytes. It keeps one current data descriptor (page
 number, page offset and a 32-bit length kept as 13 low and 19 high bits) and
 forms the next cut from compares that all work on flops. The segment leaves
-in that cycle and the counts take off the cut in the next, so a channel gives
-an SGL segment every second cycle at most, which the segment queue's rate of
-one every third cycle hides. A borrow into the high length bits or a page
+in that cycle and the counts take off the cut in the next, so the generator
+offers a segment every second cycle at most. The segment queue takes one
+every third cycle (see `Shared storage`_), the rate at which the channel's
+head register is refilled. A borrow into the high length bits or a page
 step holds the generator for one or two more cycles.
 
 - SGL1 is decoded the cycle after the load, like a descriptor read from a
@@ -215,15 +222,23 @@ file macros. The pointers and counts stay in flops per channel.
    * - PRP and SGL ring
      - 64 x 128
      - list beats (one channel a cycle), a mask per qword
-     - round robin over walkers that need a page, data a cycle later
+     - round robin over walkers that needed a row in the cycle before and
+       still need it, data a cycle later
    * - Segment queues
      - 64 x 79
-     - round robin over generators with a segment and room, written a cycle
-       later from a register
+     - round robin over generators that had a segment and room in the cycle
+       before and still have them, written a cycle later from a register
      - round robin over channels whose head register is empty
 
 A walker reads the ring once per memory page, so waiting for the read port
-costs nothing measurable. Each channel shows its oldest segment from a head
+costs nothing measurable. Both this read port and the write port of the
+segment queues are picked from the requests of the cycle before, because
+the walkers' request logic is too late for the pick and the address or
+write data select in one cycle. A walker that offers a segment in two
+cycles in a row can be taken in the second, so an SGL walker, which rests a
+cycle after each segment, gets the write port every third cycle at most.
+A ring read therefore waits at least a cycle for its grant, once per page
+or descriptor row. Each channel shows its oldest segment from a head
 register, which the scheduler and the write issue stage read directly. The
 head is refilled only once it is empty, so one channel can give a segment
 every third cycle. A segment carries at least one dword and usually a whole
