@@ -9,7 +9,8 @@ builds and leaves the netlists and reports in ``build/syn/large`` and
 ``build/syn/small``. The commands and settings live in ``tools/``.
 
 Every figure in the Area and Timing sections was measured by ``make synth`` on
-commit ``f6beb85``, which holds SGL, the error unit and the complete mailbox.
+commit ``d569fb2``, which holds SGL, the error unit, the complete mailbox and
+the ``pln_xfer`` changes at the head of "Timing changes".
 Synthesis gives the same netlist for the same sources, but an edit in one
 unit moves the slack of paths in units that did not change. While the
 ``pln_dma`` changes listed under "Timing changes" were made, the worst path
@@ -73,76 +74,76 @@ Area
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 13,738
-     - 44.4%
+     - 13,797
+     - 44.5%
      - 871
-     - 13,775
+     - 13,774
      - 953
    * - ``pln_dma``
-     - 3,544
+     - 3,526
      - 11.4%
      - 0
-     - 3,557
+     - 3,576
      - 0
    * - ``pln_stage``
-     - 2,185
+     - 2,196
      - 7.1%
      - 11,008
-     - 2,191
+     - 2,188
      - 11,008
    * - ``pln_queue``
-     - 2,138
+     - 2,132
      - 6.9%
      - 0
-     - 2,333
+     - 2,344
      - 1,483
    * - ``pln_ctx``
-     - 1,591
+     - 1,588
      - 5.1%
      - 3,117
      - 567
      - 16,486
    * - ``pln_mbox``
-     - 1,477
+     - 1,475
      - 4.8%
      - 0
-     - 1,393
+     - 1,395
      - 1,483
    * - ``pln_err``
-     - 1,232
+     - 1,225
      - 4.0%
      - 0
-     - 2,152
+     - 2,160
      - 0
    * - ``pln_decode``
-     - 1,161
-     - 3.8%
+     - 1,162
+     - 3.7%
      - 0
-     - 1,230
+     - 1,218
      - 0
    * - ``pln_cpl``
-     - 1,112
+     - 1,113
      - 3.6%
      - 330
-     - 1,853
+     - 1,850
      - 3,956
    * - ``pln_intr``
-     - 803
+     - 805
      - 2.6%
      - 0
-     - 1,265
+     - 1,267
      - 742
    * - ``pln_pi`` without the engine
-     - 578
+     - 573
      - 1.9%
      - 0
-     - 576
+     - 577
      - 0
    * - ``pln_pi_engine``
-     - 426
+     - 422
      - 1.4%
      - 0
-     - 427
+     - 423
      - 0
    * - ``pln_be``
      - 382
@@ -151,22 +152,22 @@ Area
      - 382
      - 0
    * - ``pln_fetch``
-     - 340
+     - 339
      - 1.1%
      - 989
-     - 508
+     - 507
      - 989
    * - ``pln_bar``
-     - 178
+     - 176
      - 0.6%
      - 0
-     - 178
+     - 176
      - 0
    * - ``pln_ctrl``
-     - 74
+     - 73
      - 0.2%
      - 0
-     - 74
+     - 73
      - 0
    * - ``pln_top`` itself
      - 4
@@ -175,10 +176,10 @@ Area
      - 6
      - 0
    * - Total
-     - 30,963
+     - 30,990
      - 100%
      - 16,314
-     - 32,466
+     - 32,482
      - 37,100
 
 .. list-table:: Area budgets, measured by ``make synth``
@@ -216,8 +217,10 @@ in 330 um2 of macros.
 Timing
 ------
 
-The small build meets 533 MHz in both views. The large build meets it by the
-layout estimate and misses it at an ideal clock by 109.9 ps.
+Both builds meet 533 MHz by the layout estimate, which synthesis steers by.
+At an ideal clock the large build misses by 51.1 ps and the small build by
+74.1 ps. No failing path is in ``pln_xfer``, whose worst path has 63.5 ps
+(large) and 68.6 ps (small) to spare.
 
 .. list-table:: Worst setup slack at 1,876 ps, measured by ``make synth``
    :header-rows: 1
@@ -226,27 +229,30 @@ layout estimate and misses it at an ideal clock by 109.9 ps.
      - Layout estimate
      - Ideal clock
    * - Large
-     - 12.6 ps
-     - -109.9 ps
+     - 13.8 ps
+     - -51.1 ps
    * - Small
-     - 8.4 ps
-     - 21.4 ps
+     - 16.8 ps
+     - -74.1 ps
 
-Every failing endpoint of the large build is in ``pln_xfer``. The worst run
-from the metadata flag of an SGL walker (``u_sgl.g_meta``) through the
-segment write pick into the segment FIFO's write data (``wq_data``), 23 cells.
-The next group runs from a channel's block count (``u_chan.nblk``) into the
-cancel skid buffer of the scheduler, and a third from the channel load into
-the metadata page of the SGL walker, whose load select fans out to several
-hundred registers. In the small build the cancel path is the worst, with
-21.4 ps to spare.
+The failing paths at an ideal clock are in three units whose RTL did not
+change since commit ``f6beb85``:
 
-The same group of paths moved between runs of nearly the same RTL while SGL
-was closed: the large build measured -187.7, -148.5, -130.2, -76.2 and
--36.6 ps at an ideal clock on the way to this commit, each time with a
-different path of ``pln_xfer`` on top, while the layout estimate stayed
-between 3 and 70 ps. The paths that were fixed in the RTL on the way are
-listed under "Timing changes".
+- ``pln_queue``, from the pipeline's P3 operation into the CQ rows of the
+  small build (-74.1 ps, 10 cells) and into the read operation of the large
+  build (-48.2 ps). Most of the delay is in nets that reach 29 to 113 gates
+  without a buffer tree.
+- ``pln_stage``, from a channel's context through ``pln_be`` into the write
+  cursor of staging (-51.1 ps large, -21.2 ps small).
+- ``pln_cpl``, from the appended CQ into the list heads (-8.9 ps large).
+
+Each of these units had more than 20 ps to spare on commit ``f6beb85``. The
+ideal-clock figure of a unit moves with changes elsewhere, because synthesis
+trades the time that the layout estimate leaves spare for area. On the way to
+this commit the worst path at an ideal clock moved between ``pln_queue``
+(from ``rst_n`` into the per-queue flags, -50.1 and -64.2 ps in the large
+build), ``pln_xfer`` and ``pln_stage`` from run to run, while the layout
+estimate stayed between 0.6 and 16.8 ps.
 
 .. list-table:: Ten worst paths at an ideal clock, measured by ``make synth``
    :header-rows: 1
@@ -257,71 +263,71 @@ listed under "Timing changes".
      - Large endpoint
      - Depth
      - Slack
-   * - ``u_xfer/u_sched.u_canc_skid.main_data[0]``
-     - 36
-     - 21.4 ps
-     - ``u_xfer/wq_data[67]``
-     - 23
-     - -109.9 ps
-   * - ``u_xfer/u_sched.u_canc_skid.main_data[1]``
-     - 36
-     - 21.4 ps
-     - ``u_xfer/wq_data[69]``
-     - 23
-     - -109.9 ps
-   * - ``u_xfer/u_sched.u_canc_skid.main_data[3]``
-     - 36
-     - 21.4 ps
-     - ``u_xfer/wq_data[65]``
-     - 23
-     - -108.6 ps
-   * - ``u_xfer/u_sched.u_canc_skid.main_data[4]``
-     - 36
-     - 21.4 ps
-     - ``u_xfer/wq_data[73]``
-     - 23
-     - -108.6 ps
-   * - ``u_xfer/u_sched.u_canc_skid.main_data[6]``
-     - 36
-     - 21.4 ps
-     - ``u_xfer/wq_data[76]``
-     - 23
-     - -107.3 ps
-   * - ``u_dma/u_wr.next_lanes[15]``
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][9]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[1][4]``
      - 24
-     - 28.7 ps
-     - ``u_xfer/wq_data[72]``
+     - -51.1 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][10]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[3][4]``
+     - 24
+     - -51.1 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][11]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[4][4]``
+     - 24
+     - -51.1 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][12]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[6][4]``
+     - 24
+     - -51.1 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][13]``
+     - 10
+     - -74.1 ps
+     - ``u_queue/rd_op[17]``
+     - 25
+     - -48.2 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][14]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[2][0]``
+     - 26
+     - -38.0 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][15]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[1][5]``
      - 23
-     - -106.0 ps
-   * - ``u_xfer/u_sched.u_canc_skid.main_data[5]``
-     - 35
-     - 38.2 ps
-     - ``u_xfer/wq_data[56]``
-     - 24
-     - -98.2 ps
-   * - ``u_dma/u_wr.next_lanes[7]``
-     - 24
-     - 38.2 ps
-     - ``u_xfer/wq_data[49]``
-     - 24
-     - -98.1 ps
-   * - ``u_xfer/wq_data[24]``
-     - 31
-     - 39.1 ps
-     - ``u_xfer/wq_data[31]``
-     - 24
-     - -96.3 ps
-   * - ``u_dma/u_wr.next_lanes[1]``
-     - 24
-     - 43.6 ps
-     - ``u_xfer/wq_data[66]``
+     - -32.6 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][16]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[3][5]``
      - 23
-     - -95.7 ps
+     - -32.6 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][17]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[4][5]``
+     - 23
+     - -32.6 ps
+   * - ``u_queue/u_rows.u_cq_ram.g_flop.u_flop.mem[5][18]``
+     - 10
+     - -74.1 ps
+     - ``u_stage/cur_page[6][5]``
+     - 23
+     - -32.6 ps
 
 Depth counts the cells after the launching register or port.
 
-The protection engine meets the clock with 465 ps (small) and 530 ps (large)
-to spare.
+The protection engine meets the clock with 384.6 ps (small) and 497.5 ps
+(large) to spare.
 
 Paths near the clock
 --------------------
@@ -336,33 +342,80 @@ The table lists every unit whose worst path at an ideal clock has less than
      - Large
      - Small
      - Worst path in the build nearer the clock (start to end, cells)
-   * - ``pln_xfer``
-     - -109.9 ps
-     - 21.4 ps
-     - ``u_sgl.g_meta`` to ``wq_data`` (large), 23
-   * - ``pln_err``
-     - 0.6 ps
-     - 210.5 ps
-     - ``u_decode/s4_cmd`` to ``u_err/entry`` (large), 31
+   * - ``pln_queue``
+     - -48.2 ps
+     - -74.1 ps
+     - ``p3_op`` to ``u_rows.u_cq_ram`` (small), 10
+   * - ``pln_stage``
+     - -51.1 ps
+     - -21.2 ps
+     - a channel's ``ctx`` to ``cur_page`` (large), 24
    * - ``pln_cpl``
-     - 21.2 ps
-     - 581.5 ps
+     - -8.9 ps
+     - 544.0 ps
      - ``app_cq`` to ``head`` (large), 21
    * - ``pln_dma``
-     - 38.9 ps
-     - 28.7 ps
-     - ``u_wr.lane_lo`` to ``u_wr.next_lanes`` (small), 24
-   * - ``pln_stage``
-     - 43.0 ps
-     - 182.5 ps
-     - a channel's ``busy`` to ``cur_page`` (large), 24
-   * - ``pln_queue``
-     - 108.2 ps
-     - 92.4 ps
-     - ``u_flow.c_credit`` to ``u_flow.credit`` (small), 31
+     - 4.2 ps
+     - 11.9 ps
+     - ``u_wr.lane_lo`` to ``u_wr.next_lanes`` (large), 24
+   * - ``pln_err``
+     - 160.3 ps
+     - 47.4 ps
+     - ``u_decode/s4_cmd`` to ``u_err/entry`` (small), 24
+   * - ``pln_xfer``
+     - 63.5 ps
+     - 68.6 ps
+     - ``u_chan.rsv_cnt`` to another channel's ``u_chan.iss_cnt`` (large), 28
+   * - ``pln_pi``
+     - 85.4 ps
+     - 191.9 ps
+     - ``u_dma/u_wr.lane_lo`` to ``u_out.main_data`` (large), 24
 
 Timing changes
 --------------
+
+On commit ``f6beb85`` the large build missed 533 MHz at an ideal clock by
+109.9 ps, every failing endpoint in ``pln_xfer``, and met it by the layout
+estimate with 12.6 ps. The small build had 21.4 ps and 8.4 ps. The items
+below took the worst path of ``pln_xfer`` to 63.5 ps (large) and 68.6 ps
+(small). They keep the behaviour at the unit's ports. The first four add a
+cycle inside the unit, once per command, ring row or segment.
+
+- The segment write port is picked from the walkers' requests of the cycle
+  before and taken only while the walker still offers its segment. Before,
+  the metadata flag of an SGL walker (``u_sgl.g_meta``, about 170 gate
+  loads) passed the walker's segment select, the round robin pick and the
+  79-bit write data select in one cycle (-109.9 ps into ``wq_data``), and
+  the pick fed the ready of every other walker (-62.5 ps into a PRP walker's
+  ``m_room``). An SGL walker now gets the port every third cycle at most,
+  the rate at which its head register is refilled.
+- The walkers are loaded a cycle after their channel, from a registered copy
+  of the load fields (268 flops shared by the channels). The binder forms
+  the load from the channels' busy bits, and the load select reaches several
+  hundred flops in each walker (-83.4 ps from ``busy`` to a PRP walker's
+  ``m_off``, -51.2 ps to an SGL walker's ``m_room``).
+- The ring read port is picked from the requests of the cycle before, like
+  the segment write port. Without it a run on the way measured -15.7 ps in
+  the small build, from a PRP walker's ring row count to the macro's read
+  address.
+- The walkers are cleared a cycle after their channel's release, which keeps
+  the event pick of the scheduler off their clear. Without it the small
+  build kept 2.4 ps, from a channel's mailbox flag to a PRP walker's
+  ``g_room``.
+- A channel keeps its block count plus one in a register. The compare of the
+  reserved blocks with it fed the cancel request after a 16-bit carry chain
+  (31.6 ps in the large build on commit ``f6beb85``, from ``u_chan.nblk``
+  into the cancel skid buffer).
+- The SGL walker forms blocks x MS from two partial products of two bits of
+  MS and adds MS[6] as a shifted copy in the sum. The product of three bits
+  missed by 1.6 ps in a run on the way.
+
+After these changes the ``io_*``, ``sgl_*``, ``pi_*``, ``abort_*``,
+``cc_reset_*``, ``mbox_*``, ``meet_*`` and ``chan_*`` lines of
+``dv/tests.list`` pass on both builds, and so do the three unit testbenches
+of ``pln_xfer`` and the throughput tests of ``make perf``.
+
+The items below came before those above.
 
 The last figures before these changes were -82 ps (large) and -151 ps
 (small) at an ideal clock, and the layout estimate met the clock by 0.1 ps
