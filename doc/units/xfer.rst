@@ -100,8 +100,8 @@ the other stays cleared, so the channel's list reads, ring accesses and
 segments are taken from the selected walker by a multiplexer per channel.
 The walker is loaded a cycle after the channel, from registered copies of
 the load fields, because its load select reaches several hundred flops and
-the binder forms it from the channels' busy bits. For the same reason the
-walker is cleared a cycle after the channel's release. The released channel
+must start from a register. For the same reason the walker is cleared a
+cycle after the channel's release. The released channel
 has already stopped its walker, and a channel bound again in the cycle after
 its release loads its walker after the clear.
 The binder compares the SQID (CDW2 of the stored entry) and the CID of the

@@ -467,8 +467,8 @@ module pln_xfer
 
   // WALKER LOAD AND CLEAR
   // The walkers load a cycle after their channel, from a copy of the load
-  // fields. Their load select reaches several hundred flops each, and the
-  // binder forms it late from the channels' busy bits.
+  // fields. Their load select reaches several hundred flops each, so it
+  // starts from a register of its own.
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
       prp_load <= '0;
