@@ -126,6 +126,21 @@ module pln_xfer
   logic     [  NumChan-1:0]                sgl_seg_open;
   logic     [  NumChan-1:0]                sgl_partial;
 
+  // WALKER LOAD AND CLEAR
+  logic     [  NumChan-1:0]                prp_load;
+  logic     [  NumChan-1:0]                sgl_load;
+  logic     [  NumChan-1:0]                walker_release;
+  logic     [    AddrW-1:0]                walk_prp1;
+  logic     [    AddrW-1:0]                walk_prp2;
+  logic     [    AddrW-1:0]                walk_mptr;
+  logic     [          1:0]                walk_psdt;
+  logic                                    walk_write;
+  logic     [         16:0]                walk_skip;
+  logic     [     EntW-1:0]                walk_entries;
+  logic     [     LenW-1:0]                walk_prp_bytes;
+  logic     [          6:0]                walk_meta_bytes;
+  logic     [     BlkW-1:0]                walk_nblk;
+
   // BLOCK FLOW
   logic     [  NumChan-1:0]                rsv_req;
   logic     [  NumChan-1:0]                rsv_push;
@@ -288,17 +303,17 @@ module pln_xfer
     ) u_prp (
         .clk         (clk),
         .rst_n       (rst_n),
-        .clr         (walker_clr[c]),
-        .load        (load[c] && (ld_psdt == 2'b00)),
-        .prp1        (ld_prp1),
-        .prp2        (ld_prp2),
-        .mptr        (ld_mptr),
-        .entries     (ld_entries),
-        .prp_bytes   (ld_prp_bytes),
-        .meta_bytes  (ld_meta_bytes),
-        .nblk        (ld_nblk),
+        .clr         (init || walker_release[c]),
+        .load        (prp_load[c]),
+        .prp1        (walk_prp1),
+        .prp2        (walk_prp2),
+        .mptr        (walk_mptr),
+        .entries     (walk_entries),
+        .prp_bytes   (walk_prp_bytes),
+        .meta_bytes  (walk_meta_bytes),
+        .nblk        (walk_nblk),
         .stop        (list_stop[c]),
-        .start_skip  (ld_skip),
+        .start_skip  (walk_skip),
         .lrd_req     (prp_lrd_req[c]),
         .lrd_take    (lrd_take[c] && !sgl[c]),
         .lrd_addr    (prp_lrd_addr[c]),
@@ -326,16 +341,16 @@ module pln_xfer
     ) u_sgl (
         .clk         (clk),
         .rst_n       (rst_n),
-        .clr         (walker_clr[c]),
-        .load        (load[c] && (ld_psdt != 2'b00)),
-        .sgl1        ({ld_prp2, ld_prp1}),
-        .mptr        (ld_mptr),
-        .meta_desc   (ld_psdt == 2'b10),
-        .write       (ld_write),
-        .start_skip  (ld_skip),
-        .prp_bytes   (ld_prp_bytes),
-        .meta_bytes  (ld_meta_bytes),
-        .nblk        (ld_nblk),
+        .clr         (init || walker_release[c]),
+        .load        (sgl_load[c]),
+        .sgl1        ({walk_prp2, walk_prp1}),
+        .mptr        (walk_mptr),
+        .meta_desc   (walk_psdt == 2'b10),
+        .write       (walk_write),
+        .start_skip  (walk_skip),
+        .prp_bytes   (walk_prp_bytes),
+        .meta_bytes  (walk_meta_bytes),
+        .nblk        (walk_nblk),
         .stop        (sgl_stop[c]),
         .lrd_req     (sgl_lrd_req[c]),
         .lrd_take    (lrd_take[c] && sgl[c]),
@@ -450,6 +465,42 @@ module pln_xfer
     );
   end
 
+  // WALKER LOAD AND CLEAR
+  // The walkers load a cycle after their channel, from a copy of the load
+  // fields. Their load select reaches several hundred flops each, so it
+  // starts from a register of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      prp_load <= '0;
+      sgl_load <= '0;
+    end else begin
+      prp_load <= load & {NumChan{ld_psdt == 2'b00}};
+      sgl_load <= load & {NumChan{ld_psdt != 2'b00}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_prp1       <= ld_prp1;
+    walk_prp2       <= ld_prp2;
+    walk_mptr       <= ld_mptr;
+    walk_psdt       <= ld_psdt;
+    walk_write      <= ld_write;
+    walk_skip       <= ld_skip;
+    walk_entries    <= ld_entries;
+    walk_prp_bytes  <= ld_prp_bytes;
+    walk_meta_bytes <= ld_meta_bytes;
+    walk_nblk       <= ld_nblk;
+  end
+
+  // The walkers are cleared a cycle after the release as well, which keeps
+  // the event pick off their clear. A released channel has stopped its
+  // walker, and a channel bound again at once loads its walker after the
+  // clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) walker_release <= '0;
+    else walker_release <= release_chan;
+  end
+
   // SHARED SEGMENT QUEUES
   // The walkers' segments wait in one RAM of SegDepth rows per channel, and
   // each channel shows its oldest segment from a head register. A head is
@@ -464,6 +515,8 @@ module pln_xfer
   logic [NumChan-1:0][SegPtrW-1:0] seg_rd_ptr;
   logic [NumChan-1:0] seg_fetch;  // the head loads from the RAM next cycle
   logic [NumChan-1:0] seg_wr_req;
+  logic [NumChan-1:0] seg_wr_elig;
+  logic [NumChan-1:0] seg_wr_gnt;
   logic [NumChan-1:0] seg_rd_req;
   logic [NumChan-1:0] seg_rd_gnt;
   logic [NumChan-1:0] seg_take;
@@ -491,18 +544,29 @@ module pln_xfer
   end
 
   // Several walkers can emit in one cycle, so the write port is granted
-  // round robin as well as the read port.
+  // round robin as well as the read port. The write pick works on the
+  // requests of the cycle before and is taken only while its walker still
+  // emits, which keeps the walkers' segment decode off the pick and the
+  // write data select. A walker that emits every other cycle then gets the
+  // port every third cycle, the rate at which its head register is refilled.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) seg_wr_elig <= '0;
+    else seg_wr_elig <= seg_wr_req;
+  end
+
   pln_rr_arb #(
       .Num(NumChan)
   ) u_seg_wr_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (seg_wr_req),
+      .req      (seg_wr_elig),
       .take     (1'b1),
-      .gnt      (emit_ready),
+      .gnt      (seg_wr_gnt),
       .gnt_idx  (seg_wr_chan),
       .gnt_valid(seg_wr_any)
   );
+
+  assign emit_ready = seg_wr_gnt & seg_wr_req;
 
   pln_rr_arb #(
       .Num(NumChan)
@@ -522,7 +586,7 @@ module pln_xfer
   // in the cycle of its write.
   always_ff @(posedge clk) begin
     if (!rst_n) wq_valid <= 1'b0;
-    else wq_valid <= seg_wr_any && !walker_clr[seg_wr_chan];
+    else wq_valid <= (emit_ready != '0) && !walker_clr[seg_wr_chan];
   end
 
   always_ff @(posedge clk) begin
@@ -577,30 +641,43 @@ module pln_xfer
   // SHARED PRP RING
   // Every channel owns RingRows rows of one RAM. List beats arrive for one
   // channel at a time, so the write port needs no arbitration. A walker reads
-  // once per memory page, and the read port is granted round robin.
+  // once per memory page, and the read port is granted round robin. As on the
+  // segment write port, the pick works on the requests of the cycle before,
+  // which keeps the walkers' request logic off the macro's read address.
+  logic [   NumChan-1:0] ring_rd_elig;
+  logic [   NumChan-1:0] ring_rd_pick;
   logic [     ChanW-1:0] ring_rd_chan;
-  logic                  ring_rd_any;
   logic                  ring_rd_en;
   logic                  ring_wr_en;
   logic [ChanW+RowW-1:0] ring_rd_addr;
   logic [ChanW+RowW-1:0] ring_wr_addr;
   logic [           1:0] ring_wr_sel;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) ring_rd_elig <= '0;
+    else ring_rd_elig <= ring_rd_req;
+  end
+
   pln_rr_arb #(
       .Num(NumChan)
   ) u_ring_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (ring_rd_req),
+      .req      (ring_rd_elig),
       .take     (1'b1),
-      .gnt      (ring_rd_gnt),
+      .gnt      (ring_rd_pick),
       .gnt_idx  (ring_rd_chan),
-      .gnt_valid(ring_rd_any)
+      // The read is enabled by the grant itself.
+      // verilator lint_off PINCONNECTEMPTY
+      .gnt_valid()
+      // verilator lint_on PINCONNECTEMPTY
   );
+
+  assign ring_rd_gnt  = ring_rd_pick & ring_rd_req;
 
   // The enables are held low in reset, where the walker flops behind them
   // may still be unknown.
-  assign ring_rd_en   = rst_n && ring_rd_any;
+  assign ring_rd_en   = rst_n && (ring_rd_gnt != '0);
   assign ring_rd_addr = {ring_rd_chan, ring_rd_row[ring_rd_chan]};
   assign ring_wr_en   = rst_n && (ring_wr != '0);
   assign ring_wr_addr = {dma_if.lrsp_chan, ring_wr_row[dma_if.lrsp_chan]};
