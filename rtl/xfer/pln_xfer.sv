@@ -244,6 +244,7 @@ module pln_xfer
       .ns_fmt       (mbox_if.ns_fmt),
       .busy         (busy),
       .load         (load),
+      .pop          (err_if.xfer_pop),
       .ld_ctx       (ld_ctx),
       .ld_write     (ld_write),
       .ld_nblk      (ld_nblk),
@@ -268,10 +269,6 @@ module pln_xfer
       .ld_skip      (ld_skip),
       .idle         (bind_idle)
   );
-
-  // ABORT COMPARE
-  // The binder loads a channel in the cycle it pops the wait queue.
-  assign err_if.xfer_pop = load != '0;
 
   // CHANNELS
   for (genvar c = 0; c < NumChan; c++) begin : g_chan

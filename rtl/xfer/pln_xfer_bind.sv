@@ -1,118 +1,74 @@
-// Wait queue of dispatched I/O contexts and their binding to free DMA channels.
+// Wait queue of dispatched I/O contexts and a binder that loads one free DMA channel a cycle.
 module pln_xfer_bind
   import pln_pkg::*;
 #(
     parameter  int unsigned NumIoCtx = 256,
     localparam int unsigned EntW     = 20
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     init,
-    input  logic                     halt,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               init,
+    input  logic                               halt,
     // DISPATCH
-    input  logic                     cmd_valid,
-    output logic                     cmd_ready,
-    input  logic     [     CtxW-1:0] cmd_ctx,
+    input  logic                               cmd_valid,
+    output logic                               cmd_ready,
+    input  logic     [     CtxW-1:0]           cmd_ctx,
     // MAILBOX JOB, bound ahead of the wait queue
-    input  logic                     mjob_valid,
-    output logic                     mjob_ready,
-    input  logic     [     CtxW-1:0] mjob_ctx,
-    input  logic                     mjob_to_host,
-    input  logic     [         16:0] mjob_skip,
-    input  logic     [         12:0] mjob_len,
-    input  logic     [         17:0] mjob_buflen,
+    input  logic                               mjob_valid,
+    output logic                               mjob_ready,
+    input  logic     [     CtxW-1:0]           mjob_ctx,
+    input  logic                               mjob_to_host,
+    input  logic     [         16:0]           mjob_skip,
+    input  logic     [         12:0]           mjob_len,
+    input  logic     [         17:0]           mjob_buflen,
     // ENTRY READ
-    output logic                     xrd_valid,
-    input  logic                     xrd_ready,
-    output logic     [     CtxW-1:0] xrd_ctx,
-    input  logic                     xrd_rvalid,
+    output logic                               xrd_valid,
+    input  logic                               xrd_ready,
+    output logic     [     CtxW-1:0]           xrd_ctx,
+    input  logic                               xrd_rvalid,
     // Only the fields of a data command are taken from the entry.
     // verilator lint_off UNUSEDSIGNAL
-    input  sqe_t                     xrd_sqe,
+    input  sqe_t                               xrd_sqe,
     // verilator lint_on UNUSEDSIGNAL
-    input  ns_fmt_t  [    MaxNs-1:0] ns_fmt,
+    input  ns_fmt_t  [    MaxNs-1:0]           ns_fmt,
     // CHANNEL LOAD
-    input  logic     [  NumChan-1:0] busy,
-    output logic     [  NumChan-1:0] load,
-    output logic     [     CtxW-1:0] ld_ctx,
-    output logic                     ld_write,
-    output logic     [     BlkW-1:0] ld_nblk,
-    output ns_fmt_t                  ld_fmt,
-    output pi_op_e                   ld_op,
-    output pi_tags_t                 ld_tags,
-    output logic     [BlkPagesW-1:0] ld_pages,
-    output logic     [    AddrW-1:0] ld_prp1,
-    output logic     [    AddrW-1:0] ld_prp2,
-    output logic     [    AddrW-1:0] ld_mptr,
-    output logic     [          1:0] ld_psdt,
-    output logic     [     EntW-1:0] ld_entries,
-    output logic     [     LenW-1:0] ld_prp_bytes,
-    output logic     [          6:0] ld_meta_bytes,
-    output logic                     ld_mbox,
-    output logic     [         16:0] ld_skip,
-    output logic                     ld_abort,
+    input  logic     [  NumChan-1:0]           busy,
+    output logic     [  NumChan-1:0]           load,
+    output logic                               pop,
+    output logic     [     CtxW-1:0]           ld_ctx,
+    output logic                               ld_write,
+    output logic     [     BlkW-1:0]           ld_nblk,
+    output ns_fmt_t                            ld_fmt,
+    output pi_op_e                             ld_op,
+    output pi_tags_t                           ld_tags,
+    output logic     [BlkPagesW-1:0]           ld_pages,
+    output logic     [    AddrW-1:0]           ld_prp1,
+    output logic     [    AddrW-1:0]           ld_prp2,
+    output logic     [    AddrW-1:0]           ld_mptr,
+    output logic     [          1:0]           ld_psdt,
+    output logic     [     EntW-1:0]           ld_entries,
+    output logic     [     LenW-1:0]           ld_prp_bytes,
+    output logic     [          6:0]           ld_meta_bytes,
+    output logic                               ld_mbox,
+    output logic     [         16:0]           ld_skip,
+    output logic                               ld_abort,
     // ABORT COMPARE
-    input  logic     [          3:0] arm_valid,
-    input  logic     [3:0][QidW-1:0] arm_sqid,
-    input  logic     [3:0][    15:0] arm_cid,
-    output logic                     hit_valid,
-    output logic     [          1:0] hit_idx,
-    output logic                     idle
+    input  logic     [          3:0]           arm_valid,
+    input  logic     [          3:0][QidW-1:0] arm_sqid,
+    input  logic     [          3:0][    15:0] arm_cid,
+    output logic                               hit_valid,
+    output logic     [          1:0]           hit_idx,
+    output logic                               idle
 );
 
   localparam int unsigned TotW = 30;
-  localparam int unsigned MetaProdW = BlkW + 1 + 5;
-
-  typedef enum logic [3:0] {
-    B_IDLE,
-    B_REQ,
-    B_WAIT,
-    B_DERIVE,
-    B_SIZE,
-    B_META,
-    B_SUM,
-    B_PAGES,
-    B_LOAD
-  } bind_state_e;
-
-  bind_state_e                 state;
-  logic                        q_valid;
-  logic                        q_pop;
-  logic        [     CtxW-1:0] q_ctx;
-  logic                        free_any;
-  logic        [  NumChan-1:0] free_one;
-  logic        [          7:0] opc;
-  logic        [     BlkW-1:0] nlb;
-  logic        [          3:0] prinfo;  // PRACT, then PRCHK
-  logic        [         31:0] cdw14;
-  logic        [         31:0] cdw15;
-  logic        [    AddrW-1:0] dptr1;
-  logic        [    AddrW-1:0] dptr2;
-  logic        [    AddrW-1:0] mptr;
-  logic        [          1:0] psdt;
-  ns_fmt_t                     fmt;
-  logic                        mbox;  // the bind in progress is a mailbox job
-
-  // DERIVED FIELDS
-  logic                        pi_on;
-  logic                        pract;
-  logic                        host_meta;
-  logic        [          6:0] ms_host;
-  logic        [         12:0] data_bytes;
-  logic        [         12:0] host_bytes;
-  logic        [         12:0] media_bytes;
-  logic        [         12:0] stage_bytes;
-  logic                        is_write;
-  pi_op_e                      op_next;
-  logic        [       BlkW:0] nblocks;
-  logic        [          6:2] ext_meta;  // host metadata bytes in the PRP stream
-  logic        [     TotW-1:0] data_total;
-  logic        [     TotW-1:0] meta_total;
-  logic        [MetaProdW-1:0] meta_low;
-  logic        [MetaProdW-1:0] meta_high;
-  logic        [     TotW-1:0] total;
+  localparam int unsigned Terms = 9;
 
   // WAIT QUEUE
+  logic            q_valid;
+  logic            q_pop;
+  logic [CtxW-1:0] q_ctx;
+
   pln_fifo_ram #(
       .Width(CtxW),
       .Depth(NumIoCtx)
@@ -132,105 +88,142 @@ module pln_xfer_bind
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign free_any  = (busy != '1);
-  assign free_one  = ~busy & (busy + 1'b1);
-  assign q_pop      = (state == B_LOAD) && !mbox;
-  assign mjob_ready = (state == B_LOAD) && mbox;
-  assign load       = (state == B_LOAD) ? free_one : '0;
-  assign xrd_valid  = (state == B_REQ);
-  assign xrd_ctx    = mbox ? mjob_ctx : q_ctx;
-  assign idle       = (state == B_IDLE) && ((!q_valid && !mjob_valid) || halt);
+  // STAGES
+  // A bind reads its entry, derives the command fields, sums the PRP stream
+  // and loads its channel, one stage a cycle with no stall. Each stage holds
+  // the one-hot channel of its bind, or zero when it is empty.
+  logic [NumChan-1:0] read_chan;
+  logic [NumChan-1:0] entry_chan;
+  logic [NumChan-1:0] field_chan;
+  logic [NumChan-1:0] ld_chan;
+  logic               read_valid;
+  logic               entry_valid;
+  logic               field_valid;
+  logic               ld_valid;
+  logic               read_mbox;
+  logic               entry_mbox;
+  logic               field_mbox;
+  logic [   CtxW-1:0] read_ctx;
+  logic [   CtxW-1:0] entry_ctx;
+  logic [NumChan-1:0] reserved;
+  logic [NumChan-1:0] free;
+  logic [NumChan-1:0] pick;
+  logic               take;
 
-  // BINDING SEQUENCE
+  assign read_valid  = read_chan != '0;
+  assign entry_valid = entry_chan != '0;
+  assign field_valid = field_chan != '0;
+  assign ld_valid    = ld_chan != '0;
+
+  // CHANNEL PICK
+  // A channel is held by its bind from the entry read until the load, and
+  // busy rises on the edge that ends the load. A channel is therefore never
+  // picked twice, and one that frees can be picked in the next cycle.
+  assign reserved    = read_chan | entry_chan | field_chan | ld_chan;
+  assign free        = ~busy & ~reserved;
+  assign pick        = free & (~free + 1'b1);
+
+  // ENTRY READ
+  // A mailbox job goes ahead of the wait queue. pln_mbox offers the next job
+  // only after the last one has ended, so one job at most is in the stages.
+  assign xrd_valid   = !halt && !init && (free != '0) && (mjob_valid || q_valid);
+  assign xrd_ctx     = mjob_valid ? mjob_ctx : q_ctx;
+  assign take        = xrd_valid && xrd_ready;
+  assign q_pop       = take && !mjob_valid;
+  assign mjob_ready  = take && mjob_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
-      state <= B_IDLE;
+      read_chan  <= '0;
+      entry_chan <= '0;
+      field_chan <= '0;
+      ld_chan    <= '0;
+      read_mbox  <= 1'b0;
+      entry_mbox <= 1'b0;
+      field_mbox <= 1'b0;
+      ld_mbox    <= 1'b0;
     end else begin
-      unique case (state)
-        B_IDLE:   if ((q_valid || mjob_valid) && free_any && !halt) state <= B_REQ;
-        B_REQ:    if (xrd_ready) state <= B_WAIT;
-        B_WAIT:   if (xrd_rvalid) state <= B_DERIVE;
-        B_DERIVE: state <= B_SIZE;
-        B_SIZE:   state <= B_META;
-        B_META:   state <= B_SUM;
-        B_SUM:    state <= B_PAGES;
-        B_PAGES:  state <= B_LOAD;
-        B_LOAD:   state <= B_IDLE;
-        default:  state <= B_IDLE;
-      endcase
+      read_chan  <= take ? pick : '0;
+      entry_chan <= read_chan;
+      field_chan <= entry_chan;
+      ld_chan    <= field_chan;
+      read_mbox  <= take && mjob_valid;
+      entry_mbox <= read_mbox;
+      field_mbox <= entry_mbox;
+      ld_mbox    <= field_mbox;
     end
   end
 
-  // A mailbox job goes ahead of the wait queue. Its fields stay presented
-  // until the load takes it.
   always_ff @(posedge clk) begin
-    if (!rst_n || init) mbox <= 1'b0;
-    else if (state == B_IDLE) mbox <= mjob_valid;
+    read_ctx  <= xrd_ctx;
+    entry_ctx <= read_ctx;
   end
+
+  // The job's fields are kept from the take to the load.
+  logic        job_to_host;
+  logic [16:0] job_skip;
+  logic [12:0] job_len;
+  logic [17:0] job_buflen;
+
+  always_ff @(posedge clk) begin
+    if (mjob_ready) begin
+      job_to_host <= mjob_to_host;
+      job_skip    <= mjob_skip;
+      job_len     <= mjob_len;
+      job_buflen  <= mjob_buflen;
+    end
+  end
+
+  assign load = ld_chan;
+  assign pop = ld_valid && !ld_mbox;
+  assign idle = !(read_valid || entry_valid || field_valid || ld_valid) &&
+      ((!q_valid && !mjob_valid) || halt);
 
   // ENTRY AND FORMAT
-  always_ff @(posedge clk) begin
-    if (!rst_n || init) begin
-      opc   <= '0;
-      nlb    <= '0;
-      prinfo <= '0;
-      cdw14 <= '0;
-      cdw15 <= '0;
-      dptr1 <= '0;
-      dptr2 <= '0;
-      mptr  <= '0;
-      psdt  <= '0;
-      fmt   <= '0;
-    end else if (state == B_WAIT && xrd_rvalid) begin
-      opc   <= xrd_sqe.opc;
-      nlb    <= xrd_sqe.cdw12[BlkW-1:0];
-      prinfo <= xrd_sqe.cdw12[29:26];
-      cdw14 <= xrd_sqe.cdw14;
-      cdw15 <= xrd_sqe.cdw15;
-      dptr1 <= xrd_sqe.dptr1;
-      dptr2 <= xrd_sqe.dptr2;
-      mptr  <= xrd_sqe.mptr;
-      psdt  <= xrd_sqe.psdt;
-      fmt   <= ns_fmt[xrd_sqe.nsid[NsW-1:0]-1'b1];
-    end
-  end
+  logic    [      7:0] opc;
+  logic    [ BlkW-1:0] nlb;
+  logic    [      3:0] prinfo;  // PRACT, then PRCHK
+  logic    [     31:0] cdw14;
+  logic    [     31:0] cdw15;
+  logic    [AddrW-1:0] dptr1;
+  logic    [AddrW-1:0] dptr2;
+  logic    [AddrW-1:0] mptr;
+  logic    [      1:0] psdt;
+  ns_fmt_t             fmt;
+  logic    [ QidW-1:0] entry_sqid;
+  logic    [     15:0] entry_cid;
 
-  // ABORT COMPARE
-  // Decode keeps the SQID of a data command in CDW2 of its stored entry. The
-  // compare is made from registers in B_DERIVE to keep it off the RAM output.
-  logic [QidW-1:0] entry_sqid;
-  logic [    15:0] entry_cid;
-  logic [     3:0] match;
-  logic [     3:0] match_first;
-
+  // Decode keeps the SQID of a data command in CDW2 of its stored entry.
   always_ff @(posedge clk) begin
-    if (state == B_WAIT && xrd_rvalid) begin
+    if (xrd_rvalid) begin
+      opc        <= xrd_sqe.opc;
+      nlb        <= xrd_sqe.cdw12[BlkW-1:0];
+      prinfo     <= xrd_sqe.cdw12[29:26];
+      cdw14      <= xrd_sqe.cdw14;
+      cdw15      <= xrd_sqe.cdw15;
+      dptr1      <= xrd_sqe.dptr1;
+      dptr2      <= xrd_sqe.dptr2;
+      mptr       <= xrd_sqe.mptr;
+      psdt       <= xrd_sqe.psdt;
+      fmt        <= ns_fmt[xrd_sqe.nsid[NsW-1:0]-1'b1];
       entry_sqid <= xrd_sqe.rsvd2[QidW-1:0];
       entry_cid  <= xrd_sqe.cid;
     end
   end
 
-  always_comb begin
-    hit_idx = '0;
-    for (int unsigned e = 0; e < 4; e++) begin
-      match[e] = arm_valid[e] && (arm_sqid[e] == entry_sqid) && (arm_cid[e] == entry_cid);
-    end
-    match_first = match & (~match + 1'b1);
-    for (int unsigned e = 0; e < 4; e++) begin
-      if (match_first[e]) hit_idx = 2'(e);
-    end
-  end
-
-  // A mailbox job moves data of a command that firmware owns, so it is never
-  // an abort target here.
-  assign hit_valid = (state == B_DERIVE) && !mbox && (match != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || init) ld_abort <= 1'b0;
-    else if (state == B_DERIVE) ld_abort <= !mbox && (match != '0);
-  end
-
   // PROTECTION AND SIZES
+  logic          is_write;
+  logic          pi_on;
+  logic          pract;
+  pi_op_e        op_next;
+  logic          host_meta;
+  logic   [ 6:0] ms_host;
+  logic   [12:0] data_bytes;
+  logic   [12:0] host_bytes;
+  logic   [12:0] media_bytes;
+  logic   [12:0] stage_bytes;
+  logic   [ 6:2] ext_meta;  // host metadata bytes in the PRP stream
+
   assign is_write = (opc == OPC_NVM_WRITE) || (opc == OPC_NVM_COMPARE);
   assign pi_on = (fmt.pit != 2'd0) && (fmt.ms != '0);
   assign pract = prinfo[3];
@@ -250,96 +243,158 @@ module pln_xfer_bind
   assign host_bytes  = data_bytes + 13'(ms_host);
   assign media_bytes = data_bytes + 13'(fmt.ms);
   assign stage_bytes = is_write ? host_bytes : media_bytes;
+  assign ext_meta    = fmt.ext ? ms_host[6:2] : '0;
+
+  // PRP STREAM LENGTH
+  // The entry count is ceil(T / 4096) - 1 = (T - 1) >> 12 with
+  // T = PRP1 offset + (NLB + 1) x stream bytes per block. T - 1 is formed as
+  // a sum of shifted NLB terms, the block bytes, the offset and all ones,
+  // which a carry-save tree reduces to two words in this stage. The carry
+  // chain takes the next stage, because the tree and the add do not fit one.
+  logic [Terms-1:0][TotW-1:0] term;
+  logic [ TotW-1:0]           sum_word;
+  logic [ TotW-1:0]           carry_word;
+
+  always_comb begin
+    term = '0;
+    if (entry_mbox) begin
+      term[0] = TotW'(job_buflen);
+    end else begin
+      term[0] = fmt.lba4k ? (TotW'(nlb) << 12) : (TotW'(nlb) << 9);
+      // Data bytes are a multiple of 512, so the metadata bytes are ORed in.
+      term[1] = TotW'(data_bytes | 13'({ext_meta, 2'b00}));
+      for (int unsigned b = 2; b <= 6; b++) begin
+        if (ext_meta[b]) term[b] = TotW'(nlb) << b;
+      end
+    end
+    term[7] = TotW'(dptr1[11:0]);
+    term[8] = '1;
+  end
+
+  function automatic logic [1:0][TotW-1:0] compress(
+      input logic [TotW-1:0] a, input logic [TotW-1:0] b, input logic [TotW-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  logic [6:0][1:0][TotW-1:0] tree;
+
+  assign tree[0]    = compress(term[0], term[1], term[2]);
+  assign tree[1]    = compress(term[3], term[4], term[5]);
+  assign tree[2]    = compress(term[6], term[7], term[8]);
+  assign tree[3]    = compress(tree[0][0], tree[0][1], tree[1][0]);
+  assign tree[4]    = compress(tree[1][1], tree[2][0], tree[2][1]);
+  assign tree[5]    = compress(tree[3][0], tree[3][1], tree[4][0]);
+  assign tree[6]    = compress(tree[5][0], tree[5][1], tree[4][1]);
+  assign sum_word   = tree[6][0];
+  assign carry_word = tree[6][1];
+
+  // DERIVED FIELDS
+  logic     [     TotW-1:0] field_sum;
+  logic     [     TotW-1:0] field_carry;
+  logic     [     CtxW-1:0] field_ctx;
+  logic                     field_write;
+  logic     [     BlkW-1:0] field_nblk;
+  ns_fmt_t                  field_fmt;
+  pi_op_e                   field_op;
+  pi_tags_t                 field_tags;
+  logic     [BlkPagesW-1:0] field_pages;
+  logic     [    AddrW-1:0] field_prp1;
+  logic     [    AddrW-1:0] field_prp2;
+  logic     [    AddrW-1:0] field_mptr;
+  logic     [          1:0] field_psdt;
+  logic     [     LenW-1:0] field_prp_bytes;
+  logic     [          6:0] field_meta_bytes;
+  logic     [         16:0] field_skip;
+  logic     [     QidW-1:0] field_sqid;
+  logic     [         15:0] field_cid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || init) begin
-      ld_ctx        <= '0;
-      ld_write      <= 1'b0;
-      ld_nblk       <= '0;
-      ld_fmt        <= '0;
-      ld_op         <= PI_OP_NONE;
-      ld_tags       <= '0;
-      ld_pages      <= '0;
-      ld_prp1       <= '0;
-      ld_prp2       <= '0;
-      ld_mptr       <= '0;
-      ld_psdt       <= '0;
-      ld_prp_bytes  <= '0;
-      ld_meta_bytes <= '0;
-      nblocks       <= '0;
-      ext_meta      <= '0;
-      ld_mbox       <= 1'b0;
-      ld_skip       <= '0;
-    end else if (state == B_DERIVE && mbox) begin
+    field_sum   <= sum_word;
+    field_carry <= carry_word;
+    field_ctx   <= entry_ctx;
+    field_prp1  <= dptr1;
+    field_prp2  <= dptr2;
+    field_psdt  <= psdt;
+    field_sqid  <= entry_sqid;
+    field_cid   <= entry_cid;
+    if (entry_mbox) begin
       // A mailbox block is the byte range of the job, with no protection
       // information and no staging reservation.
-      ld_ctx        <= mjob_ctx;
-      ld_write      <= !mjob_to_host;
-      ld_nblk       <= '0;
-      ld_fmt        <= '0;
-      ld_op         <= PI_OP_NONE;
-      ld_tags       <= '0;
-      ld_pages      <= '0;
-      ld_prp1       <= dptr1;
-      ld_prp2       <= dptr2;
-      ld_mptr       <= '0;
-      ld_psdt       <= psdt;
-      ld_prp_bytes  <= mjob_len;
-      ld_meta_bytes <= '0;
-      nblocks       <= '0;
-      ext_meta      <= '0;
-      ld_mbox       <= 1'b1;
-      ld_skip       <= mjob_skip;
-    end else if (state == B_DERIVE) begin
-      ld_ctx        <= q_ctx;
-      ld_write      <= is_write;
-      ld_nblk       <= nlb;
-      ld_fmt        <= fmt;
-      ld_op         <= op_next;
-      ld_tags.prchk <= pi_on ? prinfo[2:0] : 3'b000;
-      ld_tags.ilbrt <= cdw14;
-      ld_tags.lbat  <= cdw15[15:0];
-      ld_tags.lbatm <= cdw15[31:16];
-      ld_pages      <= BlkPagesW'((stage_bytes + 13'd255) >> 8);
-      ld_prp1       <= dptr1;
-      ld_prp2       <= dptr2;
-      ld_mptr       <= mptr;
-      ld_psdt       <= psdt;
-      ld_prp_bytes  <= (fmt.ext || !host_meta) ? host_bytes : data_bytes;
-      ld_meta_bytes <= (fmt.ext || !host_meta) ? 7'd0 : ms_host;
-      nblocks       <= (BlkW + 1)'(nlb) + 1'b1;
-      ext_meta      <= fmt.ext ? ms_host[6:2] : '0;
-      ld_mbox       <= 1'b0;
-      ld_skip       <= '0;
+      field_write      <= !job_to_host;
+      field_nblk       <= '0;
+      field_fmt        <= '0;
+      field_op         <= PI_OP_NONE;
+      field_tags       <= '0;
+      field_pages      <= '0;
+      field_mptr       <= '0;
+      field_prp_bytes  <= job_len;
+      field_meta_bytes <= '0;
+      field_skip       <= job_skip;
+    end else begin
+      field_write      <= is_write;
+      field_nblk       <= nlb;
+      field_fmt        <= fmt;
+      field_op         <= op_next;
+      field_tags.prchk <= pi_on ? prinfo[2:0] : 3'b000;
+      field_tags.ilbrt <= cdw14;
+      field_tags.lbat  <= cdw15[15:0];
+      field_tags.lbatm <= cdw15[31:16];
+      field_pages      <= BlkPagesW'((stage_bytes + 13'd255) >> 8);
+      field_mptr       <= mptr;
+      field_prp_bytes  <= (fmt.ext || !host_meta) ? host_bytes : data_bytes;
+      field_meta_bytes <= (fmt.ext || !host_meta) ? 7'd0 : ms_host;
+      field_skip       <= '0;
     end
   end
 
-  // PRP PAGE COUNT
-  // The metadata product is split in two partial products with a cycle of
-  // their own, and the sum and the page count take one cycle each.
-  always_ff @(posedge clk) begin
-    if (!rst_n || init) begin
-      data_total <= '0;
-      meta_low   <= '0;
-      meta_high  <= '0;
-      meta_total <= '0;
-      total      <= '0;
-      ld_entries <= '0;
-    end else begin
-      if (state == B_SIZE) begin
-        if (ld_mbox) data_total <= TotW'(mjob_buflen);
-        else data_total <= ld_fmt.lba4k ? (TotW'(nblocks) << 12) : (TotW'(nblocks) << 9);
-        meta_low   <= MetaProdW'(nblocks) * MetaProdW'(ext_meta[3:2]);
-        meta_high  <= MetaProdW'(nblocks) * MetaProdW'(ext_meta[6:4]);
-      end
-      if (state == B_META) begin
-        meta_total <= TotW'({meta_low, 2'b00}) + TotW'({meta_high, 4'b0000});
-      end
-      if (state == B_SUM) total <= data_total + meta_total + TotW'(ld_prp1[11:0]);
-      if (state == B_PAGES) begin
-        ld_entries <= EntW'(total[TotW-1:12]) - EntW'(total[11:0] == '0);
-      end
+  // ABORT COMPARE
+  // The compare is made in the cycle before the load, and pln_err counts the
+  // command out of the wait queue with the load, so an Abort never ends its
+  // wait on a command that has not been compared.
+  logic [3:0] match;
+  logic [3:0] match_first;
+
+  always_comb begin
+    hit_idx = '0;
+    for (int unsigned e = 0; e < 4; e++) begin
+      match[e] = arm_valid[e] && (arm_sqid[e] == field_sqid) && (arm_cid[e] == field_cid);
     end
+    match_first = match & (~match + 1'b1);
+    for (int unsigned e = 0; e < 4; e++) begin
+      if (match_first[e]) hit_idx = 2'(e);
+    end
+  end
+
+  // A mailbox job moves data of a command that firmware owns, so it is never
+  // an abort target here.
+  assign hit_valid = field_valid && !field_mbox && (match != '0);
+
+  // LOAD
+  logic [EntW-1:0] entries;
+
+  assign entries = EntW'((field_sum + field_carry) >> 12);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) ld_abort <= 1'b0;
+    else ld_abort <= hit_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    ld_ctx        <= field_ctx;
+    ld_write      <= field_write;
+    ld_nblk       <= field_nblk;
+    ld_fmt        <= field_fmt;
+    ld_op         <= field_op;
+    ld_tags       <= field_tags;
+    ld_pages      <= field_pages;
+    ld_prp1       <= field_prp1;
+    ld_prp2       <= field_prp2;
+    ld_mptr       <= field_mptr;
+    ld_psdt       <= field_psdt;
+    ld_prp_bytes  <= field_prp_bytes;
+    ld_meta_bytes <= field_meta_bytes;
+    ld_skip       <= field_skip;
+    ld_entries    <= entries;
   end
 
 endmodule

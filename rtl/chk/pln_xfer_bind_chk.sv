@@ -1,0 +1,124 @@
+// Pipeline rules of the channel binder.
+module pln_xfer_bind_chk
+  import pln_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               init,
+    input logic               halt,
+    input logic [NumChan-1:0] busy,
+    input logic [NumChan-1:0] read_chan,
+    input logic [NumChan-1:0] entry_chan,
+    input logic [NumChan-1:0] field_chan,
+    input logic [NumChan-1:0] ld_chan,
+    input logic               read_mbox,
+    input logic               entry_mbox,
+    input logic               field_mbox,
+    input logic               ld_mbox,
+    input logic [NumChan-1:0] pick,
+    input logic               take,
+    input logic               xrd_valid,
+    input logic               xrd_rvalid,
+    input logic               q_valid,
+    input logic               q_pop,
+    input logic               mjob_valid,
+    input logic               mjob_ready,
+    input logic [NumChan-1:0] load,
+    input logic               pop,
+    input logic               hit_valid,
+    input logic               ld_abort
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || init);
+
+  logic [NumChan-1:0] reserved;
+  logic [        3:0] stages;
+  logic [        3:0] jobs;
+
+  assign reserved = read_chan | entry_chan | field_chan | ld_chan;
+  assign stages   = {ld_chan != '0, field_chan != '0, entry_chan != '0, read_chan != '0};
+  assign jobs     = {ld_mbox, field_mbox, entry_mbox, read_mbox};
+
+  // CHANNELS
+  a_stage_onehot :
+  assert property ($onehot0(
+      read_chan
+  ) && $onehot0(
+      entry_chan
+  ) && $onehot0(
+      field_chan
+  ) && $onehot0(
+      ld_chan
+  ));
+  a_stage_apart :
+  assert property ($countones(reserved) == $countones(stages));
+  a_reserved_free :
+  assert property ((reserved & busy) == '0);
+  a_pick_free :
+  assert property (take |-> $onehot(pick) && ((pick & (busy | reserved)) == '0));
+  a_load_path :
+  assert property (take |-> ##4 load == $past(pick, 4));
+
+  // ENTRY READ
+  a_read_return :
+  assert property (xrd_rvalid == (read_chan != '0));
+  a_halt_start :
+  assert property (halt |-> !xrd_valid);
+
+  // MAILBOX JOBS
+  a_job_first :
+  assert property (mjob_valid && take |-> mjob_ready && !q_pop);
+  a_job_one :
+  assert property ($countones(jobs) <= 1);
+  a_job_flags :
+  assert property ((jobs & ~stages) == '0);
+  a_job_take :
+  assert property (mjob_ready |-> jobs == '0);
+  a_queue_head :
+  assert property (q_pop |-> q_valid);
+
+  // ABORT COMPARE AND POP
+  a_hit_queue :
+  assert property (hit_valid |-> (field_chan != '0) && !field_mbox);
+  a_abort_hit :
+  assert property (load != '0 |-> ld_abort == $past(hit_valid));
+  a_pop_load :
+  assert property (pop == ((load != '0) && !ld_mbox));
+
+  c_back_to_back :
+  cover property (load != '0 ##1 load != '0);
+  c_free_reuse :
+  cover property (take && ((pick & $past(busy)) != '0));
+
+endmodule
+
+bind pln_xfer_bind pln_xfer_bind_chk u_pln_xfer_bind_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init      (init),
+    .halt      (halt),
+    .busy      (busy),
+    .read_chan (read_chan),
+    .entry_chan(entry_chan),
+    .field_chan(field_chan),
+    .ld_chan   (ld_chan),
+    .read_mbox (read_mbox),
+    .entry_mbox(entry_mbox),
+    .field_mbox(field_mbox),
+    .ld_mbox   (ld_mbox),
+    .pick      (pick),
+    .take      (take),
+    .xrd_valid (xrd_valid),
+    .xrd_rvalid(xrd_rvalid),
+    .q_valid   (q_valid),
+    .q_pop     (q_pop),
+    .mjob_valid(mjob_valid),
+    .mjob_ready(mjob_ready),
+    .load      (load),
+    .pop       (pop),
+    .hit_valid (hit_valid),
+    .ld_abort  (ld_abort)
+);
