@@ -20,6 +20,7 @@
 `include "test_err.svh"
 `include "test_mbox.svh"
 `include "test_reset_enable.svh"
+`include "test_bind.svh"
 
 // TEST SELECTION
 initial begin
@@ -132,6 +133,7 @@ initial begin
     "meet_fw_cpl_delete_sq": test_meet_fw_cpl_delete_sq();
     "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
     "reset_enable_early": test_reset_enable_early();
+    "perf_short": test_perf_short();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
