@@ -134,6 +134,8 @@ initial begin
     "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
     "reset_enable_early": test_reset_enable_early();
     "perf_short": test_perf_short();
+    "chan_list_err": test_chan_list_err();
+    "abort_after_mbox": test_abort_after_mbox();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
