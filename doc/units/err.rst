@@ -63,9 +63,9 @@ the target's status always agree.
 The entries are exported as ``arm_valid``, ``arm_sqid`` and ``arm_cid``.
 Decode compares them at stage 3 with the command's SQID and CID. A match
 turns the command into a completion with Command Abort Requested and pulses
-``dec_hit``. The binder of pln_xfer compares them with the entry of the
-command at the head of the wait queue, from registers a cycle after the entry
-read and before it pops the command. It takes the SQID from CDW2 of the
+``dec_hit``. The binder of pln_xfer compares them with the entry of
+each command it takes from the wait queue, from registers in the cycle before
+it loads the channel. It takes the SQID from CDW2 of the
 stored entry, where decode writes it for Read, Write and Compare (the field
 is reserved for these commands). A match pulses ``xfer_hit`` and loads a
 channel with ``ld_abort``. That channel reserves nothing, lets the walker
@@ -100,7 +100,8 @@ The wait queue is a FIFO, so two free-running counters of its entries and
 exits (11 bits, past its depth) replace a search. When an entry leaves
 ``A_DECODE`` it records the entry count, and it is done when the exit count
 equals that mark. ``xfer_pop`` is the cycle in which the binder loads a
-channel, which is also the cycle it pops the queue.
+channel with a command of the wait queue, one cycle after that command was
+compared. Mailbox jobs do not pulse it.
 
 Asynchronous events
 -------------------

@@ -42,11 +42,63 @@ Binding
 
 The wait queue is a ``pln_fifo_ram`` of ``NumIoCtx`` context indices filled
 from ``xfer_if.cmd`` (one push and one pop a cycle, see ``pln_ctx`` for the
-FIFO itself). When the head is valid, a channel is free and ``halt`` is low,
-the binder reads the entry through ``ctx_if.xrd``, takes the format
-``ns_fmt[nsid-1]`` and derives the command fields over five cycles. It then
-loads the lowest free channel and pops the queue. One bind is in progress at a
-time, and a bind takes about nine cycles.
+FIFO itself). The binder behind it is a pipeline that can start a bind every
+cycle. Once a bind has started it moves one stage a cycle and never stalls,
+because its channel is chosen when it starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - request
+     - 0
+     - ``ctx_if.xrd`` is requested for a mailbox job or the queue head while
+       ``halt`` is low and a channel is free. On the grant the head is popped
+       (or the job taken) and the lowest free channel is held for the bind.
+   * - read
+     - 1
+     - the entry arrives with ``xrd_rvalid`` and is registered with
+       ``ns_fmt[nsid-1]``
+   * - entry
+     - 2
+     - direction, protection operation, tags, staging pages and stream bytes,
+       and the carry-save tree of the PRP entry count
+   * - field
+     - 3
+     - the carry of the entry count, and the abort compare
+   * - load
+     - 4
+     - ``load`` pulses for the held channel, whose ``busy`` rises at the end
+       of the cycle
+
+A channel counts as free when it is not busy and no stage holds it. The
+hazards of the pipeline are handled as follows:
+
+- Every stage holds the one-hot channel of its bind, or zero. A held channel
+  stays out of the pick until ``busy`` rises on the edge that ends its load,
+  so no channel is chosen twice.
+- A channel that frees in the middle of a bind does not change that bind. It
+  can be picked in the cycle after its event is taken, and it is loaded four
+  cycles later.
+- Under ``halt`` no bind starts, and binds already in the stages finish and
+  load their channels (see `Controller reset`_). ``init`` clears the stages
+  and the queue.
+- A mailbox job wins the request over the queue head. Its fields are kept
+  in the binder from the take to the load, and one job at most is in the
+  stages because ``pln_mbox`` offers the next job only after the last one
+  ended.
+- The entry RAM port is shared round robin with the entry writes of decode
+  and the metadata reads. A request that loses the grant is made again in the
+  next cycle with the head of that cycle. The entry is registered in the
+  ``xrd_rvalid`` cycle, which is always the cycle after the grant, so the
+  read stage needs no handshake.
+- The abort compare is described below.
+
+A channel is therefore idle for at least five cycles between two commands.
+With decode writing entries at full rate, the shared port limits the binder
+to a bind every second cycle.
 
 Direction is to media for Write and Compare, and to host for Read. The block
 count is NLB + 1. The protection operation follows the namespace format and
@@ -93,19 +145,79 @@ block reserves ceil(bytes / 256) pages.
 The binder also counts the PRP entries after PRP1: with T = PRP1 offset +
 blocks x PRP stream bytes per block, the command uses ceil(T / 4096) pages.
 One page uses PRP1 only, two pages use PRP2 as the second page, and more pages
-make PRP2 a list pointer.
+make PRP2 a list pointer. The entry count ceil(T / 4096) - 1 is taken as
+(T - 1) >> 12. T - 1 is the sum of NLB shifted by the data bytes, NLB shifted
+by each set bit of the metadata bytes, the bytes of one block, the offset and
+an all-ones word. A carry-save tree reduces these nine terms to two words in
+the entry stage, and the field stage adds them.
 
 Each channel holds both walkers. PSDT selects one of them at the load, and
 the other stays cleared, so the channel's list reads, ring accesses and
 segments are taken from the selected walker by a multiplexer per channel.
 The binder compares the SQID (CDW2 of the stored entry) and the CID of the
 command it binds with the armed aborts of ``pln_err``, from registers in the
-first derive cycle. A match pulses ``xfer_hit`` and loads the channel with
-``ld_abort``. Such a channel reserves no block, keeps its walker stopped,
-sends a cancel for the descriptor and reports its data part with Command
-Abort Requested once the cancel is taken. pln_ctx then completes the command
-after the backend's status. ``xfer_pop`` pulses for every load, which is the
-cycle the wait queue is popped.
+field stage, which is the cycle before the load. A match pulses ``xfer_hit``
+and loads the channel with ``ld_abort``. Such a channel reserves no block,
+keeps its walker stopped, sends a cancel for the descriptor and reports its
+data part with Command Abort Requested once the cancel is taken. pln_ctx then
+completes the command after the backend's status.
+
+``xfer_pop`` pulses with the load of a command from the wait queue, and not
+for a mailbox job. The error unit counts a command out of the wait queue by
+this pulse, so an Abort never ends its wait on a command that has not been
+compared. An Abort armed after the compare of its target, and before the
+load, ends its wait with that load and completes as not aborted. The target
+is then treated as a command already moving data.
+
+``pln_xfer_bind_chk`` checks that every stage holds one channel at most and
+no two stages hold the same one, that a held channel is never busy, that a
+bind loads the channel it picked four cycles after its grant, and that
+``xrd_rvalid`` comes exactly for a bind in the read stage. It also checks
+that no bind starts under ``halt``, that a mailbox job wins the request and
+is alone in the stages, that ``xfer_hit`` comes only from the field stage of
+a queue command and agrees with ``ld_abort`` at the load, and that
+``xfer_pop`` pulses exactly with the load of a queue command.
+
+Binder rate
+~~~~~~~~~~~
+
+The block pipe moves 16 bytes a cycle, so the shortest command, one block
+of 512 bytes, holds it for 32 cycles. If every channel ended such a command
+every 32 cycles, the eight channels together would need a bind every four
+cycles, and the binder offers one a cycle (one every second cycle while
+decode shares the entry port at full rate). The pipe therefore sets the rate
+of short commands, and ``perf_short`` has the target of the 4 KiB streams,
+85% of 16 bytes a cycle.
+
+``perf_short`` runs 800 one-block Reads and Writes in random order over four
+queues, with 20 cycles of host read latency, 10 cycles of write latency and
+up to 64 commands in flight (32 in the small build). Data and statuses are
+checked against the C model. The test also counts the cycles in which a
+command waits at the head of the wait queue while a channel is not busy,
+which is the time that binding costs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``perf_short``, seed 142
+     - One bind at a time (``65246d1``)
+     - Pipelined binder
+   * - large build, bytes a cycle
+     - 15.13 (94.5% of 16)
+     - 15.09 (94.3%)
+   * - small build, bytes a cycle
+     - 15.12 (94.5%)
+     - 15.11 (94.4%)
+   * - large build, cycles with a command waiting and a channel not busy
+     - 7,207 (9.0 a command)
+     - 3,970 (5.0 a command)
+   * - small build, same count
+     - 7,206 (9.0 a command)
+     - 3,966 (5.0 a command)
+
+Both designs stay at the pipe rate, so short commands gain no throughput
+here. The pipeline halves the time a free channel waits for its next
+command, and it keeps up with any mix that the pipe can carry.
 
 PRP walker
 ----------
@@ -380,8 +492,8 @@ the pipe or the backend, and keeps accepting every return, so its neighbours
 can drain. Returns have no ready signal except ``lrsp``, which is always
 ready. ``init_req`` clears what is left afterwards.
 
-- The binder starts no new bind. A bind in progress finishes and may load a
-  channel, which then stays quiet.
+- The binder starts no new bind. Binds already in its stages finish and may
+  load channels, which then stay quiet.
 - Channels request no reservation, data read, credit, cancel or job, and the
   walkers issue no list read and emit no segment. The write issue stage sends
   no ``xwr``.
@@ -393,7 +505,7 @@ ready. ``init_req`` clears what is left afterwards.
   beats, ``wdone``, results), and a channel that completes still sends its
   event.
 
-During ``halt``, ``xfer_idle`` is high once the binder is between binds and
+During ``halt``, ``xfer_idle`` is high once the binder's stages are empty and
 every job sent to the pipe has its result. Jobs are counted from the job
 slice to ``pi_if.res``. Requests handed to ``pln_dma`` are not counted,
 because ``pln_dma`` drops a request it is still splitting and sends no
