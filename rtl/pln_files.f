@@ -1,3 +1,4 @@
++incdir+rtl/queue
 rtl/pkg/pln_pkg.sv
 rtl/if/pln_bar_if.sv
 rtl/if/pln_ctrl_if.sv

@@ -53,22 +53,7 @@ module pln_queue_flags
   logic [NumQ-1:0]      post_held;  // a post to this CQ is in the pipeline
 
   // HELPERS
-  function automatic logic in_range(input logic [QidW-1:0] qid);
-    return {1'b0, qid} < (QidW + 1)'(NumQ);
-  endfunction
-
-  // Ids past NumIoq are rejected before a row is used, so only the low bits index state.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RowW-1:0] row(input logic [QidW-1:0] qid);
-    return qid[RowW-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic flag_at(input logic [NumQ-1:0] flags, input logic [QidW-1:0] qid);
-    logic [NumRows-1:0] rows;
-    rows = NumRows'(flags);
-    return rows[row(qid)];
-  endfunction
+  `include "pln_queue_helpers.svh"
 
   // STAGE 3: QUEUE FLOPS
   always_ff @(posedge clk) begin
