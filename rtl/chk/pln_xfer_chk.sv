@@ -26,6 +26,7 @@ module pln_xfer_chk
     input logic                                 xwr_blk_last,
     input logic                                 lrsp_valid,
     input logic    [    ChanW-1:0]              lrsp_chan,
+    input logic    [  NumChan-1:0]              list_fail,
     input logic                                 wdone_valid,
     input logic    [    ChanW-1:0]              wdone_chan,
     input logic                                 rsv_valid,
@@ -57,7 +58,9 @@ module pln_xfer_chk
     input logic    [  NumChan-1:0]              seg_fetch,
     input logic    [  NumChan-1:0]              seg_writing,
     input logic    [  NumChan-1:0]              seg_valid,
-    input logic    [  NumChan-1:0]              emit_ready
+    input logic    [  NumChan-1:0]              emit_ready,
+    input logic    [  NumChan-1:0]              seg_rd_req,
+    input logic    [  NumChan-1:0]              seg_rd_gnt
 );
 
   // Requests held under halt are cleared by the registered soft reset, so
@@ -111,6 +114,8 @@ module pln_xfer_chk
   // RETURNS ONLY TO BOUND CHANNELS
   a_lrsp_bound :
   assert property (lrsp_valid |-> chan_busy[lrsp_chan]);
+  a_list_fail_bound :
+  assert property ((list_fail & ~chan_busy) == '0);
   a_wdone_bound :
   assert property (wdone_valid |-> chan_busy[wdone_chan]);
   a_blk_bound :
@@ -153,6 +158,23 @@ module pln_xfer_chk
   a_seg_one_writer :
   assert property ($onehot0(emit_ready));
 
+  // SEGMENT HEAD ROUND ROBIN
+  // While a channel waits for the segment read port, no other channel is
+  // granted twice.
+  logic [NumChan-1:0][NumChan-1:0] seg_passed;  // grants seen during each wait
+
+  always_ff @(posedge clk) begin
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      if (!rst_n || init || !seg_rd_req[c] || seg_rd_gnt[c]) seg_passed[c] <= '0;
+      else seg_passed[c] <= seg_passed[c] | seg_rd_gnt;
+    end
+  end
+
+  for (genvar c = 0; c < NumChan; c++) begin : g_seg_turn
+    a_seg_head_turn :
+    assert property (seg_rd_req[c] && !seg_rd_gnt[c] |-> (seg_passed[c] & seg_rd_gnt) == '0);
+  end
+
   for (genvar c = 0; c < NumChan; c++) begin : g_seg
     a_seg_count_bound :
     assert property (seg_count[c] <= SegCntW'(SegDepth));
@@ -191,6 +213,7 @@ bind pln_xfer pln_xfer_chk #(
     .xwr_blk_last(dma_if.xwr_blk_last),
     .lrsp_valid  (dma_if.lrsp_valid),
     .lrsp_chan   (dma_if.lrsp_chan),
+    .list_fail   (list_fail),
     .wdone_valid (dma_if.wdone_valid),
     .wdone_chan  (dma_if.wdone_chan),
     .rsv_valid   (stage_if.rsv_valid),
@@ -222,5 +245,7 @@ bind pln_xfer pln_xfer_chk #(
     .seg_fetch   (seg_fetch),
     .seg_writing (seg_writing),
     .seg_valid   (seg_valid),
-    .emit_ready  (emit_ready)
+    .emit_ready  (emit_ready),
+    .seg_rd_req  (seg_rd_req),
+    .seg_rd_gnt  (seg_rd_gnt)
 );
