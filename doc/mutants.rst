@@ -150,9 +150,11 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
 - ``be_flush_fields`` mixes Flush with reads and writes and checks that
   every Flush descriptor has 0 in the fields that Flush does not use.
 - ``chan_reload`` runs a read on SQ 1 and a second read on SQ 2 rung a
-  cycle later each round, so that channel 0 is loaded again in the cycle
-  after its release. A list failure raised by a walker as it leaves its
-  clear then hangs the second read, and the cycle watchdog ends the test.
+  cycle later each round, so that channel 0 is loaded again soon after its
+  release. Row 38 raises a list failure as the walker leaves its clear. The
+  binder now loads a channel five cycles after its release at the earliest,
+  so that failure reaches a free channel, and ``a_list_fail_bound`` of
+  ``pln_xfer_chk`` catches it at the first release of any PRP channel.
 - ``sgl_meta_page_end`` places the separate metadata buffer of SGL reads
   and writes so that the metadata of one block ends exactly at a 4 KiB
   boundary, where the walker closes the block and the page in one segment.
@@ -163,9 +165,13 @@ request taken at once, so the heads of several segment queues empty in the
 same cycle. A write channel with a reserved block must get a data read
 before 16 data reads of other channels pass it (two round robin stages of
 seven other channels each, plus two). The design stays at 7, while a
-segment read port that always favours the lowest channel lets 54 reads
-pass channel 7 with seed 1. Some command layouts (seed 4, for example) do
-not build up the contention, so the row names seed 1.
+segment read port that always favours the lowest channel lets 32 reads
+pass a channel with seed 1. ``a_seg_head_turn`` of ``pln_xfer_chk`` also
+fails, because it allows no channel two grants of that port while another
+channel waits. Of seeds 1 to 8, seeds 1, 3, 6 and 7 catch the row. The
+others do not build up the contention, so the kill still depends on the
+command layout, and the row names seed 1. Dispatching the writes and reads
+in turn lowered the contention further (no seed of 1 to 8 caught it).
 
 Proofs are kept in ``dv/mutants/eqy/``, as an eqy set-up per row and
 build or as a SymbiYosys job with its miter. ``dv/mutants/prove.sh ID

@@ -167,7 +167,9 @@ for a mailbox job. The error unit counts a command out of the wait queue by
 this pulse, so an Abort never ends its wait on a command that has not been
 compared. An Abort armed after the compare of its target, and before the
 load, ends its wait with that load and completes as not aborted. The target
-is then treated as a command already moving data.
+is then treated as a command already moving data. ``abort_after_mbox`` runs
+mailbox transfers before an Abort of a completed command, which must end as
+not aborted. It hung when mailbox loads still counted as wait queue exits.
 
 ``pln_xfer_bind_chk`` checks that every stage holds one channel at most and
 no two stages hold the same one, that a held channel is never busy, that a
@@ -544,6 +546,11 @@ Rules for verification
 - With 4 KiB blocks, eight blocks a command, 32 commands over eight channels
   and 300 cycles of host and backend latency, the unit testbench reaches 15.9
   bytes a cycle against a block pipe of 16 bytes a cycle.
+- A walker raises a list failure only while its channel is busy, and the
+  bound checker asserts it. ``chan_list_err`` fails the first PRP list page
+  of a Read and of a Write on channels that were used before.
+- The segment read port grants round robin. While a channel waits for it,
+  no other channel is granted twice, which the bound checker asserts too.
 
 Testbench
 ---------
