@@ -2,31 +2,34 @@
 module pln_xfer_bind_chk
   import pln_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               init,
-    input logic               halt,
-    input logic [NumChan-1:0] busy,
-    input logic [NumChan-1:0] read_chan,
-    input logic [NumChan-1:0] entry_chan,
-    input logic [NumChan-1:0] field_chan,
-    input logic [NumChan-1:0] ld_chan,
-    input logic               read_mbox,
-    input logic               entry_mbox,
-    input logic               field_mbox,
-    input logic               ld_mbox,
-    input logic [NumChan-1:0] pick,
-    input logic               take,
-    input logic               xrd_valid,
-    input logic               xrd_rvalid,
-    input logic               q_valid,
-    input logic               q_pop,
-    input logic               mjob_valid,
-    input logic               mjob_ready,
-    input logic [NumChan-1:0] load,
-    input logic               pop,
-    input logic               hit_valid,
-    input logic               ld_abort
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            init,
+    input logic                            halt,
+    input logic [NumChan-1:0]              busy,
+    input logic [        1:0][NumChan-1:0] req_chan,
+    input logic [NumChan-1:0]              read_chan,
+    input logic [NumChan-1:0]              entry_chan,
+    input logic [NumChan-1:0]              field_chan,
+    input logic [NumChan-1:0]              ld_chan,
+    input logic [        1:0]              req_mbox,
+    input logic                            read_mbox,
+    input logic                            entry_mbox,
+    input logic                            field_mbox,
+    input logic                            ld_mbox,
+    input logic [NumChan-1:0]              pick,
+    input logic                            grab,
+    input logic                            take,
+    input logic                            xrd_valid,
+    input logic                            xrd_rvalid,
+    input logic                            q_valid,
+    input logic                            q_pop,
+    input logic                            mjob_valid,
+    input logic                            mjob_ready,
+    input logic [NumChan-1:0]              load,
+    input logic                            pop,
+    input logic                            hit_valid,
+    input logic                            ld_abort
 );
 
   default clocking cb @(posedge clk);
@@ -35,16 +38,27 @@ module pln_xfer_bind_chk
   default disable iff (!rst_n || init);
 
   logic [NumChan-1:0] reserved;
-  logic [        3:0] stages;
-  logic [        3:0] jobs;
+  logic [        5:0] stages;
+  logic [        5:0] jobs;
 
-  assign reserved = read_chan | entry_chan | field_chan | ld_chan;
-  assign stages   = {ld_chan != '0, field_chan != '0, entry_chan != '0, read_chan != '0};
-  assign jobs     = {ld_mbox, field_mbox, entry_mbox, read_mbox};
+  assign reserved = req_chan[0] | req_chan[1] | read_chan | entry_chan | field_chan | ld_chan;
+  assign stages = {
+    ld_chan != '0,
+    field_chan != '0,
+    entry_chan != '0,
+    read_chan != '0,
+    req_chan[1] != '0,
+    req_chan[0] != '0
+  };
+  assign jobs = {ld_mbox, field_mbox, entry_mbox, read_mbox, req_mbox};
 
   // CHANNELS
   a_stage_onehot :
   assert property ($onehot0(
+      req_chan[0]
+  ) && $onehot0(
+      req_chan[1]
+  ) && $onehot0(
       read_chan
   ) && $onehot0(
       entry_chan
@@ -58,19 +72,23 @@ module pln_xfer_bind_chk
   a_reserved_free :
   assert property ((reserved & busy) == '0);
   a_pick_free :
-  assert property (take |-> $onehot(pick) && ((pick & (busy | reserved)) == '0));
+  assert property (grab |-> $onehot(pick) && ((pick & (busy | reserved)) == '0));
   a_load_path :
-  assert property (take |-> ##4 load == $past(pick, 4));
+  assert property (take |-> ##4 load == $past(req_chan[0], 4));
 
-  // ENTRY READ
+  // REQUESTS AND ENTRY READ
+  a_request_order :
+  assert property (req_chan[1] != '0 |-> req_chan[0] != '0);
+  a_request_held :
+  assert property (xrd_valid == (req_chan[0] != '0));
   a_read_return :
   assert property (xrd_rvalid == (read_chan != '0));
   a_halt_start :
-  assert property (halt |-> !xrd_valid);
+  assert property (halt |-> !grab);
 
   // MAILBOX JOBS
   a_job_first :
-  assert property (mjob_valid && take |-> mjob_ready && !q_pop);
+  assert property (mjob_valid && grab |-> mjob_ready && !q_pop);
   a_job_one :
   assert property ($countones(jobs) <= 1);
   a_job_flags :
@@ -91,7 +109,7 @@ module pln_xfer_bind_chk
   c_back_to_back :
   cover property (load != '0 ##1 load != '0);
   c_free_reuse :
-  cover property (take && ((pick & $past(busy)) != '0));
+  cover property (grab && ((pick & $past(busy)) != '0));
 
 endmodule
 
@@ -101,15 +119,18 @@ bind pln_xfer_bind pln_xfer_bind_chk u_pln_xfer_bind_chk (
     .init      (init),
     .halt      (halt),
     .busy      (busy),
+    .req_chan  (req_chan),
     .read_chan (read_chan),
     .entry_chan(entry_chan),
     .field_chan(field_chan),
     .ld_chan   (ld_chan),
+    .req_mbox  (req_mbox),
     .read_mbox (read_mbox),
     .entry_mbox(entry_mbox),
     .field_mbox(field_mbox),
     .ld_mbox   (ld_mbox),
     .pick      (pick),
+    .grab      (grab),
     .take      (take),
     .xrd_valid (xrd_valid),
     .xrd_rvalid(xrd_rvalid),

@@ -89,65 +89,95 @@ module pln_xfer_bind
   );
 
   // STAGES
-  // A bind reads its entry, derives the command fields, sums the PRP stream
-  // and loads its channel, one stage a cycle with no stall. Each stage holds
-  // the one-hot channel of its bind, or zero when it is empty.
-  logic [NumChan-1:0] read_chan;
-  logic [NumChan-1:0] entry_chan;
-  logic [NumChan-1:0] field_chan;
-  logic [NumChan-1:0] ld_chan;
-  logic               read_valid;
-  logic               entry_valid;
-  logic               field_valid;
-  logic               ld_valid;
-  logic               read_mbox;
-  logic               entry_mbox;
-  logic               field_mbox;
-  logic [   CtxW-1:0] read_ctx;
-  logic [   CtxW-1:0] entry_ctx;
-  logic [NumChan-1:0] reserved;
-  logic [NumChan-1:0] free;
-  logic [NumChan-1:0] pick;
-  logic               take;
+  // A bind is requested, reads its entry, derives the command fields, sums
+  // the PRP stream and loads its channel. Past the request it moves one stage
+  // a cycle with no stall. Each stage holds the one-hot channel of its bind,
+  // or zero when it is empty.
+  logic [        1:0][NumChan-1:0] req_chan;  // entry 0 is presented to the entry RAM
+  logic [NumChan-1:0]              read_chan;
+  logic [NumChan-1:0]              entry_chan;
+  logic [NumChan-1:0]              field_chan;
+  logic [NumChan-1:0]              ld_chan;
+  logic                            req_valid;
+  logic                            req_full;
+  logic                            read_valid;
+  logic                            entry_valid;
+  logic                            field_valid;
+  logic                            ld_valid;
+  logic [        1:0]              req_mbox;
+  logic                            read_mbox;
+  logic                            entry_mbox;
+  logic                            field_mbox;
+  logic [        1:0][   CtxW-1:0] req_ctx;
+  logic [   CtxW-1:0]              read_ctx;
+  logic [   CtxW-1:0]              entry_ctx;
+  logic [   CtxW-1:0]              grab_ctx;
+  logic [NumChan-1:0]              reserved;
+  logic [NumChan-1:0]              free;
+  logic [NumChan-1:0]              pick;
+  logic                            grab;  // the queue head or a job becomes a request
+  logic                            grab_first;  // it goes to entry 0 of the requests
+  logic                            take;  // the entry read is granted
 
+  assign req_valid   = req_chan[0] != '0;
+  assign req_full    = req_chan[1] != '0;
   assign read_valid  = read_chan != '0;
   assign entry_valid = entry_chan != '0;
   assign field_valid = field_chan != '0;
   assign ld_valid    = ld_chan != '0;
 
   // CHANNEL PICK
-  // A channel is held by its bind from the entry read until the load, and
-  // busy rises on the edge that ends the load. A channel is therefore never
-  // picked twice, and one that frees can be picked in the next cycle.
-  assign reserved    = read_chan | entry_chan | field_chan | ld_chan;
+  // A channel is held by its bind from the request until the load, and busy
+  // rises on the edge that ends the load. A channel is therefore never picked
+  // twice, and one that frees can be picked in the next cycle.
+  assign reserved    = req_chan[0] | req_chan[1] | read_chan | entry_chan | field_chan | ld_chan;
   assign free        = ~busy & ~reserved;
   assign pick        = free & (~free + 1'b1);
 
-  // ENTRY READ
+  // REQUESTS
   // A mailbox job goes ahead of the wait queue. pln_mbox offers the next job
   // only after the last one has ended, so one job at most is in the stages.
-  assign xrd_valid   = !halt && !init && (free != '0) && (mjob_valid || q_valid);
-  assign xrd_ctx     = mjob_valid ? mjob_ctx : q_ctx;
-  assign take        = xrd_valid && xrd_ready;
-  assign q_pop       = take && !mjob_valid;
-  assign mjob_ready  = take && mjob_valid;
+  // Two requests are held, so the queue pops from registers alone and a bind
+  // can still start every cycle. The entry RAM arbiter drives the macro's
+  // address, which leaves no room for the channel pick ahead of it.
+  assign grab        = !req_full && !halt && !init && (free != '0) && (mjob_valid || q_valid);
+  assign grab_first  = take || !req_valid;
+  assign grab_ctx    = mjob_valid ? mjob_ctx : q_ctx;
+  assign q_pop       = grab && !mjob_valid;
+  assign mjob_ready  = grab && mjob_valid;
+  assign xrd_valid   = req_valid;
+  assign xrd_ctx     = req_ctx[0];
+  assign take        = req_valid && xrd_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
+      req_chan   <= '0;
       read_chan  <= '0;
       entry_chan <= '0;
       field_chan <= '0;
       ld_chan    <= '0;
+      req_mbox   <= '0;
       read_mbox  <= 1'b0;
       entry_mbox <= 1'b0;
       field_mbox <= 1'b0;
       ld_mbox    <= 1'b0;
     end else begin
-      read_chan  <= take ? pick : '0;
+      if (take) begin
+        req_chan <= {NumChan'(0), req_chan[1]};
+        req_mbox <= {1'b0, req_mbox[1]};
+      end
+      if (grab && grab_first) begin
+        req_chan[0] <= pick;
+        req_mbox[0] <= mjob_valid;
+      end else if (grab) begin
+        req_chan[1] <= pick;
+        req_mbox[1] <= mjob_valid;
+      end
+      read_chan  <= take ? req_chan[0] : '0;
       entry_chan <= read_chan;
       field_chan <= entry_chan;
       ld_chan    <= field_chan;
-      read_mbox  <= take && mjob_valid;
+      read_mbox  <= take && req_mbox[0];
       entry_mbox <= read_mbox;
       field_mbox <= entry_mbox;
       ld_mbox    <= field_mbox;
@@ -155,11 +185,14 @@ module pln_xfer_bind
   end
 
   always_ff @(posedge clk) begin
-    read_ctx  <= xrd_ctx;
+    if (take) req_ctx[0] <= req_ctx[1];
+    if (grab && grab_first) req_ctx[0] <= grab_ctx;
+    else if (grab) req_ctx[1] <= grab_ctx;
+    read_ctx  <= req_ctx[0];
     entry_ctx <= read_ctx;
   end
 
-  // The job's fields are kept from the take to the load.
+  // The job's fields are kept from the request to the load.
   logic        job_to_host;
   logic [16:0] job_skip;
   logic [12:0] job_len;
@@ -176,7 +209,7 @@ module pln_xfer_bind
 
   assign load = ld_chan;
   assign pop = ld_valid && !ld_mbox;
-  assign idle = !(read_valid || entry_valid || field_valid || ld_valid) &&
+  assign idle = !(req_valid || read_valid || entry_valid || field_valid || ld_valid) &&
       ((!q_valid && !mjob_valid) || halt);
 
   // ENTRY AND FORMAT
