@@ -43,8 +43,9 @@ Binding
 The wait queue is a ``pln_fifo_ram`` of ``NumIoCtx`` context indices filled
 from ``xfer_if.cmd`` (one push and one pop a cycle, see ``pln_ctx`` for the
 FIFO itself). The binder behind it is a pipeline that can start a bind every
-cycle. Once a bind has started it moves one stage a cycle and never stalls,
-because its channel is chosen when it starts.
+cycle. A bind first becomes a request, which holds its channel from then
+on. Once its entry read is granted it moves one stage a cycle to the load
+and never stalls.
 
 .. list-table::
    :header-rows: 1
@@ -54,49 +55,57 @@ because its channel is chosen when it starts.
      - Work
    * - request
      - 0
-     - ``ctx_if.xrd`` is requested for a mailbox job or the queue head while
-       ``halt`` is low and a channel is free. On the grant the head is popped
-       (or the job taken) and the lowest free channel is held for the bind.
+     - while ``halt`` is low, a channel is free and fewer than two requests
+       are held, the queue head is popped (or a mailbox job taken) and
+       queued as a request with the lowest free channel
+   * - request
+     - 1 or later
+     - the oldest request is presented on ``ctx_if.xrd`` from registers
+       until it is granted
    * - read
-     - 1
+     - grant + 1
      - the entry arrives with ``xrd_rvalid`` and is registered with
        ``ns_fmt[nsid-1]``
    * - entry
-     - 2
+     - grant + 2
      - direction, protection operation, tags, staging pages and stream bytes,
        and the carry-save tree of the PRP entry count
    * - field
-     - 3
+     - grant + 3
      - the carry of the entry count, and the abort compare
    * - load
-     - 4
+     - grant + 4
      - ``load`` pulses for the held channel, whose ``busy`` rises at the end
        of the cycle
 
-A channel counts as free when it is not busy and no stage holds it. The
-hazards of the pipeline are handled as follows:
+The request is kept in registers because the arbiter of the entry RAM drives
+the macro's address, and there is no room for the channel pick ahead of it.
+Two requests are held, so the wait queue is popped from registers alone and
+a bind can still start every cycle. A channel counts as free when it is not
+busy and no stage holds it. The hazards of the pipeline are handled as
+follows:
 
 - Every stage holds the one-hot channel of its bind, or zero. A held channel
   stays out of the pick until ``busy`` rises on the edge that ends its load,
   so no channel is chosen twice.
 - A channel that frees in the middle of a bind does not change that bind. It
-  can be picked in the cycle after its event is taken, and it is loaded four
-  cycles later.
-- Under ``halt`` no bind starts, and binds already in the stages finish and
-  load their channels (see `Controller reset`_). ``init`` clears the stages
-  and the queue.
-- A mailbox job wins the request over the queue head. Its fields are kept
-  in the binder from the take to the load, and one job at most is in the
-  stages because ``pln_mbox`` offers the next job only after the last one
-  ended.
+  can be picked in the cycle after its event is taken, and it is loaded five
+  cycles later when the entry port is free.
+- Under ``halt`` no bind starts, and binds already requested finish and load
+  their channels (see `Controller reset`_). ``init`` clears the stages and
+  the queue.
+- A mailbox job goes ahead of the queue head at the next request. Its fields
+  are kept in the binder from the request to the load, and one job at most
+  is in the stages because ``pln_mbox`` offers the next job only after the
+  last one ended.
 - The entry RAM port is shared round robin with the entry writes of decode
-  and the metadata reads. A request that loses the grant is made again in the
-  next cycle with the head of that cycle. The entry is registered in the
-  ``xrd_rvalid`` cycle, which is always the cycle after the grant, so the
-  read stage needs no handshake.
+  and the metadata reads. A request that loses the grant is presented again
+  in the next cycle. The entry is registered in the ``xrd_rvalid`` cycle,
+  which is always the cycle after the grant, so the read stage needs no
+  handshake.
 - The abort compare is described below.
 
-A channel is therefore idle for at least five cycles between two commands.
+A channel is therefore idle for at least six cycles between two commands.
 With decode writing entries at full rate, the shared port limits the binder
 to a bind every second cycle.
 
@@ -173,12 +182,13 @@ not aborted. It hung when mailbox loads still counted as wait queue exits.
 
 ``pln_xfer_bind_chk`` checks that every stage holds one channel at most and
 no two stages hold the same one, that a held channel is never busy, that a
-bind loads the channel it picked four cycles after its grant, and that
-``xrd_rvalid`` comes exactly for a bind in the read stage. It also checks
-that no bind starts under ``halt``, that a mailbox job wins the request and
-is alone in the stages, that ``xfer_hit`` comes only from the field stage of
-a queue command and agrees with ``ld_abort`` at the load, and that
-``xfer_pop`` pulses exactly with the load of a queue command.
+bind loads the channel it picked four cycles after its grant, that the
+oldest request is the one presented, and that ``xrd_rvalid`` comes exactly
+for a bind in the read stage. It also checks that no bind starts under
+``halt``, that a mailbox job wins the request and is alone in the stages,
+that ``xfer_hit`` comes only from the field stage of a queue command and
+agrees with ``ld_abort`` at the load, and that ``xfer_pop`` pulses exactly
+with the load of a queue command.
 
 Binder rate
 ~~~~~~~~~~~
@@ -203,23 +213,23 @@ which is the time that binding costs.
 
    * - ``perf_short``, seed 142
      - One bind at a time (``65246d1``)
-     - Pipelined binder
+     - Pipelined binder (``5f1844a``)
    * - large build, bytes a cycle
      - 15.13 (94.5% of 16)
-     - 15.09 (94.3%)
+     - 15.13 (94.6%)
    * - small build, bytes a cycle
      - 15.12 (94.5%)
-     - 15.11 (94.4%)
+     - 15.11 (94.5%)
    * - large build, cycles with a command waiting and a channel not busy
      - 7,207 (9.0 a command)
-     - 3,970 (5.0 a command)
+     - 4,760 (6.0 a command)
    * - small build, same count
      - 7,206 (9.0 a command)
-     - 3,966 (5.0 a command)
+     - 4,765 (6.0 a command)
 
 Both designs stay at the pipe rate, so short commands gain no throughput
-here. The pipeline halves the time a free channel waits for its next
-command, and it keeps up with any mix that the pipe can carry.
+here. The pipeline cuts the time a free channel waits for its next command
+by a third, and it keeps up with any mix that the pipe can carry.
 
 PRP walker
 ----------
