@@ -152,7 +152,7 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
 - ``chan_reload`` runs a read on SQ 1 and a second read on SQ 2 rung a
   cycle later each round, so that channel 0 is loaded again soon after its
   release. Row 38 raises a list failure as the walker leaves its clear. The
-  binder now loads a channel five cycles after its release at the earliest,
+  binder now loads a channel six cycles after its release at the earliest,
   so that failure reaches a free channel, and ``a_list_fail_bound`` of
   ``pln_xfer_chk`` catches it at the first release of any PRP channel.
 - ``sgl_meta_page_end`` places the separate metadata buffer of SGL reads
@@ -168,10 +168,14 @@ seven other channels each, plus two). The design stays at 7, while a
 segment read port that always favours the lowest channel lets 32 reads
 pass a channel with seed 1. ``a_seg_head_turn`` of ``pln_xfer_chk`` also
 fails, because it allows no channel two grants of that port while another
-channel waits. Of seeds 1 to 8, seeds 1, 3, 6 and 7 catch the row. The
-others do not build up the contention, so the kill still depends on the
-command layout, and the row names seed 1. Dispatching the writes and reads
-in turn lowered the contention further (no seed of 1 to 8 caught it).
+channel waits. Of seeds 1 to 8, seeds 1, 3, 4 and 6 catch the row in
+``dv/unit/xfer_fair``, and the others do not build up the contention, so
+the row names seed 1. The main unit testbench ``dv/unit/xfer`` takes its
+requests at random and catches the row through ``a_seg_head_turn`` with
+each of seeds 1 to 10. The row keeps its test, because only a survivor gets
+a new one. Dispatching the writes and reads of ``dv/unit/xfer_fair`` in
+turn lowered the contention (no seed of 1 to 8 caught the row), so its
+order was kept.
 
 Proofs are kept in ``dv/mutants/eqy/``, as an eqy set-up per row and
 build or as a SymbiYosys job with its miter. ``dv/mutants/prove.sh ID
