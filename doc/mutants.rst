@@ -173,9 +173,7 @@ channel waits. Of seeds 1 to 8, seeds 1, 3, 4 and 6 catch the row in
 the row names seed 1. The main unit testbench ``dv/unit/xfer`` takes its
 requests at random and catches the row through ``a_seg_head_turn`` with
 each of seeds 1 to 10. The row keeps its test, because only a survivor gets
-a new one. Dispatching the writes and reads of ``dv/unit/xfer_fair`` in
-turn lowered the contention (no seed of 1 to 8 caught the row), so its
-order was kept.
+a new one.
 
 Proofs are kept in ``dv/mutants/eqy/``, as an eqy set-up per row and
 build or as a SymbiYosys job with its miter. ``dv/mutants/prove.sh ID
