@@ -64,6 +64,42 @@ task automatic test_perf_short();
   if (rate < target) tb_fail($sformatf("%.2f bytes per cycle, target %.2f", rate, target));
 endtask
 
+// LIST ERROR ON A CHANNEL THAT WAS USED BEFORE
+// Short reads first bind and release the channels. Then a Read and a Write
+// each lose their first PRP list page, and the model gives their status. A
+// walker that no longer raises its list failure leaves the command waiting,
+// so the wait is bounded well below the watchdog.
+task automatic wait_cmd_bounded(int unsigned key, int unsigned limit);
+  for (int unsigned waited = 0; waited < limit; waited++) begin
+    if (!cmds.exists(key) || cmds[key].done) return;
+    @(posedge clk);
+  end
+  tb_fail($sformatf("command %0h still open after %0d cycles", key, limit));
+endtask
+
+task automatic test_chan_list_err();
+  int unsigned key;
+  bring_up();
+  set_namespace(1, 65536, 0, 0, 0, 0, 0);
+  create_pair(1, 16);
+  create_pair(2, 16);
+  media_fill(1, 0, 4096);
+
+  for (int unsigned round = 0; round < 4; round++) begin
+    for (int unsigned i = 0; i < 10; i++) begin
+      io_command(1 + i % 2, pln_pkg::OPC_NVM_READ, 1, 16 * i, 1, key);
+    end
+    wait_idle();
+    io_command(1, pln_pkg::OPC_NVM_READ, 1, 1000 + 100 * round, 64, key, 'hFFFF_FFFF, 0, 0, 1, 0, 0,
+               0, ErrListFirst);
+    wait_cmd_bounded(key, 20000);
+    io_command(2, pln_pkg::OPC_NVM_WRITE, 1, 2000 + 100 * round, 64, key, 'hFFFF_FFFF, 0, 0, 1, 0,
+               0, 0, ErrListFirst);
+    wait_cmd_bounded(key, 20000);
+  end
+  wait_idle();
+endtask
+
 // ABORT AFTER MAILBOX TRANSFERS
 // Mailbox jobs load channels without leaving the wait queue, so they must not
 // count as wait queue exits. An Abort of a command that has already completed
