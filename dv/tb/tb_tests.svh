@@ -24,6 +24,7 @@
 `include "test_err_log.svh"
 `include "test_abort_sgl.svh"
 `include "test_err_fields.svh"
+`include "test_bind.svh"
 
 // TEST SELECTION
 initial begin
@@ -145,6 +146,9 @@ initial begin
     "sgl_rst_n": test_sgl_rst_n();
     "abort_write_cancel_pool": test_abort_write_cancel_pool();
     "abort_sgl_meet": test_abort_sgl_meet();
+    "perf_short": test_perf_short();
+    "chan_list_err": test_chan_list_err();
+    "abort_after_mbox": test_abort_after_mbox();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
