@@ -21,6 +21,7 @@
 `include "test_mbox.svh"
 `include "test_reset_enable.svh"
 `include "test_bind.svh"
+`include "test_bind_stress.svh"
 
 // TEST SELECTION
 initial begin
@@ -136,6 +137,11 @@ initial begin
     "perf_short": test_perf_short();
     "chan_list_err": test_chan_list_err();
     "abort_after_mbox": test_abort_after_mbox();
+    "bind_stress_reset": test_bind_stress_reset();
+    "bind_stress_abort": test_bind_stress_abort();
+    "bind_stress_mbox": test_bind_stress_mbox();
+    "bind_stress_delete": test_bind_stress_delete();
+    "bind_stress_mix": test_bind_stress_mix();
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   final_checks();
