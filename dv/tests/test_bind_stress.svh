@@ -75,6 +75,7 @@ task automatic stress_command(int unsigned sqid, output int unsigned key, input 
   int unsigned     pick;
   longint unsigned lba;
   bit              host_pi;
+  bit              sgl;
   nsid = plain ? 1 : host_rng.range(1, 3);
   blocks = (plain || host_rng.chance(50)) ? 1 : host_rng.range(1, 4);
   lba = stress_lba;
@@ -94,13 +95,17 @@ task automatic stress_command(int unsigned sqid, output int unsigned key, input 
     if (ns_pit[nsid-1] != 0 && host_rng.chance(80)) media_fill_pi(nsid, lba, blocks, lba, apptag);
     else media_fill(nsid, lba, blocks);
   end
-  if (!plain && host_rng.chance(40))
+  sgl = !plain && host_rng.chance(40);
+  if (sgl)
     sgl_io(sqid, opcode, nsid, lba, blocks, key, PsdtSglBuffer, 1, extra, lba, 'hFFFF_0000 | apptag,
            host_pi);
   else
     io_command(sqid, opcode, nsid, lba, blocks, key, 'hFFFF_FFFF, 0, extra, 1, lba,
                'hFFFF_0000 | apptag, host_pi);
   stress_key_lba[key] = lba;
+  if (verbose)
+    $display("%0d stress SQ %0d CID %0h ns %0d LBA %0d blocks %0d CDW12 extra %h host PI %0d SGL %0d",
+             cycle, sqid, cmds[key].cid, nsid, lba, blocks, extra, host_pi, sgl);
 endtask
 
 task automatic stress_burst(int unsigned count, int unsigned first_queue,
@@ -408,6 +413,8 @@ task automatic stress_round_rst(string when);
   pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
   pm_feature("sgl", 1);
   pm_err_journal(1);
+  // The model forgot the host memory, so SGL pieces go to a fresh arena.
+  sgl_arena_next = 0;
   firmware_restart();
   fw_configure(508);
   stress_namespaces();
