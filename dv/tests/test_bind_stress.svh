@@ -20,6 +20,27 @@ always @(posedge clk) begin
   end
 end
 
+// CLOSE LOADS
+// Channel loads one or two cycles apart show how often binds overlapped in
+// the pipeline. The count is printed and not checked, because the block pipe
+// frees channels at most once per block time.
+int unsigned     stress_loads;
+int unsigned     stress_gap[3];
+longint unsigned stress_last_load;
+
+always @(posedge clk) begin
+  if (rst_n && dut.u_xfer.load != '0) begin
+    stress_loads++;
+    if (stress_loads > 1 && cycle - stress_last_load <= 2) stress_gap[cycle-stress_last_load]++;
+    stress_last_load = cycle;
+  end
+end
+
+task automatic stress_report();
+  $display("measure: %s %0d channel loads, %0d one cycle and %0d two cycles after the last",
+           test_name, stress_loads, stress_gap[1], stress_gap[2]);
+endtask
+
 task automatic stress_balance(string when);
   wait_cycles(300);
   if (stress_descriptors != stress_statuses)
@@ -66,7 +87,8 @@ task automatic stress_start();
 endtask
 
 // SHORT COMMANDS
-task automatic stress_command(int unsigned sqid, output int unsigned key, input bit plain = 0);
+task automatic stress_command(int unsigned sqid, output int unsigned key, input bit plain = 0,
+                              input bit ring = 1);
   int unsigned     nsid;
   int unsigned     blocks;
   int unsigned     opcode;
@@ -98,9 +120,9 @@ task automatic stress_command(int unsigned sqid, output int unsigned key, input 
   sgl = !plain && host_rng.chance(40);
   if (sgl)
     sgl_io(sqid, opcode, nsid, lba, blocks, key, PsdtSglBuffer, 1, extra, lba, 'hFFFF_0000 | apptag,
-           host_pi);
+           host_pi, ring);
   else
-    io_command(sqid, opcode, nsid, lba, blocks, key, 'hFFFF_FFFF, 0, extra, 1, lba,
+    io_command(sqid, opcode, nsid, lba, blocks, key, 'hFFFF_FFFF, 0, extra, ring, lba,
                'hFFFF_0000 | apptag, host_pi);
   stress_key_lba[key] = lba;
   if (verbose)
@@ -108,13 +130,32 @@ task automatic stress_command(int unsigned sqid, output int unsigned key, input 
              cycle, sqid, cmds[key].cid, nsid, lba, blocks, extra, host_pi, sgl);
 endtask
 
+// A fixed host read latency makes the channels of one burst free within a few
+// cycles of each other, so the commands behind them bind back to back.
 task automatic stress_burst(int unsigned count, int unsigned first_queue,
                             output int unsigned keys[$]);
   keys.delete();
-  for (int unsigned i = 0; i < count; i++) begin
-    int unsigned key;
-    stress_command(host_rng.range(first_queue, stress_queues), key);
-    keys.push_back(key);
+  if (host_rng.chance(50)) begin
+    u_mem.read_latency_min = host_rng.range(150, 400);
+    u_mem.read_latency_max = u_mem.read_latency_min;
+  end else begin
+    u_mem.read_latency_min = 2;
+    u_mem.read_latency_max = 12;
+  end
+
+  // Groups of up to 16 entries are rung together, so decode hands the binder
+  // a run of commands at once while channels are free.
+  for (int unsigned i = 0; i < count; i += 16) begin
+    bit rung[NumQ];
+    for (int unsigned j = i; j < count && j < i + 16; j++) begin
+      int unsigned key;
+      int unsigned sqid;
+      sqid = host_rng.range(first_queue, stress_queues);
+      stress_command(sqid, key, 0, 0);
+      rung[sqid] = 1;
+      keys.push_back(key);
+    end
+    foreach (rung[q]) if (rung[q]) ring_sq(q);
   end
 endtask
 
@@ -437,21 +478,25 @@ task automatic test_bind_stress_reset();
   stress_round_cc_reset("CC.EN cleared");
   stress_round_rst("rst_n");
   stress_round_cc_reset("CC.EN cleared again");
+  stress_report();
 endtask
 
 task automatic test_bind_stress_abort();
   stress_start();
   for (int unsigned i = 0; i < 3; i++) stress_round_abort($sformatf("Abort round %0d", i));
+  stress_report();
 endtask
 
 task automatic test_bind_stress_mbox();
   stress_start();
   for (int unsigned i = 0; i < 3; i++) stress_round_mbox($sformatf("mailbox round %0d", i));
+  stress_report();
 endtask
 
 task automatic test_bind_stress_delete();
   stress_start();
   for (int unsigned i = 0; i < 2; i++) stress_round_delete($sformatf("Delete round %0d", i));
+  stress_report();
 endtask
 
 task automatic test_bind_stress_mix();
@@ -468,4 +513,5 @@ task automatic test_bind_stress_mix();
       default: stress_round_rst(when);
     endcase
   end
+  stress_report();
 endtask
