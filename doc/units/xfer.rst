@@ -231,6 +231,82 @@ Both designs stay at the pipe rate, so short commands gain no throughput
 here. The pipeline cuts the time a free channel waits for its next command
 by a third, and it keeps up with any mix that the pipe can carry.
 
+Binder stress
+~~~~~~~~~~~~~
+
+The ``bind_stress_*`` tests drive the binder from the top with short
+commands. These are Reads, Writes and Compares of one to four 512-byte
+blocks over PRPs and SGLs, on a namespace without metadata, one with 8 bytes
+of extended PI (type 1) and one with 16 bytes of separate PI (type 3, PI
+first), over four queues. PRACT and PRCHK are random. Host read latency is 2
+to 12 cycles, or one fixed value between 150 and 400 cycles for a whole
+burst, and entries are rung in groups of up to 16. Every completion, host
+buffer and media block is checked against the C model. After every round
+the backend must have returned one status for every descriptor other than a
+cancel, with no tag left live.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Own checks
+   * - ``bind_stress_reset``
+     - CC.EN cleared, then ``rst_n`` alone, then CC.EN again, each 0 to 300
+       cycles after a burst of 40 to 80 commands, with traffic after each
+     - the first BAR access after the reset ends within 4,000 cycles, CSTS
+       is 0 right after ``rst_n``, nothing is written later than 8 cycles
+       after the CC write
+   * - ``bind_stress_abort``
+     - eight 64-block Writes hold every channel, 10 to 16 commands wait
+       behind them, and Aborts are armed inside the queue, right after a
+       doorbell and at the head as the channels free
+     - a target whose descriptor the backend holds stays in the queue and
+       ends aborted, the Abort agrees with its target, one cancel at most
+       for each Abort
+   * - ``bind_stress_mbox``
+     - Identify and Dataset Management in 508-byte firmware requests between
+       bursts of short commands
+     - the range list that reached firmware matches the host buffer
+   * - ``bind_stress_delete``
+     - Delete I/O SQ of 10 fetched commands that wait behind held channels
+     - the Delete waits for them, succeeds, and they complete normally
+   * - ``bind_stress_mix``
+     - eight rounds drawn from all of the above and plain traffic
+     - as above
+
+Each test ran on both builds with seeds 201, 202 and 203 and with its
+listed seed, against the binder with the request queue (``16bdba5``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Runs
+     - Result
+   * - ``bind_stress_reset``
+     - 8
+     - all pass
+   * - ``bind_stress_abort``
+     - 8
+     - all pass
+   * - ``bind_stress_mbox``
+     - 8
+     - all pass
+   * - ``bind_stress_delete``
+     - 8
+     - all pass
+   * - ``bind_stress_mix``
+     - 8
+     - all pass
+
+The tests also print how many channel loads came one or two cycles after
+the previous load. Because the block pipe frees a channel at most once per
+block time, such close binds stay rare, and we do not check them. In these
+runs we saw one load a cycle after another once (``bind_stress_mix``) and at
+most seven loads two cycles apart in a run. The Abort and Delete tests, where
+held channels free one at a time, saw none.
+
 PRP walker
 ----------
 
