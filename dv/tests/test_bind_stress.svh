@@ -1,7 +1,4 @@
 // BINDER STRESS
-// Short commands over several queues with short host and backend latency,
-// so binds come back to back, against resets, Aborts, mailbox jobs and SQ
-// deletion.
 localparam int unsigned StressHoldBlocks = 64;
 localparam int unsigned StressWatchdog = 4000;
 
