@@ -438,10 +438,12 @@ module tb #(
     report_and_finish(1);
   end
 
+  typedef class host_calls;
   `include "tb_host.svh"
   `include "tb_sgl.svh"
   `include "tb_err.svh"
   `include "tb_cover.svh"
+  `include "tb_calls.svh"
   `include "tb_tests.svh"
 
 endmodule

@@ -131,16 +131,7 @@ int unsigned access_tickets;
 int unsigned access_data    [int unsigned];  // read data by ticket, present once done
 
 task automatic access (bit fw, bit write, int unsigned addr, inout int unsigned data);
-  access_t request;
-  request.write  = write;
-  request.addr   = addr;
-  request.data   = data;
-  request.ticket = access_tickets++;
-  if (fw) fw_requests.push_back(request);
-  else bar_requests.push_back(request);
-  while (!access_data.exists(request.ticket)) @(posedge clk);
-  data = access_data[request.ticket];
-  access_data.delete(request.ticket);
+  host_calls::access(fw, write, addr, data);
 endtask
 
 initial begin
@@ -209,21 +200,7 @@ endtask
 // model get the same format.
 task automatic set_namespace(int unsigned nsid, longint unsigned nsze, bit lba4k, int unsigned ms,
                              bit ext, int unsigned pit, bit pi_first, bit active = 1);
-  int unsigned n;
-  n = nsid - 1;
-  fw_write('h100 + 16 * n, nsze[31:0]);
-  fw_write('h104 + 16 * n, nsze[63:32]);
-  fw_write('h108 + 16 * n,
-           (pi_first << 19) | (pit << 17) | (ext << 16) | (ms << 8) | (lba4k << 1) | active);
-  pm_set_ns(nsid, nsze, lba4k, ms, ext, pit, pi_first, active);
-  u_be.set_format(n, lba4k, ms, pit, pi_first);
-  ns_lba4k[n] = lba4k;
-  ns_ms[n] = ms;
-  ns_ext[n] = ext;
-  ns_pit[n] = pit;
-  ns_pi_first[n] = pi_first;
-  ns_nsze[n] = nsze;
-  fw_ns_active[n] = active;
+  host_calls::set_namespace(nsid, nsze, lba4k, ms, ext, pit, pi_first, active);
 endtask
 
 function automatic int unsigned ns_data_bytes(int unsigned nsid);
@@ -275,26 +252,7 @@ endtask
 
 // CONTROLLER ENABLE
 task automatic controller_enable(int unsigned asq_entries = 32, int unsigned acq_entries = 32);
-  int unsigned csts;
-  int unsigned waited;
-  sq_base[0] = alloc_pages((asq_entries * 64 + 4095) / 4096);
-  cq_base[0] = alloc_pages((acq_entries * 16 + 4095) / 4096);
-  fill_zero(cq_base[0], acq_entries * 16);
-  reg_write(RegAqa, ((acq_entries - 1) << 16) | (asq_entries - 1));
-  reg_write(RegAsq, sq_base[0][31:0]);
-  reg_write(RegAsq + 4, sq_base[0][63:32]);
-  reg_write(RegAcq, cq_base[0][31:0]);
-  reg_write(RegAcq + 4, cq_base[0][63:32]);
-  pm_admin_queues(asq_entries - 1, acq_entries - 1, sq_base[0], cq_base[0]);
-  queue_state_init(0, asq_entries, 0, acq_entries, 0, 1);
-  reg_write(RegCc, (4 << 20) | (6 << 16) | (cc_ams << 11) | 1);
-  waited = 0;
-  do begin
-    reg_read(RegCsts, csts);
-    waited++;
-  end while (!csts[0] && waited < 2000);
-  if (!csts[0]) tb_fail($sformatf("CSTS.RDY not set after enable, CSTS %h", csts));
-  if (csts[1]) tb_fail("CSTS.CFS set after enable");
+  host_calls::controller_enable(asq_entries, acq_entries);
 endtask
 
 task automatic controller_disable();
@@ -354,54 +312,7 @@ endfunction
 // doorbell unless ring is 0 (then ring_sq later).
 task automatic submit(int unsigned sqid, inout sqe_t sqe, output int unsigned key,
                       input bit ring = 1);
-  int unsigned     cid;
-  int              status;
-  int              dw0;
-  cmd_rec_t        rec;
-  longint unsigned entry;
-  if (!sq_has_room(sqid)) sq_full_waits[sqid]++;
-  while (!sq_has_room(sqid)) @(posedge clk);
-  do begin
-    cid = sq_next_cid[sqid];
-    sq_next_cid[sqid] = (sq_next_cid[sqid] + 1) & 'hFFFF;
-  end while (cmds.exists(
-      cmd_key(sqid, cid)
-  ));
-  sqe[0] = (sqe[0] & 'hFFFF) | (cid << 16);
-  entry  = sq_base[sqid] + sq_tail[sqid] * 64;
-  for (int i = 0; i < 16; i++) host_write32(entry + 4 * i, sqe[i]);
-  pm_submit(sqid, sqe, status, dw0);
-  cover_submit(sqid, sqe);
-  key = cmd_key(sqid, cid);
-  rec = '{default: 0};
-  rec.sqid = sqid;
-  rec.cid = cid;
-  rec.opcode = sqe[0] & 'hFF;
-  rec.slot = sq_tail[sqid];
-  rec.seq = sq_seq_tail[sqid];
-  sq_seq_tail[sqid]++;
-  rec.expect_status = status & 'h7FFF;
-  rec.alt_status = pm_alt_status();
-  rec.expect_dw0 = dw0;
-  rec.submit_cycle = cycle;
-  cmds[key] = rec;
-  outstanding++;
-  if (verbose)
-    $display(
-        "%0d submit SQ %0d slot %0d CID %0h opcode %02h expect %s dw0 %h",
-        cycle,
-        sqid,
-        sq_tail[sqid],
-        cid,
-        rec.opcode,
-        status_text(
-            rec.expect_status
-        ),
-        rec.expect_dw0
-    );
-  sq_tail[sqid] = (sq_tail[sqid] + 1) % sq_size[sqid];
-  if (sq_tail[sqid] == 0) cover_wrap.sample(0, sqid != 0, sq_size[sqid]);
-  if (ring) ring_sq(sqid);
+  host_calls::submit(sqid, sqe, key, ring);
 endtask
 
 task automatic ring_sq(int unsigned sqid);
@@ -514,26 +425,7 @@ endfunction
 
 // Consumes every new entry of the CQ and writes its head doorbell once.
 task automatic reap(int unsigned cqid);
-  int unsigned     dw    [4];
-  int unsigned     count;
-  longint unsigned entry;
-  count = 0;
-  drain_cqe_log();
-  forever begin
-    entry = cq_base[cqid] + cq_head[cqid] * 16;
-    for (int i = 0; i < 4; i++) dw[i] = host_read32(entry + 4 * i);
-    if (dw[3][16] != cq_phase[cqid]) break;
-    check_cqe(cqid, dw);
-    count++;
-    cq_reaped[cqid]++;
-    cq_head[cqid]++;
-    if (cq_head[cqid] == cq_size[cqid]) begin
-      cq_head[cqid]  = 0;
-      cq_phase[cqid] = ~cq_phase[cqid];
-      cover_wrap.sample(1, cqid != 0, cq_size[cqid]);
-    end
-  end
-  if (count != 0) reg_write(RegDoorbell + 8 * cqid + 4, cq_head[cqid]);
+  host_calls::reap(cqid);
 endtask
 
 // One reaper per CQ. With interrupts it waits for its vector's message and
@@ -637,12 +529,7 @@ end
 
 // ADMIN COMMANDS
 task automatic admin(inout sqe_t sqe, output int unsigned status, output int unsigned dw0);
-  int unsigned key;
-  submit(0, sqe, key);
-  wait_cmd(key);
-  status = cmds[key].status;
-  dw0 = cmds[key].dw0;
-  cmds.delete(key);
+  host_calls::admin(sqe, status, dw0);
 endtask
 
 task automatic create_cq(int unsigned cqid, int unsigned entries, int unsigned vector, bit ien,
@@ -708,14 +595,7 @@ endtask
 
 // A queue pair with one vector per CQ, programmed and unmasked.
 task automatic create_pair(int unsigned qid, int unsigned entries, bit ien = 1);
-  int unsigned status;
-  int unsigned vector;
-  vector = qid % NumVec;
-  if (ien) msix_program(vector);
-  create_cq(qid, entries, vector, ien, status);
-  if (status != StSuccess) tb_fail($sformatf("Create I/O CQ %0d failed", qid));
-  create_sq(qid, entries, qid, 0, status);
-  if (status != StSuccess) tb_fail($sformatf("Create I/O SQ %0d failed", qid));
+  host_calls::create_pair(qid, entries, ien);
 endtask
 
 task automatic set_feature(int unsigned fid, int unsigned value, output int unsigned status,
@@ -738,17 +618,7 @@ endtask
 
 // Standard start of a test: reset, namespaces, MSI-X, enable, admin reaper.
 task automatic bring_up(int unsigned admin_entries = 32);
-  reset_all();
-  pm_reset();
-  pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
-  fork
-    firmware_loop();
-  join_none
-  msix_program(0);
-  controller_enable(admin_entries, admin_entries);
-  fork
-    cq_reaper(0);
-  join_none
+  host_calls::bring_up(admin_entries);
 endtask
 
 // DATA BUFFERS AND PRPS
@@ -757,49 +627,7 @@ endtask
 // a second list page through its last entry (chain = 1 places the list so).
 task automatic build_prp(int unsigned len, int unsigned offset, bit chain,
                          output longint unsigned prp1, output longint unsigned prp2);
-  longint unsigned pages     [$];
-  int unsigned     remaining;
-  int unsigned     entries;
-  longint unsigned list;
-  int unsigned     slot;
-  last_list_pages.delete();
-  last_data_pages.delete();
-  prp1 = data_page() + offset;
-  last_data_pages.push_back(prp1 - offset);
-  remaining = (len > 4096 - offset) ? len - (4096 - offset) : 0;
-  while (remaining != 0) begin
-    pages.push_back(data_page());
-    remaining = (remaining > 4096) ? remaining - 4096 : 0;
-  end
-  entries = pages.size();
-  foreach (pages[i]) last_data_pages.push_back(pages[i]);
-  if (entries == 0) prp2 = 0;
-  else if (entries == 1) prp2 = pages[0];
-  else begin
-    list = alloc_pages(1);
-    fill_random(list, 4096);
-    check_pages.push_back(list);
-    last_list_pages.push_back(list);
-    if (chain && entries > 2) slot = 512 - host_rng.range(1, entries - 1);
-    else slot = host_rng.range(0, 512 - entries);
-    prp2 = list + slot * 8;
-    foreach (pages[i]) begin
-      if (slot == 511 && i != entries - 1) begin
-        longint unsigned next;
-        next = alloc_pages(1);
-        fill_random(next, 4096);
-        check_pages.push_back(next);
-        last_list_pages.push_back(next);
-        host_write32(list + 4088, next[31:0]);
-        host_write32(list + 4092, next[63:32]);
-        list = next;
-        slot = 0;
-      end
-      host_write32(list + slot * 8, pages[i][31:0]);
-      host_write32(list + slot * 8 + 4, pages[i][63:32]);
-      slot++;
-    end
-  end
+  host_calls::build_prp(len, offset, chain, prp1, prp2);
 endtask
 
 // ERROR TARGETS
@@ -847,48 +675,7 @@ task automatic io_command(int unsigned sqid, int unsigned opcode, int unsigned n
                           input int unsigned cdw12_extra = 0, input bit ring = 1,
                           input int unsigned cdw14 = 0, input int unsigned cdw15 = 0,
                           input bit host_pi = 0, input int unsigned err_target = ErrNone);
-  sqe_t            sqe;
-  longint unsigned prp1;
-  longint unsigned prp2;
-  int unsigned     len;
-  bit              pract;
-  bit              valid_ns;
-  if (offset == 'hFFFF_FFFF) offset = host_rng.range(0, 1023) * 4;
-  pract = cdw12_extra[29];
-  valid_ns = nsid >= 1 && nsid <= NumNs;
-  sqe_init(sqe, opcode, nsid);
-  if (opcode != pln_pkg::OPC_NVM_FLUSH) begin
-    sqe_lba(sqe, slba, blocks);
-    sqe[12] |= cdw12_extra;
-    sqe[14] = cdw14;
-    sqe[15] = cdw15;
-    if (valid_ns) begin
-      media_check_ns.push_back(nsid);
-      media_check_lba.push_back(slba);
-      media_check_count.push_back(blocks);
-    end
-  end
-  if (opcode != pln_pkg::OPC_NVM_FLUSH && opcode != pln_pkg::OPC_NVM_WRITE_ZEROES && valid_ns) begin
-    len = blocks * host_block_bytes(nsid, pract);
-    if (len <= 131072 + 8192) begin
-      build_prp(len, offset, chain, prp1, prp2);
-      sqe_prp(sqe, prp1, prp2);
-      cover_layout(opcode, prp1);
-      if (host_pi && ns_ext[nsid-1] && ns_pit[nsid-1] != 0)
-        host_stream_pi(nsid, blocks, offset, cdw14, cdw15 & 'hFFFF);
-      place_err_window(err_target);
-    end
-    if (needs_mptr(nsid, pract) && blocks * ns_ms[nsid-1] <= 65536) begin
-      longint unsigned meta;
-      int unsigned     pages;
-      pages = (blocks * ns_ms[nsid-1] + 4096 + 4095) / 4096;
-      meta  = alloc_pages(pages);
-      fill_random(meta, pages * 4096);
-      for (int unsigned p = 0; p < pages; p++) check_pages.push_back(meta + p * 4096);
-      sqe_mptr(sqe, meta + host_rng.range(0, 1023) * 4);
-    end
-  end
-  submit(sqid, sqe, key, ring);
+  host_calls::io_command(sqid, opcode, nsid, slba, blocks, key, offset, chain, cdw12_extra, ring, cdw14, cdw15, host_pi, err_target);
 endtask
 
 // Rewrites the PI of every block in the extended-LBA host stream of the last

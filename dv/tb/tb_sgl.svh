@@ -44,21 +44,7 @@ longint unsigned sgl_arena_next;
 longint unsigned sgl_arena_end;
 
 function automatic longint unsigned sgl_arena(int unsigned len, int unsigned align = 1);
-  longint unsigned addr;
-  int unsigned     pages;
-  addr = sgl_arena_next + host_rng.range(0, 48);
-  addr = (addr + align - 1) / align * align;
-  if (sgl_arena_next == 0 || addr + len > sgl_arena_end) begin
-    pages = (len + 64 + 4095) / 4096 + 1;
-    sgl_arena_next = alloc_pages(pages);
-    sgl_arena_end = sgl_arena_next + pages * 4096;
-    fill_random(sgl_arena_next, pages * 4096);
-    for (int unsigned p = 0; p < pages; p++) check_pages.push_back(sgl_arena_next + p * 4096);
-    addr = sgl_arena_next + host_rng.range(0, 64);
-    addr = (addr + align - 1) / align * align;
-  end
-  sgl_arena_next = addr + len;
-  return addr;
+  return host_calls::sgl_arena(len, align);
 endfunction
 
 // A segment of len bytes at a qword address, across a page boundary when
@@ -193,61 +179,7 @@ endfunction
 // segment but the last ends in a descriptor pointing to the next, of type
 // Last Segment when the next is the last one.
 function automatic bit [127:0] sgl_build(int unsigned junk_after = 0);
-  sgl_desc_t       link;
-  longint unsigned base    [$];
-  int unsigned     first;
-  longint unsigned pos;
-  sgl_piece_addr.delete();
-  sgl_segment_addr.delete();
-  sgl_segment_len.delete();
-  sgl_link_addr.delete();
-  sgl_piece_start.delete();
-  pos = 0;
-  foreach (sgl_pieces[i]) begin
-    sgl_piece_start.push_back(pos);
-    pos += sgl_pieces[i].len;
-  end
-
-  if (sgl_counts.size() == 0) begin
-    sgl_piece_addr.push_back(0);
-    sgl_first = {8'(sgl_pieces[0].kind), 24'h0, sgl_pieces[0].len, sgl_pieces[0].addr};
-    return sgl_first;
-  end
-
-  // place every segment first, so each link knows where the next one is
-  foreach (sgl_counts[s]) begin
-    int unsigned len;
-    len = 16 * (sgl_counts[s] + ((s + 1 < sgl_counts.size()) ? 1 : junk_after));
-    sgl_segment_len.push_back(len);
-    base.push_back(sgl_segment_place(len));
-    sgl_segment_addr.push_back(base[s]);
-  end
-
-  first = 0;
-  foreach (sgl_counts[s]) begin
-    for (int unsigned j = 0; j < sgl_counts[s]; j++) begin
-      sgl_piece_addr.push_back(base[s] + 16 * j);
-      sgl_write_desc(base[s] + 16 * j, sgl_pieces[first+j]);
-    end
-    first += sgl_counts[s];
-    if (s + 1 < sgl_counts.size()) begin
-      link = sgl_desc(base[s+1], sgl_segment_len[s+1],
-                      (s + 2 == sgl_counts.size()) ? SglLastSegment : SglSegment);
-      sgl_link_addr.push_back(base[s] + 16 * sgl_counts[s]);
-      sgl_write_desc(sgl_link_addr[$], link);
-    end else begin
-      // never reached, so even bad types must not fail the command
-      for (int unsigned j = 0; j < junk_after; j++)
-      sgl_write_desc(base[s] + 16 * (sgl_counts[s] + j), sgl_junk());
-    end
-  end
-  sgl_first = {
-    8'((sgl_counts.size() == 1) ? SglLastSegment : SglSegment),
-    24'h0,
-    sgl_segment_len[0],
-    base[0]
-  };
-  return sgl_first;
+  return host_calls::sgl_build(junk_after);
 endfunction
 
 // Host address of a transfer byte in the last build, or all ones in a bucket.
@@ -309,18 +241,7 @@ task automatic sgl_io(int unsigned sqid, int unsigned opcode, int unsigned nsid,
                       input int unsigned psdt = PsdtSglBuffer, input bit random_layout = 1,
                       input int unsigned cdw12_extra = 0, input int unsigned cdw14 = 0,
                       input int unsigned cdw15 = 0, input bit host_pi = 0, input bit ring = 1);
-  int unsigned     bytes;
-  longint unsigned mptr;
-  bit              pract;
-  pract = cdw12_extra[29];
-  bytes = blocks * host_block_bytes(nsid, pract);
-  if (random_layout)
-    sgl_plan_random(bytes, opcode == pln_pkg::OPC_NVM_READ, host_pi ? 0 : 15);
-  void'(sgl_build(host_rng.chance(30) ? host_rng.range(1, 3) : 0));
-  mptr = 0;
-  if (needs_mptr(nsid, pract)) mptr = sgl_meta(psdt, blocks * ns_ms[nsid-1]);
-  if (host_pi && ns_pit[nsid-1] != 0) sgl_host_pi(nsid, blocks, cdw14, cdw15 & 'hFFFF);
-  sgl_submit(sqid, opcode, nsid, slba, blocks, psdt, key, mptr, cdw12_extra, cdw14, cdw15, ring);
+  host_calls::sgl_io(sqid, opcode, nsid, slba, blocks, key, psdt, random_layout, cdw12_extra, cdw14, cdw15, host_pi, ring);
 endtask
 
 // Valid PI in the host buffer of the last build: in the data stream with

@@ -28,112 +28,117 @@ initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "io_basic";
   $display("tb: test %s seed %0d NumIoq %0d NumIoCtx %0d NumVec %0d NumNs %0d", test_name,
            plusarg_int("seed", 1), NumIoq, NumIoCtx, NumVec, NumNs);
+  // Each test runs in a process of its own, which Verilator builds as a
+  // function of its own. Called in place, every test and every helper it
+  // expands would land in one function that takes far longer to compile.
+  // verilog_format: off
   case (test_name)
-    "reg_reset": test_reg_reset();
-    "mbox_fwd": test_mbox_fwd();
-    "mbox_xfer": test_mbox_xfer();
-    "reg_access": test_reg_access();
-    "enable_disable": test_enable_disable();
-    "admin_queues": test_admin_queues();
-    "features": test_features();
-    "io_basic": test_io_basic(0);
-    "io_basic_4k": test_io_basic(1);
-    "io_prp": test_io_prp();
-    "io_other": test_io_other();
-    "io_errors": test_io_errors();
-    "io_random": test_io_random();
-    "cq_wrap": test_cq_wrap();
-    "slverr_data": test_slverr_data();
-    "list_err_read", "slverr_list_read": test_list_err(0);
-    "list_err_write", "slverr_list_write": test_list_err(1);
-    "slverr_fetch": test_slverr_fatal(0);
-    "slverr_cqe": test_slverr_fatal(1);
-    "media_errors": test_media_errors();
-    "msix": test_msix();
-    "sq_full_head", "sq_full": test_sq_full_head();
-    "cq_unreaped": test_cq_unreaped();
-    "perf_latency": test_perf_latency();
-    "perf_read": test_perf_stream(0, 0);
-    "perf_write": test_perf_stream(1, 0);
-    "perf_read_pi": test_perf_stream(0, 1);
-    "perf_write_pi": test_perf_stream(1, 1);
-    "pi_type1": test_pi(1);
-    "pi_type2": test_pi(2);
-    "pi_type3": test_pi(3);
-    "pi_corner": test_pi_corner();
-    "cc_reset_traffic": test_cc_reset_traffic();
-    "block_reset": test_block_reset();
-    "shutdown": test_shutdown();
-    "io_wrr": test_io_wrr();
-    "msix_coalesce": test_msix_coalesce();
-    "sq_delete_full": test_sq_delete_full();
-    "shutdown_delete_sq": test_shutdown_delete_sq();
-    "stage_starvation": test_stage_starvation();
-    "reset_first_access": test_reset_first_access();
-    "queue_16m_cross": test_queue_16m_cross();
-    "fetch_rr_group": test_fetch_rr_group();
-    "be_flush_fields": test_be_flush_fields();
-    "chan_reload": test_chan_reload();
-    "sgl_meta_page_end": test_sgl_meta_page_end();
-    "ns_format_sweep": test_ns_format_sweep();
-    "meet_sq_doorbell": test_meet_sq_doorbell();
-    "meet_cq_doorbell": test_meet_cq_doorbell();
-    "meet_msix_table": test_meet_msix_table();
-    "meet_msix_function": test_meet_msix_function();
-    "meet_delete_sq": test_meet_delete_sq();
-    "reset_cc_sweep": test_reset_cc_sweep();
-    "reset_rst_hold": test_reset_rst_hold();
-    "reset_shutdown_idle": test_reset_shutdown_idle();
-    "payload_sizes": test_payload_sizes();
-    "ns_table": test_ns_table();
-    "doorbell_invalid": test_doorbell_invalid();
-    "shutdown_cancel": test_shutdown_cancel();
-    "sgl_types": test_sgl_types();
-    "sgl_chain_pages": test_sgl_chain_pages();
-    "sgl_bucket": test_sgl_bucket();
-    "sgl_meta": test_sgl_meta();
-    "sgl_err_read": test_sgl_errors(0);
-    "sgl_err_write": test_sgl_errors(1);
-    "sgl_random": test_sgl_random();
-    "sgl_err_random": test_sgl_err_random();
-    "sgl_tiny": test_sgl_tiny();
-    "sgl_data_window": test_sgl_data_window();
-    "sgl_cc_reset": test_sgl_cc_reset();
-    "sgl_r3": test_sgl_r3();
-    "perf_sgl_read": test_perf_sgl(0);
-    "perf_sgl_write": test_perf_sgl(1);
-    "abort_states": test_abort_states();
-    "abort_limit": test_abort_limit();
-    "abort_admin": test_abort_admin();
-    "abort_meet": test_abort_meet();
-    "abort_delete_sq": test_abort_delete_sq();
-    "abort_write_cancel": test_abort_write_cancel();
-    "aer_limit": test_aer_limit();
-    "aer_doorbell": test_aer_doorbell();
-    "aer_firmware": test_aer_firmware();
-    "aer_admin_cq": test_aer_admin_cq();
-    "shutdown_err": test_shutdown_err();
-    "error_log": test_error_log();
-    "err_reset": test_err_reset();
-    "mbox_identify": test_mbox_identify();
-    "mbox_get_log": test_mbox_get_log();
-    "mbox_dsm": test_mbox_dsm();
-    "mbox_dsm_sgl": test_mbox_dsm_sgl();
-    "mbox_xfer_split": test_mbox_xfer_split();
-    "mbox_xfer_slverr": test_mbox_xfer_slverr();
-    "mbox_out_of_order": test_mbox_out_of_order();
-    "mbox_fwd_stall": test_mbox_fwd_stall();
-    "mbox_irq": test_mbox_irq();
-    "mbox_ack_timeout": test_mbox_ack_timeout();
-    "mbox_reset_late": test_mbox_reset_late();
-    "mbox_block_reset": test_mbox_block_reset();
-    "mbox_shutdown": test_mbox_shutdown();
-    "meet_fw_cpl_reset": test_meet_fw_cpl_reset();
-    "meet_fw_cpl_delete_sq": test_meet_fw_cpl_delete_sq();
-    "meet_fw_xfer_reset": test_meet_fw_xfer_reset();
-    "reset_enable_early": test_reset_enable_early();
+    "reg_reset": fork test_reg_reset(); join
+    "mbox_fwd": fork test_mbox_fwd(); join
+    "mbox_xfer": fork test_mbox_xfer(); join
+    "reg_access": fork test_reg_access(); join
+    "enable_disable": fork test_enable_disable(); join
+    "admin_queues": fork test_admin_queues(); join
+    "features": fork test_features(); join
+    "io_basic": fork test_io_basic(0); join
+    "io_basic_4k": fork test_io_basic(1); join
+    "io_prp": fork test_io_prp(); join
+    "io_other": fork test_io_other(); join
+    "io_errors": fork test_io_errors(); join
+    "io_random": fork test_io_random(); join
+    "cq_wrap": fork test_cq_wrap(); join
+    "slverr_data": fork test_slverr_data(); join
+    "list_err_read", "slverr_list_read": fork test_list_err(0); join
+    "list_err_write", "slverr_list_write": fork test_list_err(1); join
+    "slverr_fetch": fork test_slverr_fatal(0); join
+    "slverr_cqe": fork test_slverr_fatal(1); join
+    "media_errors": fork test_media_errors(); join
+    "msix": fork test_msix(); join
+    "sq_full_head", "sq_full": fork test_sq_full_head(); join
+    "cq_unreaped": fork test_cq_unreaped(); join
+    "perf_latency": fork test_perf_latency(); join
+    "perf_read": fork test_perf_stream(0, 0); join
+    "perf_write": fork test_perf_stream(1, 0); join
+    "perf_read_pi": fork test_perf_stream(0, 1); join
+    "perf_write_pi": fork test_perf_stream(1, 1); join
+    "pi_type1": fork test_pi(1); join
+    "pi_type2": fork test_pi(2); join
+    "pi_type3": fork test_pi(3); join
+    "pi_corner": fork test_pi_corner(); join
+    "cc_reset_traffic": fork test_cc_reset_traffic(); join
+    "block_reset": fork test_block_reset(); join
+    "shutdown": fork test_shutdown(); join
+    "io_wrr": fork test_io_wrr(); join
+    "msix_coalesce": fork test_msix_coalesce(); join
+    "sq_delete_full": fork test_sq_delete_full(); join
+    "shutdown_delete_sq": fork test_shutdown_delete_sq(); join
+    "stage_starvation": fork test_stage_starvation(); join
+    "reset_first_access": fork test_reset_first_access(); join
+    "queue_16m_cross": fork test_queue_16m_cross(); join
+    "fetch_rr_group": fork test_fetch_rr_group(); join
+    "be_flush_fields": fork test_be_flush_fields(); join
+    "chan_reload": fork test_chan_reload(); join
+    "sgl_meta_page_end": fork test_sgl_meta_page_end(); join
+    "ns_format_sweep": fork test_ns_format_sweep(); join
+    "meet_sq_doorbell": fork test_meet_sq_doorbell(); join
+    "meet_cq_doorbell": fork test_meet_cq_doorbell(); join
+    "meet_msix_table": fork test_meet_msix_table(); join
+    "meet_msix_function": fork test_meet_msix_function(); join
+    "meet_delete_sq": fork test_meet_delete_sq(); join
+    "reset_cc_sweep": fork test_reset_cc_sweep(); join
+    "reset_rst_hold": fork test_reset_rst_hold(); join
+    "reset_shutdown_idle": fork test_reset_shutdown_idle(); join
+    "payload_sizes": fork test_payload_sizes(); join
+    "ns_table": fork test_ns_table(); join
+    "doorbell_invalid": fork test_doorbell_invalid(); join
+    "shutdown_cancel": fork test_shutdown_cancel(); join
+    "sgl_types": fork test_sgl_types(); join
+    "sgl_chain_pages": fork test_sgl_chain_pages(); join
+    "sgl_bucket": fork test_sgl_bucket(); join
+    "sgl_meta": fork test_sgl_meta(); join
+    "sgl_err_read": fork test_sgl_errors(0); join
+    "sgl_err_write": fork test_sgl_errors(1); join
+    "sgl_random": fork test_sgl_random(); join
+    "sgl_err_random": fork test_sgl_err_random(); join
+    "sgl_tiny": fork test_sgl_tiny(); join
+    "sgl_data_window": fork test_sgl_data_window(); join
+    "sgl_cc_reset": fork test_sgl_cc_reset(); join
+    "sgl_r3": fork test_sgl_r3(); join
+    "perf_sgl_read": fork test_perf_sgl(0); join
+    "perf_sgl_write": fork test_perf_sgl(1); join
+    "abort_states": fork test_abort_states(); join
+    "abort_limit": fork test_abort_limit(); join
+    "abort_admin": fork test_abort_admin(); join
+    "abort_meet": fork test_abort_meet(); join
+    "abort_delete_sq": fork test_abort_delete_sq(); join
+    "abort_write_cancel": fork test_abort_write_cancel(); join
+    "aer_limit": fork test_aer_limit(); join
+    "aer_doorbell": fork test_aer_doorbell(); join
+    "aer_firmware": fork test_aer_firmware(); join
+    "aer_admin_cq": fork test_aer_admin_cq(); join
+    "shutdown_err": fork test_shutdown_err(); join
+    "error_log": fork test_error_log(); join
+    "err_reset": fork test_err_reset(); join
+    "mbox_identify": fork test_mbox_identify(); join
+    "mbox_get_log": fork test_mbox_get_log(); join
+    "mbox_dsm": fork test_mbox_dsm(); join
+    "mbox_dsm_sgl": fork test_mbox_dsm_sgl(); join
+    "mbox_xfer_split": fork test_mbox_xfer_split(); join
+    "mbox_xfer_slverr": fork test_mbox_xfer_slverr(); join
+    "mbox_out_of_order": fork test_mbox_out_of_order(); join
+    "mbox_fwd_stall": fork test_mbox_fwd_stall(); join
+    "mbox_irq": fork test_mbox_irq(); join
+    "mbox_ack_timeout": fork test_mbox_ack_timeout(); join
+    "mbox_reset_late": fork test_mbox_reset_late(); join
+    "mbox_block_reset": fork test_mbox_block_reset(); join
+    "mbox_shutdown": fork test_mbox_shutdown(); join
+    "meet_fw_cpl_reset": fork test_meet_fw_cpl_reset(); join
+    "meet_fw_cpl_delete_sq": fork test_meet_fw_cpl_delete_sq(); join
+    "meet_fw_xfer_reset": fork test_meet_fw_xfer_reset(); join
+    "reset_enable_early": fork test_reset_enable_early(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
+  // verilog_format: on
   final_checks();
   report_and_finish();
 end
