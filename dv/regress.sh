@@ -44,20 +44,22 @@ known_reason() {
   [ -f "$known" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known"
 }
 
-# One build per file list when the simulator compiles ahead of the run.
-build_ok() {
-  local build=$1
-  local dir=$out/vl_$build
-  if [ -x "$dir/Vtb" ] && [ -f "$dir/.stamp" ] && [ "$(cat "$dir/.stamp")" = "${VL_BUILD_OPTS:-}" ] &&
-    [ -z "$(find rtl dv/tb dv/tests dv/model -newer "$dir/.stamp" -type f | head -1)" ]; then
-    return 0
-  fi
-  # The testbench's initial process becomes one very large C++ function, which
-  # compiles in minutes at -O0 and in half an hour at -O1.
-  "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${vl_opts[@]}" \
-    -f "$lists/pln_$build.f" -f "$tb_list" "$PWD/$out/model/libpln_model.a" --top-module tb \
-    -Mdir "$dir" -CFLAGS -O0 -j "$build_jobs" >"$out/build_$build.log" 2>&1 || return 1
-  printf '%s' "${VL_BUILD_OPTS:-}" >"$dir/.stamp"
+# One build per file list when the simulator compiles ahead of the run. A
+# build is redone when its options or any source changed since its stamp.
+build_current() {
+  local dir=$1
+  [ -f "$dir/.stamp" ] && [ "$(cat "$dir/.stamp")" = "${VL_BUILD_OPTS:-}" ] &&
+    [ -z "$(find rtl dv/tb dv/tests dv/unit dv/model -newer "$dir/.stamp" -type f | head -1)" ]
+}
+
+# Verilator turns the sources into C++ here, one build per process. The C++ is
+# compiled later by one make for every build.
+verilate() {
+  local name=$1 dir=$2
+  shift 2
+  rm -f "$dir/.stamp"
+  "${sim_cmd[@]}" --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    "${vl_opts[@]}" "$@" -Mdir "$dir" >"$out/build_$name.log" 2>&1
 }
 
 run_one() {
@@ -122,38 +124,61 @@ if [ $verilator = 1 ]; then
   builds=$(printf '%s\n' "${runs[@]}" | awk '$2 != "-" {print $2}' | sort -u)
   units=$(printf '%s\n' "${runs[@]}" | awk '$1 ~ /^unit_/ {sub(/^unit_/, "", $1); print $1}' | sort -u)
 
-  # The builds share JOBS between them, so at most JOBS compilers run at once.
-  build_count=$(printf '%s\n' $builds $units | grep -c .)
-  build_jobs=$((jobs / build_count))
-  [ $build_jobs -lt 1 ] && build_jobs=1
-  building=0
+  # The builds are verilated side by side, at most JOBS at a time, and one make
+  # then compiles all of them, so JOBS compilers stay busy until the last
+  # build is linked.
+  rm -f "$out"/build_*.failed
+  targets=()
+  verilating=0
   for build in $builds; do
     [ -f "$lists/pln_$build.f" ] || continue
-    { build_ok "$build" || touch "$out/build_$build.failed"; } &
-    building=$((building + build_jobs))
-    if [ $building -ge "$jobs" ]; then
+    dir=$out/vl_$build
+    targets+=("$build:$dir:Vtb")
+    build_current "$dir" && [ -x "$dir/Vtb" ] && continue
+    # The testbench is compiled without optimization, because its tests are
+    # large coroutines that take several times as long to compile at -O1.
+    { verilate "$build" "$dir" -f "$lists/pln_$build.f" -f "$tb_list" \
+      "$PWD/$out/model/libpln_model.a" --top-module tb -CFLAGS -O0 ||
+      touch "$out/build_$build.failed"; } &
+    verilating=$((verilating + 1))
+    if [ $verilating -ge "$jobs" ]; then
       wait -n
-      building=$((building - build_jobs))
+      verilating=$((verilating - 1))
     fi
   done
   for unit in $units; do
-    {
-      "${sim_cmd[@]}" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${vl_opts[@]}" -f "dv/unit/$unit/files.f" \
-        --top-module "tb_$unit" -Mdir "$out/vl_unit_$unit" -o "Vtb_$unit" -j "$build_jobs" \
-        >"$out/build_unit_$unit.log" 2>&1 || touch "$out/build_unit_$unit.failed"
-    } &
-    builds="$builds unit_$unit"
-    building=$((building + build_jobs))
-    if [ $building -ge "$jobs" ]; then
+    dir=$out/vl_unit_$unit
+    targets+=("unit_$unit:$dir:Vtb_$unit")
+    build_current "$dir" && [ -x "$dir/Vtb_$unit" ] && continue
+    { verilate "unit_$unit" "$dir" -f "dv/unit/$unit/files.f" --top-module "tb_$unit" \
+      -o "Vtb_$unit" || touch "$out/build_unit_$unit.failed"; } &
+    verilating=$((verilating + 1))
+    if [ $verilating -ge "$jobs" ]; then
       wait -n
-      building=$((building - build_jobs))
+      verilating=$((verilating - 1))
     fi
   done
   wait
-  for build in $builds; do
-    if [ -f "$out/build_$build.failed" ]; then
-      rm -f "$out/build_$build.failed"
-      echo "regress: build $build failed, see $out/build_$build.log" >&2
+
+  {
+    echo "all:"
+    for target in "${targets[@]}"; do
+      IFS=: read -r name dir binary <<<"$target"
+      [ -f "$out/build_$name.failed" ] && continue
+      build_current "$dir" && [ -x "$dir/$binary" ] && continue
+      echo "all: $name"
+      echo "$name:"
+      printf '\t+$(MAKE) -C %s -f %s.mk >>%s 2>&1 || touch %s\n' "$PWD/$dir" "$binary" \
+        "$PWD/$out/build_$name.log" "$PWD/$out/build_$name.failed"
+      printf '\tprintf %%s "%s" >%s\n' "${VL_BUILD_OPTS:-}" "$PWD/$dir/.stamp.new"
+    done
+  } >"$out/builds.mk"
+  make -s -j "$jobs" -f "$out/builds.mk" all
+  for target in "${targets[@]}"; do
+    IFS=: read -r name dir _ <<<"$target"
+    [ -f "$dir/.stamp.new" ] && [ ! -f "$out/build_$name.failed" ] && mv "$dir/.stamp.new" "$dir/.stamp"
+    if [ -f "$out/build_$name.failed" ]; then
+      echo "regress: build $name failed, see $out/build_$name.log" >&2
       echo "0 passed, ${#runs[@]} failed"
       exit 2
     fi
