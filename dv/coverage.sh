@@ -24,7 +24,7 @@ if [ -f "$exclusions" ] &&
 fi
 
 # REGRESSION
-REGRESS_OUT=$out/regress VL_BUILD_OPTS="--coverage-line --coverage-user" SIM=verilator \
+REGRESS_OUT=$out/regress VL_BUILD_OPTS="--coverage-line --coverage-user dv/coverage.vlt" SIM=verilator \
   dv/regress.sh "$list" | tee "$out/regress.log"
 regress_rc=${PIPESTATUS[0]}
 
@@ -97,12 +97,19 @@ report() {
       file = key["f"]
 
       # Cover points
-      if (key["t"] == "covergroup" || key["t"] == "user") {
-        group = key["t"] == "user" ? "cover property" : key["page"]
+      # Ignore bins are written as points too, and count for nothing. A cover
+      # property counts once for its checker, whichever instance hit it.
+      if (key["t"] == "covergroup") {
+        if (key["bin_type"] == "ignore" || key["bin_type"] == "illegal") next
+        group = key["page"]
         sub(/^v_covergroup\//, "", group)
-        bins[group]++
-        if (count > 0) bins_hit[group]++
-        else missed_bins[key["h"]] = 1
+        cover_add(group, key["h"], count)
+        next
+      }
+      if (key["t"] == "user") {
+        group = key["page"]
+        sub(/^v_user\//, "", group)
+        cover_add("cover property", group "." key["o"], count)
         next
       }
 
@@ -146,7 +153,15 @@ report() {
         if (hits[point] > 0) { covered[u, t]++; covered["all", t]++ }
         else print point | "sort -V > " missed
       }
-      for (bin in missed_bins) print "bin " bin | "sort -V > " missed
+      for (point in cover_group) {
+        group = cover_group[point]
+        bins[group]++
+        if (cover_hits[point] > 0) bins_hit[group]++
+        else {
+          print "cover " point | "sort -V > " missed
+          cover_missed++
+        }
+      }
       close("sort -V > " missed)
       if (!total["all", "line"] || !total["all", "branch"]) {
         print "coverage: no RTL line or branch point in the data" > "/dev/stderr"
@@ -159,12 +174,27 @@ report() {
       }
       printf "%s", show("all")
       if (brief == "" && length(bins) > 0) {
-        printf "\n%-22s %s\n", "cover points", "bins hit"
-        for (group in bins) printf "%-22s %4d/%4d\n", group, bins_hit[group], bins[group] | "sort"
+        printf "\n%-22s %s\n", "covergroup", "bins hit"
+        for (group in bins)
+          if (group != "cover property")
+            printf "%-22s %4d/%4d\n", group, bins_hit[group], bins[group] | "sort"
+        close("sort")
+        printf "\n%-40s %s\n", "cover property", "hits"
+        for (point in cover_group)
+          if (cover_group[point] == "cover property")
+            printf "%-40s %d\n", point, cover_hits[point] | "sort"
         close("sort")
       }
       if (failed) exit 2
-      if (pct("all", "line") < target || pct("all", "branch") < target) exit 1
+      status = 0
+      if (pct("all", "line") < target || pct("all", "branch") < target) status += 1
+      if (brief == "" && cover_missed) status += 4
+      exit status
+    }
+
+    function cover_add(group, point, count) {
+      cover_hits[point] += count
+      cover_group[point] = group
     }
 
     function is_excluded(f, l,    i) {
@@ -210,11 +240,14 @@ if [ "$regress_rc" -ne 0 ] || [ $lost -ne 0 ]; then
   echo "coverage: the regression failed, so the figures above are incomplete" >&2
   exit 1
 fi
-if [ "$target_rc" -eq 1 ]; then
-  echo "coverage: below the $target% target" >&2
-  exit 1
-fi
-if [ "$target_rc" -ne 0 ]; then
+if [ "$target_rc" -eq 2 ] || [ "$target_rc" -gt 5 ]; then
   echo "coverage: the report is not complete" >&2
   exit 2
 fi
+if [ $((target_rc & 1)) -ne 0 ]; then
+  echo "coverage: below the $target% target" >&2
+fi
+if [ $((target_rc & 4)) -ne 0 ]; then
+  echo "coverage: cover points not hit, listed in $out/missed.txt" >&2
+fi
+[ "$target_rc" -eq 0 ] || exit 1
