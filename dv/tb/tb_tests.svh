@@ -136,6 +136,7 @@ initial begin
     "meet_fw_cpl_delete_sq": fork test_meet_fw_cpl_delete_sq(); join
     "meet_fw_xfer_reset": fork test_meet_fw_xfer_reset(); join
     "reset_enable_early": fork test_reset_enable_early(); join
+    "msix_window_edges": fork test_msix_window_edges(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on

@@ -70,3 +70,38 @@ task automatic test_msix();
   for (int unsigned i = 0; i < 20; i++) io_command(1, pln_pkg::OPC_NVM_READ, 1, 20 + i, 2, key);
   wait_idle();
 endtask
+
+// The MSI-X window past the last table entry and past the last PBA dword
+// reads 0 and ignores writes, and neither access reaches a real entry.
+task automatic test_msix_window_edges();
+  int unsigned pba_words;
+  int unsigned last;
+  int unsigned offsets[$];
+  reset_all();
+  pm_reset();
+  pba_words = (NumVec + 31) / 32;
+  last = RegMsixTable + 16 * (NumVec - 1);
+  reg_write(last, 32'hCAFE_0010);
+  reg_write(last + 4, 32'h0000_0123);
+  reg_write(last + 8, 32'h0BAD_F00D);
+
+  offsets = '{
+      RegMsixTable + 16 * NumVec,
+      RegMsixTable + 16 * NumVec + 4,
+      RegMsixTable + 16 * NumVec + 8,
+      RegMsixTable + 16 * NumVec + 12,
+      'h2FFC,
+      RegMsixPba + 4 * pba_words,
+      'h3FFC
+  };
+  foreach (offsets[i]) begin
+    reg_write(offsets[i], 32'hFFFF_FFFF);
+    expect_reg(offsets[i], 0, $sformatf("MSI-X window offset %h", offsets[i]));
+  end
+
+  expect_reg(last, 32'hCAFE_0010, "last MSI-X address low");
+  expect_reg(last + 4, 32'h0000_0123, "last MSI-X address high");
+  expect_reg(last + 8, 32'h0BAD_F00D, "last MSI-X data");
+  expect_reg(last + 12, 1, "last MSI-X vector control");
+  for (int unsigned w = 0; w < pba_words; w++) expect_reg(RegMsixPba + 4 * w, 0, "PBA");
+endtask
