@@ -57,20 +57,21 @@ covergroup cg_prp with function sample (int unsigned layout, int unsigned opcode
   x_layout_opcode_offset: cross cp_layout, cp_opcode, cp_offset;
 endgroup
 
-// Completion status without DNR and M, on the admin or an I/O queue
+// Completion status without DNR and M, on the admin or an I/O queue. The
+// queue, feature, Abort and AER statuses and Command Sequence Error come only
+// from admin commands, and the LBA, PRP offset, SGL, PI and media statuses and
+// Aborted due to SQ Deletion only from I/O commands. Each queue samples its
+// own statuses, because Verilator takes no ignore bins in a cross.
 covergroup cg_status with function sample (int unsigned status, bit io);
   option.per_instance = 1;
-  cp_status: coverpoint status {
+  cp_admin: coverpoint status iff (!io) {
     bins success = {'h000};
     bins invalid_opcode = {'h001};
     bins invalid_field = {'h002};
     bins data_transfer = {'h004};
     bins abort_requested = {'h007};
-    bins aborted_sq_deleted = {'h008};
     bins invalid_namespace = {'h00B};
     bins sequence_error = {'h00C};
-    bins prp_offset = {'h013};
-    bins lba_range = {'h080};
     bins cq_invalid = {'h100};
     bins invalid_qid = {'h101};
     bins invalid_qsize = {'h102};
@@ -79,6 +80,21 @@ covergroup cg_status with function sample (int unsigned status, bit io);
     bins invalid_vector = {'h108};
     bins invalid_qdelete = {'h10C};
     bins not_saveable = {'h10D};
+  }
+  cp_io: coverpoint status iff (io) {
+    bins success = {'h000};
+    bins invalid_opcode = {'h001};
+    bins invalid_field = {'h002};
+    bins data_transfer = {'h004};
+    bins abort_requested = {'h007};
+    bins aborted_sq_deleted = {'h008};
+    bins invalid_namespace = {'h00B};
+    bins sgl_segment_invalid = {'h00D};
+    bins data_sgl_length = {'h00F};
+    bins meta_sgl_length = {'h010};
+    bins sgl_type_invalid = {'h011};
+    bins prp_offset = {'h013};
+    bins lba_range = {'h080};
     bins invalid_pi = {'h181};
     bins write_fault = {'h280};
     bins unrecovered_read = {'h281};
@@ -87,8 +103,6 @@ covergroup cg_status with function sample (int unsigned status, bit io);
     bins reference_tag = {'h284};
     bins compare_failure = {'h285};
   }
-  cp_queue: coverpoint io {bins admin = {0}; bins io = {1};}
-  x_status_queue: cross cp_status, cp_queue;
 endgroup
 
 // A queue pointer that wraps, by queue kind and size
