@@ -39,6 +39,9 @@ Testbench structure
      - firmware model on ``s_fw`` and ``fw_irq``
    * - ``dv/tb/tb_cover.svh``
      - covergroups and their sampling
+   * - ``dv/tb/tb_calls.svh``
+     - class ``host_calls``, which holds the bodies of the large host
+       helpers (see `Verilator builds`_)
    * - ``dv/tb/tb_tests.svh``
      - test selection by ``+test=NAME``
    * - ``dv/tests/test_*.svh``
@@ -895,9 +898,9 @@ time. ``SIM`` holds the simulator
 command, as set by the make include in ``tools/``. ``SIM_RANDOM_INIT_FMT``,
 if set, gives the options for a random start state of the block with ``%s``
 for the seed. When ``SIM`` names Verilator, the script builds each build
-once in ``build/tb/regress`` and runs the binary. Logs are kept in
-``build/tb/regress``. ``VL_BUILD_OPTS`` adds options to the Verilator builds,
-and a build is redone when they change.
+once in ``build/tb/regress`` and runs the binary (see `Verilator builds`_).
+Logs are kept in ``build/tb/regress``. ``VL_BUILD_OPTS`` adds options to the
+Verilator builds, and a build is redone when they or any source change.
 
 Each run prints one line, and the last line is ``N passed, N failed``. The
 script exits non-zero when a run that is not listed in
@@ -908,20 +911,80 @@ its entry can be removed.
 ``FILELIST_DIR`` and ``TB_FILELIST`` change where the design and testbench
 file lists are read from, which is useful for a local variant of either.
 ``REGRESS_OUT`` moves the logs, so that two regressions can run in one tree,
-and ``JOBS`` limits the number of runs at a time. The Verilator builds
-share ``JOBS`` between them.
+and ``JOBS`` limits the number of runs at a time and the number of
+compilers of the Verilator builds.
 
 A single test is run by hand with ``+test=NAME +seed=N``, plus ``+verbose``
 for every submission and completion, ``+axi_trace`` for every burst and
 ``+timeout=CYCLES``.
 
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+Verilator expands every call of a module task or function in place, and
+the host helpers call one another, so each test carried its own copy of
+every helper it reached. The small build with coverage came to 172 MB of
+C++, 103 MB of it in one coroutine of 1.56 million lines that held every
+test. Verilating it took 131 s of CPU time and 2.6 GB, and compiling that
+one file at ``-O0`` had not finished after 8 minutes of CPU time (38
+minutes on the loaded machine), when we stopped it. We keep the build small
+in three ways:
+
+- The large host helpers (``access``, ``set_namespace``,
+  ``controller_enable``, ``submit``, ``reap``, ``admin``, ``create_pair``,
+  ``bring_up``, ``build_prp``, ``io_command``, ``sgl_arena``, ``sgl_build``
+  and ``sgl_io``) are static methods of the class ``host_calls`` in
+  ``dv/tb/tb_calls.svh``. Verilator builds a class method once and calls
+  it. The module tasks of the same names forward to it, so the tests call
+  them as before. A class declared in ``tb`` reaches the variables, tasks
+  and instances of the module, and both simulators take it.
+- ``tb_tests.svh`` starts each test in a ``fork`` ... ``join`` of its own,
+  which Verilator builds as a function of its own, so the tests spread
+  over files that compile in parallel.
+- The builds are verilated side by side, and one make then compiles all of
+  them, so ``JOBS`` compilers stay busy until the last build is linked.
+
+A helper that the tests call often belongs in ``host_calls``, and a new test
+goes into the ``case`` of ``tb_tests.svh`` with a ``fork`` ... ``join`` of
+its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Small build with coverage
+     - One coroutine
+     - Current
+   * - C++
+     - 172 MB, 197 files
+     - 28 MB, 144 files
+   * - Verilator, CPU time and memory
+     - 131 s, 2.6 GB
+     - 24 s, 0.3 GB
+   * - C++ compile at ``-O0``, CPU time
+     - not finished
+     - 308 s (350 s with system time)
+
+The C++ is compiled at ``-O0``. A test coroutine compiled about seven times
+slower per line at ``-Os`` (32 s against 4.6 s of code generation for a file
+of 12,000 lines), and we have not measured how much faster the runs would be
+at ``-O1``.
+
 Cover points
 ------------
 
-The covergroups in ``dv/tb/tb_cover.svh`` use plain coverpoints and
-crosses, so they compile in both simulators. Each run prints one line per
-group starting with ``cover:`` with its coverage in percent. ``make
-coverage`` merges the bins over the regression (see `Coverage`_).
+The test plan's cover points are every bin of the covergroups below and
+every cover property of the bound checkers (``rtl/chk``). ``make coverage``
+merges them over the regression and fails when one of them was not hit (see
+`Coverage`_). A bin that cannot occur is declared with ``ignore_bins`` and a
+comment that gives the reason, and the script counts it for nothing. Removing
+a bin or a cover property needs its reason in this section.
+
+The covergroups in ``dv/tb/tb_cover.svh`` and ``dv/tb/tb_sgl.svh`` use plain
+coverpoints and crosses, so they compile in both simulators. Verilator 5.052
+ignores the explicit bins of a cross (``binsof``), so a pair that cannot occur
+is kept out of a cross by sampling the queue-specific values in coverpoints of
+their own, with ``iff``. Each run prints one line per group starting with
+``cover:`` with its coverage in percent.
 
 .. list-table::
    :header-rows: 1
@@ -944,8 +1007,9 @@ coverage`` merges the bins over the regression (see `Coverage`_).
        last entry) crossed with opcode and with PRP1 offset (0 or not)
    * - ``cg_status``
      - every CQE
-     - each status the block can return (DNR and M removed) crossed with
-       admin or I/O queue
+     - each status the block can return (DNR and M removed) on the admin
+       queue and on an I/O queue, each queue with only the statuses that
+       its commands can return
    * - ``cg_wrap``
      - every SQ tail and CQ head wrap of the host
      - SQ or CQ crossed with admin or I/O and with size (2 to 4, 5 to 64,
@@ -961,6 +1025,20 @@ coverage`` merges the bins over the regression (see `Coverage`_).
      - opcode crossed with PSDT (01b, 10b) and with the number of segments
        (SGL1 only, 1, 2, more)
 
+The one cover property is ``c_grant_zero`` of ``pln_fetch_chk``, a grant of
+no entries from ``pln_queue``. ``pln_fetch`` drops such a grant without a read,
+and the drop has no line or branch point of its own, so the cover property is
+its only evidence. No test reaches it yet. The pick is made at least two cycles
+after the previous grant, and with one claim outstanding the SQ's entries and
+an I/O CQ's credit cannot fall before the claim reaches stage 3 of
+``pln_queue_flow``. An SQ is invalidated only after it has drained, so it is no
+longer picked. The admin limit is the exception: an AER that reaches the error
+unit between an admin pick and its claim raises ``aer_out`` and can take the
+admin CQ's last free entry, so the claim is granted zero entries. A test needs
+an admin CQ whose free entries equal the outstanding AERs plus one and an AER
+that arrives in that window of a few cycles, which we have not built. We keep
+the cover property.
+
 Besides the covergroups, the tests are written to reach these events:
 
 - 512 and 4096-byte blocks with metadata of 8, 16, 20 and 32 bytes, PI
@@ -973,16 +1051,20 @@ Besides the covergroups, the tests are written to reach these events:
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL under
-Verilator. It builds both builds and the unit testbenches with
-``--coverage-line --coverage-user``, runs every line of ``dv/tests.list``
-and merges the runs with ``verilator_coverage``. The figures per unit go to
-``build/cov/report.txt``, every line, branch and bin not hit to
-``missed.txt`` and the annotated sources to ``annotate/`` (``COVERAGE_OUT``
-moves the folder). With ``JOBS=3`` the builds and the runs take about ten
-minutes each. The target fails when a run fails or leaves no data, when
-an exclusion holds no point, or when the total of lines or of branches is
-below 90%.
+``make coverage`` measures line and branch coverage of the RTL and merges the
+cover points under Verilator. It builds both builds and the unit testbenches
+with ``--coverage-line --coverage-user`` and ``dv/coverage.vlt``, which turns
+the line points of the testbench off, runs every line of ``dv/tests.list``
+and merges the runs with ``verilator_coverage``. The figures per unit, per
+covergroup and per cover property go to ``build/cov/report.txt``, every line,
+branch, bin and cover property not hit to ``missed.txt`` and the annotated
+sources to ``annotate/`` (``COVERAGE_OUT`` moves the folder). The target
+fails in any of these cases:
+
+- a run fails or leaves no data
+- an exclusion holds no point
+- the total of lines or of branches is below 90%
+- a covergroup bin (other than an ignore bin) or a cover property was not hit
 
 We count the files of ``rtl/`` except the bound checkers (``rtl/chk``) and
 the models of the SRAM macros (``rtl/macros``). A point counts once however
@@ -1001,16 +1083,19 @@ many instances and runs hold it, and is hit when any of them hit it.
 
 Verilator does not count the taken side of an ``if`` that ends in
 ``return`` inside a function, so those lines read as not hit even when the
-tests reach them (``pln_bar.sv`` 104 to 106, ``pln_ctx_state.sv`` 54 to 61).
+tests reach them (``pln_bar.sv`` 105 to 107, ``pln_ctx_state.sv`` 54 to 64).
 We leave them in, so the figures are slightly low.
 
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` on ``dv/tests.list`` at commit
-``1f16d17``. The line numbers below are those of that commit. The total merges both
-builds and the unit testbenches. The build rows leave out the unit
-testbenches.
+Measured with ``JOBS=4 make coverage`` on ``dv/tests.list`` (227 runs, all
+passed) at commit ``8b8f188``, with ``c_grant_zero`` taken out of
+``pln_fetch_chk`` for that run. The line numbers below are those of that
+commit. The total merges both builds and the unit testbenches, and the build
+rows leave out the unit testbenches. The machine carried a load average of 40
+to 50 from other work, and the run took 59 minutes: 29 for the builds, 30 for
+the runs and one for the merge. We did not measure it with ``JOBS=8``.
 
 .. list-table::
    :header-rows: 1
@@ -1021,128 +1106,166 @@ testbenches.
      - Branches hit
      - Branch coverage
    * - ``pln_bar``
-     - 85 of 89
-     - 95.5%
-     - 61 of 65
-     - 93.8%
+     - 88 of 92
+     - 95.7%
+     - 64 of 68
+     - 94.1%
    * - ``pln_be``
      - 65 of 65
      - 100.0%
      - 32 of 32
      - 100.0%
    * - ``rtl/common``
-     - 118 of 118
+     - 150 of 150
      - 100.0%
-     - 81 of 81
-     - 100.0%
+     - 98 of 99
+     - 99.0%
    * - ``pln_cpl``
-     - 93 of 96
-     - 96.9%
-     - 42 of 47
-     - 89.4%
+     - 103 of 106
+     - 97.2%
+     - 44 of 49
+     - 89.8%
    * - ``pln_ctrl``
      - 106 of 110
      - 96.4%
      - 61 of 64
      - 95.3%
    * - ``pln_ctx``
-     - 112 of 121
+     - 113 of 122
      - 92.6%
-     - 51 of 59
-     - 86.4%
+     - 52 of 59
+     - 88.1%
    * - ``pln_decode``
-     - 269 of 276
-     - 97.5%
-     - 140 of 145
-     - 96.6%
+     - 288 of 295
+     - 97.6%
+     - 149 of 154
+     - 96.8%
    * - ``pln_dma``
-     - 398 of 398
+     - 399 of 399
      - 100.0%
      - 201 of 201
      - 100.0%
+   * - ``pln_err``
+     - 213 of 216
+     - 98.6%
+     - 99 of 102
+     - 97.1%
    * - ``pln_fetch``
-     - 238 of 241
-     - 98.8%
-     - 119 of 124
-     - 96.0%
+     - 236 of 241
+     - 97.9%
+     - 118 of 124
+     - 95.2%
    * - ``pln_intr``
-     - 133 of 134
+     - 134 of 135
      - 99.3%
-     - 83 of 85
-     - 97.6%
+     - 85 of 87
+     - 97.7%
    * - ``pln_mbox``
-     - 34 of 36
-     - 94.4%
-     - 15 of 17
-     - 88.2%
+     - 223 of 229
+     - 97.4%
+     - 144 of 152
+     - 94.7%
    * - ``pln_pi``
-     - 158 of 158
+     - 159 of 159
      - 100.0%
-     - 94 of 94
+     - 96 of 96
      - 100.0%
    * - ``pln_queue``
-     - 495 of 501
-     - 98.8%
-     - 181 of 187
+     - 522 of 528
+     - 98.9%
+     - 183 of 189
      - 96.8%
    * - ``pln_stage``
-     - 183 of 204
-     - 89.7%
-     - 81 of 93
-     - 87.1%
+     - 214 of 217
+     - 98.6%
+     - 101 of 103
+     - 98.1%
    * - ``pln_xfer``
-     - 497 of 498
-     - 99.8%
-     - 236 of 238
-     - 99.2%
+     - 1,011 of 1,017
+     - 99.4%
+     - 522 of 527
+     - 99.1%
    * - total
-     - 2,984 of 3,045
-     - 98.0%
-     - 1,478 of 1,532
-     - 96.5%
+     - 4,024 of 4,081
+     - 98.6%
+     - 2,049 of 2,106
+     - 97.3%
    * - large build
-     - 2,969 of 3,036
-     - 97.8%
-     - 1,469 of 1,526
-     - 96.3%
+     - 4,010 of 4,077
+     - 98.4%
+     - 2,037 of 2,104
+     - 96.8%
    * - small build
-     - 2,981 of 3,045
-     - 97.9%
-     - 1,477 of 1,532
-     - 96.4%
+     - 4,015 of 4,081
+     - 98.4%
+     - 2,041 of 2,106
+     - 96.9%
 
-Both totals meet the 90% target of the requirements. On their own,
-``pln_stage`` is below 90% in lines and branches, and ``pln_cpl``,
-``pln_ctx`` and ``pln_mbox`` in branches.
+Both totals meet the 90% target, and every unit is above 90% in lines.
+``pln_cpl`` and ``pln_ctx`` are below 90% in branches. The lines not hit are
+of these kinds:
 
-The points not hit are of these kinds, largest first:
-
-- The mailbox port of the staging buffer (``pln_stage.sv`` 532 to 556).
-  ``pln_mbox`` holds ``mb_valid`` low until the mailbox data transfers are
-  built, so no test can reach it yet.
+- Functions whose ``if`` ends in ``return`` (``pln_bar.sv`` 105 to 107,
+  ``pln_ctx_state.sv`` 54 to 64), which do run, as described above.
 - Handshakes whose peer answers later than the tests make it: the entry
-  write and the interrupt vector check of ``pln_decode`` (102, 436 to 453),
-  the claim and context waits of ``pln_fetch`` (159 to 162, 269), and the
-  release and event handshakes of ``pln_cpl`` (489 to 491).
-- The default items of state machines and decoders, which no legal state
-  reaches (``pln_bar`` 184, ``pln_ctrl`` 135 and 204, ``pln_queue_flags`` 143,
-  ``pln_queue`` 512, ``pln_queue_adm`` 115 and 161, ``pln_xfer_bind`` 138, ``pln_decode``
-  212, ``pln_mbox`` 159 and 197), and the arbiter inputs of ``pln_fetch_arb``
-  past the last I/O SQ (67, 68).
-- Single arms: CC.EN cleared while the flush-all of a shutdown waits for the
-  backend (``pln_ctrl.sv`` 170), reads of the MSI-X window outside the table
-  and PBA (``pln_intr.sv`` 368), the coalescing age tick (216), Delete I/O
-  SQ finishing at a claim (``pln_queue_flags.sv`` 135), the admin queue load
-  with an admin CQ size of 0 (``pln_queue_flow.sv`` 154), the metadata entry read of ``pln_ctx`` (157),
-  a write cursor that moves to a newly linked page of ``pln_stage`` (250),
-  and the wait of ``pln_xfer_bind`` for its list read (131).
-- The functions in ``pln_bar`` (104 to 106) and ``pln_ctx_state`` (54 to
-  61) named above, which do run.
+  write and the interrupt vector check of ``pln_decode`` (105, 483 to 500),
+  the claim and context waits of ``pln_fetch`` (159 to 162, 267 to 269), the
+  release and event handshakes of ``pln_cpl`` (508 to 510) and the mailbox
+  completion and transfer waits (``pln_mbox.sv`` 426 to 469,
+  ``pln_mbox_cpl.sv`` 63, 64).
+- Default items of state machines and decoders that no legal state reaches
+  (``pln_bar`` 185, ``pln_ctrl`` 135 and 204, ``pln_queue_flags`` 143,
+  ``pln_queue`` 528, ``pln_queue_adm`` 115 and 161, ``pln_decode`` 221), and
+  the arbiter inputs of ``pln_fetch_arb`` past the last I/O SQ (67, 68).
+- Single arms, among them CC.EN cleared while the flush-all of a shutdown
+  waits for the backend (``pln_ctrl.sv`` 170, 171), the coalescing age tick
+  (``pln_intr.sv`` 216), a read of the MSI-X window outside the table and
+  PBA (376), Delete I/O SQ finishing at a claim (``pln_queue_flags.sv`` 134,
+  135), the wait of ``pln_xfer_bind`` for its list read (152, 159) and two
+  arms of the SGL walker (``pln_xfer_sgl.sv`` 508, 675 to 677).
 
-The cover property ``c_grant_zero`` of ``pln_fetch_chk`` (a grant of no
-entries) is never hit. The covergroups hit 174 of 216 bins. Most of the rest
-are crosses that cannot occur, such as I/O statuses on the admin queue, so the
-bins are read per group and are not held to the target.
+``msix_window_edges`` was written for line 376 of ``pln_intr.sv`` after this
+run. It fails on the table RAM checker and is a known issue.
+
+The cover points are listed below. No cover property was in the run, and on
+the current commit ``c_grant_zero`` is not hit, so ``make coverage`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_admin_command``
+     - 11 of 11
+   * - ``cg_io_command``
+     - 64 of 75
+   * - ``cg_msix_event``
+     - 8 of 10
+   * - ``cg_msix_unmask``
+     - 2 of 2
+   * - ``cg_prp``
+     - 30 of 33
+   * - ``cg_sgl``
+     - 31 of 33
+   * - ``cg_status``
+     - 57 of 77
+   * - ``cg_wrap``
+     - 16 of 19
+
+The bins not hit are of three kinds:
+
+- 19 of the 20 in ``cg_status`` are pairs that cannot occur, such as LBA Out
+  of Range on the admin queue. After the run the group was changed to sample
+  each queue on its own statuses, with the SGL statuses added, which has
+  not been measured. Of its bins, Command Abort Requested on the admin queue
+  was not hit in the run, and the SGL bins are new.
+- Flush and unknown opcodes on some formats and PI types (11 bins of
+  ``cg_io_command``), Compare with an aligned PRP1 (3 of ``cg_prp``), Compare
+  with SGL1 only (2 of ``cg_sgl``) and the wrap of a CQ or SQ of more than 64
+  entries on the admin queue and of an I/O CQ (3 of ``cg_wrap``). These can
+  occur, and no test does them yet.
+- A CQE event with MSI-X disabled, and with the vector and the function both
+  masked (2 of ``cg_msix_event``), which can also occur.
 
 Exclusions
 ~~~~~~~~~~
