@@ -135,8 +135,8 @@ if [ $verilator = 1 ]; then
     dir=$out/vl_$build
     targets+=("$build:$dir:Vtb")
     build_current "$dir" && [ -x "$dir/Vtb" ] && continue
-    # The testbench is compiled without optimization, because its tests are
-    # large coroutines that take several times as long to compile at -O1.
+    # Every build is compiled without optimization, because the tests are
+    # coroutines that take several times as long to compile at -Os.
     { verilate "$build" "$dir" -f "$lists/pln_$build.f" -f "$tb_list" \
       "$PWD/$out/model/libpln_model.a" --top-module tb -CFLAGS -O0 ||
       touch "$out/build_$build.failed"; } &
@@ -151,7 +151,7 @@ if [ $verilator = 1 ]; then
     targets+=("unit_$unit:$dir:Vtb_$unit")
     build_current "$dir" && [ -x "$dir/Vtb_$unit" ] && continue
     { verilate "unit_$unit" "$dir" -f "dv/unit/$unit/files.f" --top-module "tb_$unit" \
-      -o "Vtb_$unit" || touch "$out/build_unit_$unit.failed"; } &
+      -o "Vtb_$unit" -CFLAGS -O0 || touch "$out/build_unit_$unit.failed"; } &
     verilating=$((verilating + 1))
     if [ $verilating -ge "$jobs" ]; then
       wait -n
