@@ -302,7 +302,9 @@ Checks
 
 A test passes when the simulator exits with 0 and the log holds the line
 ``tb: TEST PASSED <name>``. Any ``$error``, from the testbench or from an
-assertion in the design, fails the run.
+assertion in the design, fails the run. Under Verilator the log must also
+hold no ``%Error`` line, because Verilator goes on after a failed assertion
+under its error limit and exits with 0.
 
 Tests
 -----

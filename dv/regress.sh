@@ -77,7 +77,8 @@ run_one() {
     if [ $verilator = 1 ]; then
       timeout 900 "$out/vl_unit_$unit/Vtb_$unit" "+seed=$seed" "+verilator+seed+$seed" "${vl_run[@]}" >"$log" 2>&1
       rc=$?
-      if [ $rc -eq 0 ] && grep -Eq "^($unit: [0-9]+ passed, 0 failed|PASS tb_$unit)\$" "$log"; then verdict=PASS; fi
+      if [ $rc -eq 0 ] && grep -Eq "^($unit: [0-9]+ passed, 0 failed|PASS tb_$unit)\$" "$log" &&
+        ! grep -q '%Error' "$log"; then verdict=PASS; fi
       echo "$verdict $name $build $seed $((SECONDS - start))s $log" >"$out/${name}_${build}_${seed}.result"
       return
     fi
@@ -109,7 +110,10 @@ run_one() {
   fi
   rc=$?
   local verdict=FAIL
-  if [ $rc -eq 0 ] && grep -q "^tb: TEST PASSED $name\$" "$log"; then verdict=PASS; fi
+  # Verilator goes on after a failed assertion under its error limit and still
+  # exits with 0, so its own error lines fail the run.
+  if [ $rc -eq 0 ] && grep -q "^tb: TEST PASSED $name\$" "$log" &&
+    { [ $verilator = 0 ] || ! grep -q '%Error' "$log"; }; then verdict=PASS; fi
   echo "$verdict $name $build $seed $((SECONDS - start))s $log" >"$out/${name}_${build}_${seed}.result"
 }
 
