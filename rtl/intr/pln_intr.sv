@@ -64,6 +64,7 @@ module pln_intr
   logic          win_fire;
   logic          win_busy;
   logic          win_rd_fire;
+  logic          win_tbl_rd;  // a window read of a table entry
   logic          win_wr_fire;
   logic          win_table;
   logic          win_pba;
@@ -77,6 +78,7 @@ module pln_intr
   assign intr_if.win_ready = !walk_active && !win_busy;
   assign win_fire = intr_if.win_valid && intr_if.win_ready;
   assign win_rd_fire = win_fire && !intr_if.win_write;
+  assign win_tbl_rd = win_rd_fire && win_table;
   assign win_wr_fire = win_fire && intr_if.win_write;
 
   // TABLE WRITE
@@ -281,8 +283,8 @@ module pln_intr
       .Width(EntryW)
   ) u_table_ram (
       .clk    (clk),
-      .rd_en  (take || win_rd_fire),
-      .rd_addr(win_rd_fire ? win_vec : offer_vec),
+      .rd_en  (take || win_tbl_rd),
+      .rd_addr(win_tbl_rd ? win_vec : offer_vec),
       .rd_data(tbl_rd_data),
       .wr_en  (tbl_wr_en),
       .wr_addr(tbl_wr_addr),
