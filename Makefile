@@ -11,9 +11,9 @@ SLANG_WARN := -Wextra -Wno-useless-cast -Wno-case-redundant-default --error-limi
 
 .PHONY: all lint test perf elab ci $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
-all: lint test elab
+all: lint test elab formal mutants coverage
 
-ci: lint test elab
+ci: lint test elab formal mutants coverage
 
 lint: $(BUILDS:%=lint-%)
 
@@ -107,24 +107,18 @@ $(BUILDS:%=xstart-%): xstart-%:
 	  JOBS=1 SIM_TIMEOUT=$(GLS_TIMEOUT) SIM_RANDOM_INIT_FMT= dv/regress.sh $(BUILD_DIR)/gls/$*/xstart.list
 
 # MUTATION CHECK
-# CI runs the rows of the units whose rows are all killed or proved equivalent.
-MUTANT_UNITS_CI := ctrl queue fetch decode xfer dma stage pi cpl intr mbox err
-
-.PHONY: mutants mutants-ci
+.PHONY: mutants
 mutants:
 	dv/mutants/run.sh
 
-mutants-ci:
-	dv/mutants/run.sh $(MUTANT_UNITS_CI)
-
 # FORMAL
-# SymbiYosys proofs of dv/formal/proofs.list at the formal size, outside CI for now.
+# SymbiYosys proofs of dv/formal/proofs.list at the formal size.
 .PHONY: formal
 formal:
 	dv/formal/run.sh
 
 # COVERAGE
-# Line and branch coverage of the RTL under Verilator, outside CI for now.
+# Line and branch coverage of the RTL and the cover points, under Verilator.
 .PHONY: coverage
 coverage:
 	dv/coverage.sh
