@@ -1596,8 +1596,9 @@ machine.
      - ``pln_ctx_state``, 6 contexts
      - k-induction, unbounded
      - one completion request per arm, only after every part the arm needs
-       was taken, with the SQ id and CID of that arm, an error status exactly
-       when a part failed, and dw0 0
+       was taken, with the SQ id and CID of that arm, an error status and
+       the error log flag exactly when a part failed, and dw0 0 unless it
+       carries a failing block for the log
    * - ``ctx_state_progress``
      - ``pln_ctx_state``, 6 contexts
      - k-induction, unbounded

@@ -296,7 +296,9 @@ module fv_ctx_state
           assert (out_slot[i].sqid == sqid[out_slot[i].ctx]);
           assert (out_slot[i].cid == cid[out_slot[i].ctx]);
           assert (is_error(out_slot[i].status) == failed[out_slot[i].ctx]);
-          assert (out_slot[i].dw0 == '0);
+          assert (out_slot[i].dw0_detail == failed[out_slot[i].ctx]);
+          if (out_slot[i].dw0_detail) assert (out_slot[i].dw0[31:16] == {12'd0, LOC_NONE});
+          else assert (out_slot[i].dw0 == '0);
         end
       end
 
@@ -351,7 +353,9 @@ module fv_ctx_state
       assert (cpl_req.sqid == sqid[cpl_req.ctx]);
       assert (cpl_req.cid == cid[cpl_req.ctx]);
       assert (is_error(cpl_req.status) == failed[cpl_req.ctx]);
-      assert (cpl_req.dw0 == '0);
+      assert (cpl_req.dw0_detail == failed[cpl_req.ctx]);
+      if (cpl_req.dw0_detail) assert (cpl_req.dw0[31:16] == {12'd0, LOC_NONE});
+      else assert (cpl_req.dw0 == '0);
     end
   end
 
