@@ -26,6 +26,7 @@
 `include "test_err_fields.svh"
 `include "test_bind.svh"
 `include "test_bind_stress.svh"
+`include "test_cover_close.svh"
 
 // TEST SELECTION
 initial begin
@@ -160,6 +161,11 @@ initial begin
     "bind_stress_mbox": fork test_bind_stress_mbox(); join
     "bind_stress_delete": fork test_bind_stress_delete(); join
     "bind_stress_mix": fork test_bind_stress_mix(); join
+    "aer_grant_race": fork test_aer_grant_race(); join
+    "opcode_formats": fork test_opcode_formats(); join
+    "compare_layouts": fork test_compare_layouts(); join
+    "wrap_large": fork test_wrap_large(); join
+    "msix_states": fork test_msix_states(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
