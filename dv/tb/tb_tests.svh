@@ -166,6 +166,7 @@ initial begin
     "compare_layouts": fork test_compare_layouts(); join
     "wrap_large": fork test_wrap_large(); join
     "msix_states": fork test_msix_states(); join
+    "admin_fw_abort": fork test_admin_fw_abort(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on

@@ -185,3 +185,35 @@ task automatic test_msix_states();
   for (int unsigned i = 0; i < 8; i++) io_command(1, pln_pkg::OPC_NVM_READ, 1, 30 + i, 2, key);
   wait_idle();
 endtask
+
+// FIRMWARE STATUS ON THE ADMIN QUEUE
+// The controller never aborts an admin command, so Command Abort Requested
+// reaches the admin CQ only when firmware completes a forwarded command with
+// it. The CQE must carry the status that firmware wrote.
+task automatic test_admin_fw_abort();
+  int unsigned key;
+  int unsigned status;
+  int unsigned dw0;
+  fw_cmd_t     command;
+  sqe_t        sqe;
+  bring_up();
+  fw_hold = 1;
+  sqe_init(sqe, 'hC1, 0);
+  submit(0, sqe, key);
+  mbox_wait_held(1, "for the vendor command");
+  command = fw_held.pop_front();
+  cmds[key].expect_status = StAbortRequested;
+  cmds[key].alt_status = -1;
+  cmds[key].expect_dw0 = 0;
+  fw_lock();
+  fw_finish(command, StAbortRequested, 0);
+  fw_unlock();
+  fw_hold = 0;
+  err_wait_done(key, 5000, "vendor command completed by firmware");
+
+  get_feature(pln_pkg::FID_ARBITRATION, 0, status, dw0);
+  if (status != StSuccess) tb_fail("Get Features failed after the firmware completion");
+  sqe_init(sqe, 'hC1, 0);
+  submit(0, sqe, key);
+  wait_idle();
+endtask
