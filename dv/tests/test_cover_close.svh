@@ -61,7 +61,7 @@ task automatic test_opcode_formats();
         if (meta == 0 && pit != 0) continue;
         set_namespace(1, 4096, lba4k, meta == 0 ? 0 : 8, meta == 1, pit, 0);
         io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
-        io_command(1, unknown[(lba4k + meta + pit) % 3], 1, 0, 1, key);
+        io_command(1, unknown[(lba4k+meta+pit)%3], 1, 0, 1, key);
         wait_idle();
       end
     end
@@ -132,8 +132,8 @@ endtask
 task automatic expect_messages(int unsigned vector, int unsigned sent_before, int unsigned expected,
                                string when);
   if (u_msix.count[vector] != sent_before + expected)
-    tb_fail($sformatf("%s: %0d messages, expected %0d", when, u_msix.count[vector] - sent_before,
-                      expected));
+    tb_fail($sformatf(
+            "%s: %0d messages, expected %0d", when, u_msix.count[vector] - sent_before, expected));
 endtask
 
 task automatic test_msix_states();
