@@ -1304,16 +1304,17 @@ their own, with ``iff``. Each run prints one line per group starting with
 The one cover property is ``c_grant_zero`` of ``pln_fetch_chk``, a grant of
 no entries from ``pln_queue``. ``pln_fetch`` drops such a grant without a read,
 and the drop has no line or branch point of its own, so the cover property is
-its only evidence. No test reaches it yet. The pick is made at least two cycles
+its only evidence. The pick is made at least two cycles
 after the previous grant, and with one claim outstanding the SQ's entries and
 an I/O CQ's credit cannot fall before the claim reaches stage 3 of
 ``pln_queue_flow``. An SQ is invalidated only after it has drained, so it is no
 longer picked. The admin limit is the exception: an AER that reaches the error
 unit between an admin pick and its claim raises ``aer_out`` and can take the
-admin CQ's last free entry, so the claim is granted zero entries. A test needs
-an admin CQ whose free entries equal the outstanding AERs plus one and an AER
-that arrives in that window of a few cycles, which we have not built. We keep
-the cover property.
+admin CQ's last free entry, so the claim is granted zero entries.
+``aer_grant_race`` builds this race with an admin CQ of 2 entries, one AER
+outstanding and the host not reaping. It writes AER_EVENT and the admin SQ
+doorbell with offsets from -24 to +24 cycles, and for some of them the claim
+is granted zero entries.
 
 Besides the covergroups, the tests are written to reach these events:
 
@@ -1542,6 +1543,38 @@ The bins not hit are of three kinds:
   occur, and no test does them yet.
 - A CQE event with MSI-X disabled, and with the vector and the function both
   masked (2 of ``cg_msix_event``), which can also occur.
+
+Six directed tests were added for these bins and for ``c_grant_zero``. Each
+checks its completions against the model, and ``msix_states`` also counts
+the messages of its vector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``aer_grant_race``
+     - the race of an AER completion with an admin pick, described under
+       `Cover points`_, at 49 offsets
+   * - ``opcode_formats``
+     - Flush and an unknown opcode on each block size, metadata layout and
+       PI type
+   * - ``compare_layouts``
+     - Compare with PRP1 on a page boundary in each PRP layout, and Compare
+       with only SGL1 under PSDT 01b and 10b
+   * - ``wrap_large``
+     - admin and I/O queue pairs of 128 entries, each wrapped twice
+   * - ``msix_states``
+     - CQE events with both masks set and with MSI-X disabled, then one
+       message once the vector is deliverable
+   * - ``admin_fw_abort``
+     - firmware completes a forwarded admin command with Command Abort
+       Requested, which the controller itself never gives on the admin queue
+
+We measured them with ``JOBS=4 COVERAGE_OUT=build/cov_mine2
+dv/coverage.sh`` on a list of the six tests and ``msix`` on both builds (14
+runs, all passed). Every bin named above and ``c_grant_zero`` (48 hits) was
+hit. A full run of ``dv/tests.list`` with these tests has not been made.
 
 Exclusions
 ~~~~~~~~~~
