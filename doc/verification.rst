@@ -1504,8 +1504,7 @@ of these kinds:
 ``msix_window_edges`` was written for line 376 of ``pln_intr.sv`` after this
 run. It fails on the table RAM checker and is a known issue.
 
-The cover points are listed below. No cover property was in the run, and on
-the current commit ``c_grant_zero`` is not hit, so ``make coverage`` fails.
+The cover points are listed below. No cover property was in the run.
 
 .. list-table::
    :header-rows: 1
