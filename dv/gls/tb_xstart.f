@@ -1,3 +1,4 @@
++define+PLN_NETLIST
 +incdir+dv/tb
 +incdir+dv/tests
 +incdir+dv/model

@@ -7,12 +7,15 @@ bit          bind_count_on;
 int unsigned bind_loads;
 int unsigned bind_wait_cycles;
 
+// A netlist keeps no unit hierarchy, so the probes are left out there.
+`ifndef PLN_NETLIST
 always @(posedge clk) begin
   if (bind_count_on) begin
     if (dut.u_xfer.load != '0) bind_loads++;
     if (dut.u_xfer.u_bind.q_valid && dut.u_xfer.busy != '1) bind_wait_cycles++;
   end
 end
+`endif
 
 task automatic test_perf_short();
   int unsigned     total;

@@ -25,6 +25,7 @@ int unsigned     stress_loads;
 int unsigned     stress_gap[3];
 longint unsigned stress_last_load;
 
+`ifndef PLN_NETLIST
 always @(posedge clk) begin
   if (rst_n && dut.u_xfer.load != '0) begin
     stress_loads++;
@@ -32,6 +33,7 @@ always @(posedge clk) begin
     stress_last_load = cycle;
   end
 end
+`endif
 
 task automatic stress_report();
   $display("measure: %s %0d channel loads, %0d one cycle and %0d two cycles after the last",
