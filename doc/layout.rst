@@ -144,7 +144,18 @@ packs the other sides close.
 Results
 -------
 
-The small build was synthesized and laid out on commit ``65246d1``, which
+``make pnr`` was last run whole on commit ``a4e7ffb``, which holds every
+unit of the release. Synthesis, layout and both equivalence proofs passed
+there in one run (10.1, 14.4 and 2.7 minutes on a loaded machine). Its two
+gate-level steps failed to compile, because two binder tests probed the
+unit hierarchy, which a netlist does not keep. Those probes are now left
+out of the gate-level testbench (``PLN_NETLIST``), and ``make gls-small``
+and ``make xstart-small`` then passed on the same netlist: ``io_prp`` seed
+8 with 14 commands in 82,673 cycles, and ``io_basic`` seed 6 with 36
+commands and 79,276 cycles checked with no unknown control output. The
+small column of the table after routing is of that run.
+
+Before that, the small build was synthesized and laid out on commit ``65246d1``, which
 holds SGL, the error unit and the complete mailbox, and the equivalence and
 gate-level figures below are of the same netlists. ``make pnr`` was then run
 whole on commit ``67b99d0``, whose RTL, constraints and layout settings are
@@ -183,54 +194,71 @@ took 43 minutes and its synthesis 2.
    :header-rows: 1
 
    * - Figure
+     - Small (``a4e7ffb``)
      - Small (``65246d1``)
      - Large (``f559848``)
    * - Worst setup slack (WC)
+     - 417.7 ps
      - 294.3 ps
      - 438.7 ps
    * - Setup total negative slack
      - 0 ps
      - 0 ps
+     - 0 ps
    * - Worst hold slack (BC)
+     - 6.5 ps
      - 8.0 ps
      - 15.0 ps
    * - Hold total negative slack
      - 0 ps
      - 0 ps
+     - 0 ps
    * - Core area
+     - 123,087 um2
      - 119,906 um2
      - 158,066 um2
    * - Utilization (fill excluded)
+     - 41.9%
      - 41.6%
      - 41.9%
    * - Standard-cell area
+     - 34,535 um2
      - 32,784 um2
      - 28,447 um2
    * - Macro area
      - 17,063 um2
+     - 17,063 um2
      - 37,731 um2
    * - Clock skew (WC)
+     - 41 ps
      - 47 ps
      - 32 ps
    * - Routed wire length
+     - 1.71 m
      - 1.63 m
      - 1.70 m
    * - DRC violations after detailed route
      - 0
      - 0
+     - 0
    * - Antenna violations
+     - 0
      - 0
      - 0
    * - Opens and dead ends in the wiring
      - 0
+     - 0
      - not counted
    * - Hold buffers (after the clock tree, after global routing)
+     - 3,785 (334, 3,451)
      - 964 (96, 868)
      - 5,506 (715, 4,791)
 
-The standard-cell area of the small build grows 5.9% over synthesis
-(30,963 um2) with the clock tree, the taps, the tie cells and the buffers of
-timing repair.
+The standard-cell area of the small build grows 7.1% over synthesis
+(32,237 um2 on ``a4e7ffb``) with the clock tree, the taps, the tie cells and
+the buffers of timing repair. Hold repair on ``a4e7ffb`` added four times
+the buffers of ``65246d1``, almost all after global routing, for a design
+that grew by about 4% in cells. We have not found out why.
 
 The worst setup path of the small build runs inside ``u_queue``, from the
 credit counter of the flow control to its credit register. The worst hold

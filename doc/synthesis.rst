@@ -61,6 +61,42 @@ Synthesis gives two views of timing, and we quote both:
 
 Neither replaces timing after layout.
 
+Release figures
+---------------
+
+The Area and Timing sections below are of commit ``d569fb2``. The release
+RTL (commit ``a4e7ffb``) adds the error log fields, the pipelined binder, the
+fetch hold until the SQ head has moved and the RAM FIFO without a bubble.
+``make synth-large`` and the synthesis step of ``make pnr`` gave these
+figures on it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Standard-cell area
+     - 33,704 um2
+     - 32,237 um2
+   * - Macro area
+     - 37,100 um2
+     - 16,314 um2
+   * - Slack by the layout estimate
+     - 30.5 ps
+     - 8.3 ps
+   * - Slack at an ideal clock
+     - 4.9 ps
+     - -45.3 ps
+   * - Worst path at an ideal clock
+     - ``u_xfer`` channel ``busy`` into the ``u_stage`` write cursor
+     - ``u_dma`` write lane select (``lane_lo`` into ``next_lanes``)
+
+The cell ratio is 1.05 and the protection engine is 1.3% of the small
+build. ``pln_dma`` did not change in this release, and its write lane select
+had 66.6 ps to spare in the large build of the same commit, so this miss is
+one more case of the run-to-run spread described above.
+
 Area
 ----
 
