@@ -1366,8 +1366,82 @@ We leave them in, so the figures are slightly low.
 Results
 ~~~~~~~
 
-Measured with ``JOBS=4 make coverage`` on ``dv/tests.list`` (227 runs, all
-passed) at commit ``8b8f188``, with ``c_grant_zero`` taken out of
+The release figures come from ``make coverage`` as ``.ci/run`` runs it, on a
+clean clone of commit ``3acff81`` with all 275 runs of ``dv/tests.list``
+passing. Every covergroup bin (218) and every cover property was hit
+(``c_grant_zero`` 48 times, ``c_back_to_back`` of ``pln_xfer_bind_chk`` 91
+times, ``c_free_reuse`` 9,199 times), so the target held. The coverage step
+took about 12 minutes of a 32-minute CI run on 8 cores.
+
+.. list-table:: ``make coverage`` at commit ``3acff81``
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``bar``
+     - 95.7%
+     - 94.1%
+   * - ``be``
+     - 100.0%
+     - 100.0%
+   * - ``common``
+     - 100.0%
+     - 99.0%
+   * - ``cpl``
+     - 97.3%
+     - 90.6%
+   * - ``ctrl``
+     - 96.4%
+     - 95.3%
+   * - ``ctx``
+     - 92.8%
+     - 88.9%
+   * - ``decode``
+     - 97.0%
+     - 94.7%
+   * - ``dma``
+     - 100.0%
+     - 100.0%
+   * - ``err``
+     - 95.8%
+     - 89.4%
+   * - ``fetch``
+     - 98.8%
+     - 96.2%
+   * - ``intr``
+     - 99.3%
+     - 98.9%
+   * - ``mbox``
+     - 95.7%
+     - 94.1%
+   * - ``pi``
+     - 100.0%
+     - 100.0%
+   * - ``queue``
+     - 98.8%
+     - 97.4%
+   * - ``stage``
+     - 98.6%
+     - 98.1%
+   * - ``xfer``
+     - 99.1%
+     - 99.0%
+   * - total (4,218 lines, 2,163 branches)
+     - 98.2%
+     - 96.7%
+   * - large build alone
+     - 98.0%
+     - 96.3%
+   * - small build alone
+     - 98.0%
+     - 96.3%
+
+The target applies to the total. ``ctx`` and ``err`` are below 90% in
+branches on their own.
+
+The first measurement of this release was ``JOBS=4 make coverage`` on
+``dv/tests.list`` (227 runs, all passed) at commit ``8b8f188``, with ``c_grant_zero`` taken out of
 ``pln_fetch_chk`` for that run. The line numbers below are those of that
 commit. The total merges both builds and the unit testbenches, and the build
 rows leave out the unit testbenches. The machine carried a load average of 40
@@ -1573,7 +1647,7 @@ the messages of its vector.
 We measured them with ``JOBS=4 COVERAGE_OUT=build/cov_mine2
 dv/coverage.sh`` on a list of the six tests and ``msix`` on both builds (14
 runs, all passed). Every bin named above and ``c_grant_zero`` (48 hits) was
-hit. A full run of ``dv/tests.list`` with these tests has not been made.
+hit, and the release run above hit them again.
 
 Exclusions
 ~~~~~~~~~~
