@@ -387,8 +387,7 @@ module pln_cpl
     if (!rst_n || clear) begin
       err_if.log_valid <= 1'b0;
     end else begin
-      err_if.log_valid <= queue_if.post_rsp_valid &&
-          ({wait_out.rec.status.sct, wait_out.rec.status.sc} != '0);
+      err_if.log_valid <= queue_if.post_rsp_valid && status_failed(wait_out.rec.status);
     end
   end
 

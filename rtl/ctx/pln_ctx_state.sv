@@ -185,7 +185,7 @@ module pln_ctx_state
       s2_ram_row  <= rd_row;
       s2_hit1     <= s2_valid && (s2_ev.ctx == s1_ev.ctx);
       s2_hit2     <= hist1.valid && (hist1.ctx == s1_ev.ctx);
-      s2_failed   <= (s1_ev.status.sct != SCT_GENERIC) || (s1_ev.status.sc != 8'h00);
+      s2_failed   <= status_failed(s1_ev.status);
       s2_ev_rank  <= status_rank(s1_ev.status.sct, s1_ev.status.sc);
       s2_ram_rank <= status_rank(rd_row.status.sct, rd_row.status.sc);
     end

@@ -555,7 +555,7 @@ module pln_decode
         default:   s4_cpl_req.dw0 = '0;
       endcase
     end
-    if ({s4_cpl_req.status.sct, s4_cpl_req.status.sc} != '0) begin
+    if (status_failed(s4_cpl_req.status)) begin
       s4_cpl_req.dw0        = err_detail_t'{zero: '0, loc: s4_loc, blk: '0};
       s4_cpl_req.dw0_detail = 1'b1;
     end

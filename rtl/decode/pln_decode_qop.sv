@@ -62,7 +62,7 @@ module pln_decode_qop
     cpl_req.sqid       = slot_sqid[rd_ptr];
     cpl_req.cid        = slot_cid[rd_ptr];
     cpl_req.status     = slot_status[rd_ptr];
-    cpl_req.dw0_detail = {cpl_req.status.sct, cpl_req.status.sc} != '0;
+    cpl_req.dw0_detail = status_failed(cpl_req.status);
     if (cpl_req.dw0_detail) begin
       cpl_req.dw0 = err_detail_t'{
           zero: '0,

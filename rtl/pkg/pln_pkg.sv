@@ -464,6 +464,13 @@ package pln_pkg;
     status_t          status;   // success, or a guard, application tag or reference tag error
   } pi_res_t;
 
+  // A status other than Successful Completion, whatever its DNR and More bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic status_failed(input status_t status);
+    return {status.sct, status.sc} != '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Data bytes of a block, from the namespace format.
   function automatic logic [12:0] blk_data_bytes(input logic lba4k);
     return lba4k ? 13'd4096 : 13'd512;
