@@ -39,7 +39,6 @@ module pln_fetch_chk
     input logic             fdone_ready,
     input logic [ QidW-1:0] fdone_sqid,
     input logic             fdone_moved,
-    input logic             fd_wait,
     input logic [      3:0] tag_moved,
     input logic             send
 );
@@ -99,8 +98,20 @@ module pln_fetch_chk
   assert property (fdone_valid && !fdone_ready |=> fdone_valid && $stable(fdone_sqid));
 
   // HEAD BEFORE DECODE
+  // pln_fetch keeps one tag for the fdone in pln_queue, so exactly one head
+  // update may be pulsed for each fdone taken.
+  logic fd_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) fd_wait <= 1'b0;
+    else if (fdone_valid && fdone_ready) fd_wait <= 1'b1;
+    else if (fdone_moved) fd_wait <= 1'b0;
+  end
+
   a_moved_taken :
   assert property (fdone_moved |-> fd_wait);
+  a_one_taken :
+  assert property (fdone_valid && fdone_ready |-> !fd_wait);
   a_send_after_move :
   assert property (send && !halt |-> tag_moved[head_tag]);
 
@@ -147,7 +158,6 @@ bind pln_fetch pln_fetch_chk u_pln_fetch_chk (
     .fdone_ready   (queue_if.fdone_ready),
     .fdone_sqid    (queue_if.fdone_sqid),
     .fdone_moved   (queue_if.fdone_moved),
-    .fd_wait       (fd_wait),
     .tag_moved     (tag_moved),
     .send          (send)
 );

@@ -345,21 +345,10 @@ module pln_fetch
 
   // HEAD MOVED
   // pln_queue takes one fdone at a time and pulses fdone_moved when it is
-  // granted, so one register follows the tag in between. A batch's entries
+  // granted, so one register holds the tag in between. A batch's entries
   // wait for that pulse, so that the CQE of a command that decode completes
   // at once still reports a head past its own entry.
-  logic            fd_wait;
   logic [TagW-1:0] fd_wait_tag;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clr) begin
-      fd_wait <= 1'b0;
-    end else if (fd_valid && queue_if.fdone_ready) begin
-      fd_wait <= 1'b1;
-    end else if (queue_if.fdone_moved) begin
-      fd_wait <= 1'b0;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (fd_valid && queue_if.fdone_ready) fd_wait_tag <= fd_head.tag;
@@ -547,7 +536,7 @@ module pln_fetch
           if (dma_if.frsp_err) tag_err[t] <= 1'b1;
           if (dma_if.frsp_last) tag_rx_done[t] <= 1'b1;
         end
-        if (fd_wait && queue_if.fdone_moved && (fd_wait_tag == TagW'(t))) begin
+        if (queue_if.fdone_moved && (fd_wait_tag == TagW'(t))) begin
           tag_moved[t] <= 1'b1;
         end
         if (send && (head_tag == TagW'(t))) begin
