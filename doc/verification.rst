@@ -1,16 +1,23 @@
 Verification
 ============
 
-The top-level testbench puts ``pln_top`` between SystemVerilog models of
-its peers and a host driver, and checks every outcome against the C
-reference model, which has a section of its own. The same
-testbench runs in the simulator and in Verilator, which measures line and
-branch coverage. There is no UVM. Each model is a plain module with its own
-state and a few tasks or functions that the host driver and the tests call
-hierarchically.
+We verify the controller at the top level against a C reference model, and
+the transfer engine, the DMA engine, the block pipe and the RAM FIFO also in
+unit testbenches of their own. Bound checkers with concurrent assertions sit
+on the units and run in every simulation. Formal proofs cover the ownership
+and completion invariants of the context and completion units, two Murphi
+models cover the queue protocol and the completion pipeline, and a mutation
+check shows that the tests catch planted faults.
 
-Testbench structure
--------------------
+The top-level testbench puts ``pln_top`` between SystemVerilog models of its
+peers and a host driver, and checks every outcome against the reference
+model. The same testbench runs in the simulator and in Verilator, which
+measures line and branch coverage. There is no UVM. Each model is a plain
+module with its own state and a few tasks or functions that the host driver
+and the tests call hierarchically.
+
+Testbench
+---------
 
 .. list-table::
    :header-rows: 1
@@ -52,11 +59,6 @@ Testbench structure
 ``tb`` takes the parameters of ``pln_top`` (``NumIoq``, ``NumIoCtx``,
 ``NumAdmCtx``, ``NumVec``, ``NumNs``, ``CoalTick``) and passes them on, so
 the ``-G`` lines of ``rtl/pln_small.f`` set the small build.
-
-Every model draws its random numbers from its own xorshift generator seeded
-from ``+seed=N``, so a run repeats exactly and does not depend on how a
-simulator seeds ``$urandom``. The block alone can also start from a random
-two-state value, which the regression enables through the simulator.
 
 ``rst_n`` resets the block and a second reset resets the models, so a test
 can reset the block in mid-traffic while its peers keep their state.
@@ -252,6 +254,24 @@ deletes I/O queues, and submits commands:
   the controller must never use. A test breaks a built SGL by rewriting one
   descriptor or placing an error window on it.
 
+Reference model
+---------------
+
+The C reference model executes each command at submission, on its own
+images of host memory and media, and returns the status and DW0 that the
+controller must post. The host driver writes every host byte to it as well,
+the firmware model gives it the namespace formats, and the error tests tell
+it of every invalid doorbell, event and unmask before the register write.
+At the end of a test the host pages and media blocks are compared with its
+images, except bytes it marks as don't care. Where the specification leaves
+an outcome to timing, the model gives a second status through
+``pm_alt_status``, and the error part settles Abort outcomes when the CQEs
+arrive (``pm_err_cqe``). The model knows no cycles, so the tests keep
+commands on overlapping LBAs or host buffers apart.
+
+The model, its functions and its self-test are described in the reference
+model notes. The regression compiles it from ``dv/model`` with every run.
+
 Checks
 ------
 
@@ -297,17 +317,55 @@ Checks
      - ``tb.sv``
    * - the bus, backend and MSI-X rules above
      - each model
-   * - the test ends within ``+timeout`` cycles (2,000,000 by default)
+   * - the test ends within ``+timeout`` cycles
      - watchdog
 
 A test passes when the simulator exits with 0 and the log holds the line
 ``tb: TEST PASSED <name>``. Any ``$error``, from the testbench or from an
 assertion in the design, fails the run. Under Verilator the log must also
 hold no ``%Error`` line, because Verilator goes on after a failed assertion
-under its error limit and exits with 0.
+under its error limit and exits with 0. A unit testbench passes when it
+prints ``<unit>: N passed, 0 failed`` or ``PASS tb_<unit>``.
 
-Tests
+Rules
 -----
+
+- Self-checking. Every test compares its completions, host memory and media
+  with the model and adds the checks of its own row below. A test passes
+  only as stated under `Checks`_, and no verdict depends on a person
+  reading the log.
+- Seeds. Every model draws its random numbers from its own xorshift
+  generator seeded from ``+seed=N``, so a run repeats exactly and does not
+  depend on how a simulator seeds ``$urandom``. Each line of
+  ``dv/tests.list`` names a test, a build and a seed, so the regression runs
+  the same stimulus every time. A test runs on both builds, usually with one
+  seed. A seed is never changed to make a run pass.
+- Watchdog. A test fails when it has not ended within ``+timeout`` cycles
+  (2,000,000 by default). The regression also stops a run after 900 s of
+  wall clock (``SIM_TIMEOUT`` changes it for the simulator), and such a run
+  fails.
+- Random start. The regression starts the block from a random two-state
+  value drawn from the seed (``SIM_RANDOM_INIT_FMT`` for the simulator,
+  ``+verilator+rand+reset+2`` under Verilator). A design that relies on an
+  initial value instead of its reset therefore fails some seeds.
+- Assertions. The bound checkers of ``rtl/chk`` (file list
+  ``rtl/pln_chk.f``) are compiled into the top-level testbench and into the
+  unit testbenches of their units. Handshakes, FIFOs and the invariants
+  named in the unit notes are concurrent assertions there, and a failing
+  assertion fails the run.
+- Known issues. ``dv/known_issues.list`` holds one failing run a line, with
+  the test name (``formal_<proof>`` for a proof) and the reason. A listed run
+  that fails is reported with its reason and does not fail its target, and a
+  listed run that passes is reported so that its line can be removed. A new
+  test that fails stays in the regression and gets a line here. The list
+  holds no entry at commit ``69b083d``.
+
+Test plan
+---------
+
+Top-level tests run as ``+test=NAME`` in ``dv/tests/test_*.svh``, and a unit
+testbench runs as ``unit_<unit>``. Every test below runs on both builds in
+``dv/tests.list`` unless its row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -331,6 +389,10 @@ Tests
    * - ``features``
      - Set and Get Features 01h, 07h, 08h and 09h, invalid values, the save
        bit, SEL, and forwarded admin commands
+   * - ``admin_fw_abort``
+     - firmware completes a forwarded admin command with Command Abort
+       Requested, which the controller itself never gives on the admin queue,
+       and the CQE must carry it
    * - ``io_basic``, ``io_basic_4k``
      - Write then Read of 1 block up to 128 KiB over two queues, with PRP1
        only, PRP1 and PRP2, lists and chained lists, 512 and 4096-byte blocks
@@ -338,11 +400,19 @@ Tests
      - long reads and writes through lists that chain at their last entry
    * - ``io_other``
      - Flush, Write Zeroes, Compare that matches and that fails
+   * - ``opcode_formats``
+     - Flush and an unknown opcode on each block size, metadata layout and
+       PI type
+   * - ``compare_layouts``
+     - Compare with PRP1 on a page boundary in each PRP layout, and Compare
+       with only SGL1 under PSDT 01b and 10b
    * - ``io_errors``
      - invalid namespace, inactive namespace, LBA out of range and overflow,
        MDTS, unknown opcode, PRP1 not dword aligned, FUSE, PSDT
    * - ``cq_wrap``
      - admin and I/O CQs of 4 and 3 entries that wrap many times
+   * - ``wrap_large``
+     - admin and I/O queue pairs of 128 entries, each wrapped twice
    * - ``io_random``
      - random mix of all I/O commands over 4 queues of random size, both
        block sizes, random backpressure everywhere, two queues completed by
@@ -354,6 +424,11 @@ Tests
        Write, after earlier blocks are under way, and on the first list page.
        Later commands reuse the contexts, so a lost or late backend status
        shows
+   * - ``chan_list_err``
+     - short reads bind and release every channel, then a Read and a Write
+       each lose their first PRP list page on a channel used before. Each
+       must complete with the model's status within a bound well below the
+       watchdog
    * - ``slverr_fetch``, ``slverr_cqe``
      - SLVERR on an SQ fetch and on a CQE write set CSTS.CFS, and the
        controller reset clears it
@@ -362,6 +437,13 @@ Tests
    * - ``msix``
      - vector mask, function mask, PBA, one message on unmask for several
        events, changed message data while pending
+   * - ``msix_states``
+     - CQE events with both masks set and with MSI-X disabled, then exactly
+       one message once the vector is deliverable
+   * - ``msix_window_edges``
+     - writes of all ones past the last table entry, past the last PBA dword
+       and at the end of the window read back 0, and the last entry and the
+       PBA keep their values
    * - ``sq_full_head``
      - an SQ of 8 kept full at 300 cycles of host latency with 120 commands
        that finish at once (Flush, and Reads that fail their checks). The host
@@ -386,7 +468,7 @@ Tests
    * - ``batch_head``
      - six pairs of entries, each pair fetched by one read whose beats come
        2% of the cycles, the first a Read that fails at decode. Its CQE must
-       report a head past its own entry (see `Model checks`_)
+       report a head past its own entry (finding M1 under `Findings`_)
    * - ``cqe_after_data``
      - 12 Reads, one at a time, with write responses after 150 to 300
        cycles. Host memory fails a CQE write that starts while a data write
@@ -460,8 +542,10 @@ Tests
        limit, and FMT writes with a size that is not allowed must be ignored.
        Host memory and media are checked after every round
    * - ``meet_sq_doorbell``, ``meet_cq_doorbell``, ``meet_msix_table``,
-       ``meet_msix_function``, ``meet_delete_sq``
-     - requests that meet on one queue or vector, see below
+       ``meet_msix_function``, ``meet_delete_sq``, ``meet_fw_cpl_reset``,
+       ``meet_fw_cpl_delete_sq``, ``meet_fw_xfer_reset``
+     - requests that meet on one queue, vector or firmware completion, see
+       below
    * - ``reset_cc_sweep``, ``reset_rst_hold``, ``reset_shutdown_idle``
      - resets that meet traffic or an early access, see below
    * - ``payload_sizes``
@@ -527,6 +611,10 @@ Tests
      - admin CQs of 2 and 4 entries with four AERs outstanding: Create and
        Delete I/O queues still run, and event completions and a Get Features
        wait while the host does not reap the admin CQ (plan review case C1)
+   * - ``aer_grant_race``
+     - an AER completion against an admin pick with an admin CQ of 2
+       entries, at 49 offsets, which reaches ``c_grant_zero`` (see
+       `Cover points`_)
    * - ``shutdown_err``
      - CC.SHN 01b with three AERs and two Aborts armed on unfetched Reads:
        SHST reaches 10b, one flush-all, the Aborts complete as not aborted,
@@ -579,6 +667,9 @@ Tests
      - ``abort_meet`` with a Read or Write of one to four blocks through a
        random SGL as the target, swept over 100 offsets, and both outcomes
        seen for each kind
+   * - ``abort_after_mbox``
+     - mailbox transfers, then an Abort of a command that has completed,
+       which must end as not aborted
    * - ``mbox_identify``
      - Identify CNS 00h for every NSID from 0 to ``NumNs`` + 1 and
        FFFF_FFFFh, CNS 01h and 02h, CNS 02h at FFFF_FFFEh and CNS 03h, each
@@ -638,6 +729,10 @@ Tests
    * - ``mbox_fwd``
      - a directed test in which the test plays firmware and rejects every
        opcode
+   * - ``mbox_xfer``
+     - the test plays firmware and moves data of a forwarded command over a
+       PRP list of scattered pages in both directions, checked against host
+       memory, and makes refused starts
    * - ``perf_latency``
      - doorbell to first backend descriptor on an idle controller
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
@@ -703,9 +798,45 @@ Tests
      - plan review case R3, see below
    * - ``perf_sgl_read``, ``perf_sgl_write``
      - ``perf_read`` and ``perf_write`` with SGL1 a data block of 4 KiB
+   * - ``perf_short``
+     - 800 one-block Reads and Writes over four queues at 20 cycles of host
+       read latency, checked against the model, at least 85% of 16 bytes a
+       cycle, and one channel load per command (transfer engine notes,
+       Binder rate)
+   * - ``bind_stress_reset``, ``bind_stress_abort``, ``bind_stress_mbox``,
+       ``bind_stress_delete``, ``bind_stress_mix``
+     - short PRP and SGL commands that drive the channel binder against
+       resets, Aborts, mailbox transfers and Delete I/O SQ (transfer engine
+       notes, Binder stress)
+   * - ``queue_16m_cross``
+     - an I/O CQ and an I/O SQ across 16 MiB boundaries in host memory, where
+       the queue address must carry into the upper bits
+   * - ``fetch_rr_group``
+     - SQ 2 kept busy, then SQ 6 of the same arbitration group rung, which
+       must be fetched before SQ 2 runs dry
+   * - ``be_flush_fields``
+     - Flush mixed with Reads and Writes, and every Flush descriptor has 0 in
+       the fields that Flush does not use
+   * - ``chan_reload``
+     - a read on SQ 1 and a second read on SQ 2 rung a cycle later each
+       round, so that channel 0 is loaded again soon after its release
+   * - ``sgl_meta_page_end``
+     - separate metadata of SGL Reads and Writes placed so that the metadata
+       of one block ends exactly on a 4 KiB boundary
+   * - ``unit_dma``, ``unit_pi``, ``unit_fifo_ram``
+     - the unit testbenches of ``pln_dma``, the block pipe and
+       ``pln_fifo_ram``, seeds 1 and 2 (DMA, data path and command path
+       notes)
+   * - ``unit_xfer``, ``unit_xfer_sgl``, ``unit_xfer_fair``
+     - the unit testbenches of ``pln_xfer``: PRP commands, SGL commands and
+       the share of host reads among channels, seeds 1 and 2 (transfer engine
+       notes)
 
-The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` still
+The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` also
 select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.
+
+Bounds of the directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sgl_r3`` streams 4 KiB PRP reads on three queues and puts a 4 KiB read
 described by sixteen 256-byte data blocks in one last segment on the fourth,
@@ -716,74 +847,11 @@ completion. A queue with 8 commands in flight completes one about every
 1,000 cycles at the full rate, so 4,000 cycles allows a stall of a few
 blocks and no more.
 
-We measured the SGL figures on both builds with the seeds of
-``dv/tests.list``, and the throughput figures again with 2,000 commands
-from ``dv/tests_long.list``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Large build
-     - Small build
-     - Bound
-   * - ``sgl_r3`` whole mix
-     - 96.5%
-     - 96.5%
-     - at least 85% of 16 bytes a cycle
-   * - ``sgl_r3`` longest wait of a streaming queue
-     - 2,903 cycles
-     - 3,175 cycles
-     - at most 4,000 cycles
-   * - ``sgl_r3`` slowest R3 read, submission to completion
-     - 11,802 cycles
-     - 14,859 cycles
-     - none
-   * - ``perf_sgl_read``, 2,000 commands
-     - 99.5%
-     - 99.5%
-     - at least 85% of 16 bytes a cycle
-   * - ``perf_sgl_write``, 2,000 commands
-     - 90.1%
-     - 90.1%
-     - at least 85% of 16 bytes a cycle
-
-Besides the listed seeds, ``sgl_random`` and ``sgl_err_random`` passed 8
-more seeds each on both builds, and ``sgl_err_read`` and ``sgl_err_write``
-2 more.
-
 The bound of ``stage_starvation`` assumes that staging pages are granted in
 the order they were requested. A 4,104-byte block then waits at most for the
 112 staging pages of 16 beats ahead of it and for its own 257 beats, which
 the backend takes at 0.25 beats a cycle. We allow twice that for each of the
 two blocks, plus 4,000 cycles for the fetch, the host reads and the status.
-The slowest write took about 21,000 cycles on both builds.
-
-Each error unit test was seen to fail. Against the first RTL of the error
-unit, ``abort_states`` and ``abort_write_cancel`` saw a Write waiting for a
-channel complete normally, ``aer_admin_cq`` hung at Create I/O CQ with AERs
-outstanding on an admin CQ of 2 entries, and ``abort_limit`` saw the DW0 of a refused Abort differ
-from the model. Against copies of the model with one change each,
-``aer_limit`` (a limit of 5), ``abort_admin`` (an Abort with SQID 0 armed),
-``aer_firmware`` (the highest pending type first), ``aer_doorbell`` and
-``error_log`` (a wrong flag in the log entry of an invalid doorbell value),
-``err_reset`` (masks kept over a controller reset) and ``abort_meet`` (the
-Abort's DW0 inverted) failed. We did not change the model for
-``shutdown_err``, whose checks do not come from it.
-
-The later tests were also seen to fail once each, on the small build:
-
-- ``error_log_random`` failed against the RTL before the error log carried
-  the namespace, LBA and location, whose entries read 0, 0 and FFFFh. With
-  the RTL that fills them it passes seeds 1, 2 and 150 of both builds.
-  Against the RTL of an earlier attempt at these fields it passed seeds 1
-  to 3 of both builds, and failed with a model that logs one block past the
-  failing one and gives 0031h for the transfer size check.
-- ``abort_sgl`` failed when it expected the unfetched targets not to be
-  aborted, ``abort_write_cancel_pool`` when it sent only ``NumIoCtx`` / 2
-  Flushes (25 backend commands at most instead of 32), ``abort_sgl_meet``
-  with the Abort's DW0 inverted in the model, and ``sgl_rst_n`` when its
-  page watch started 20 cycles before the reset.
 
 ``error_log_random`` takes the LBA of a Read or Write whose PRP list or SGL
 descriptor read fails as any block from the first one that the failed read
@@ -801,8 +869,8 @@ that no block fails its check on the way to the media.
 
 The performance tests print a line starting with ``measure:`` and fail when
 the target is missed (40 cycles beyond the host latency, and 85% of 16 bytes
-a cycle). They run 200 commands in the regression and 2,000 in
-``dv/tests_long.list`` (``+commands=2000``).
+a cycle). The 4 KiB tests run 200 commands in the regression and 2,000 in
+``dv/tests_long.list`` (``+commands=2000``), which ``make perf`` runs.
 
 Requests that meet
 ------------------
@@ -887,8 +955,7 @@ rather than passing it unexercised.
        a Read past the end of the namespace that completes at decode. Each
        target and each Abort completes exactly once, the Abort's DW0 bit 0 is
        clear exactly when the target completed with 0h/07h, and the Read and
-       the Flush must each see both outcomes (each was aborted 33 times of
-       120 on both builds).
+       the Flush must each see both outcomes.
    * - Delete I/O SQ and that SQ's commands
      - ``sq_delete_full``, ``shutdown_delete_sq``, ``meet_delete_sq``
      - The doorbell of three waiting entries is taken 0 to 159 cycles after
@@ -954,297 +1021,6 @@ refused, each completion dropped, DROP must be set after both, the new
 commands must stay outstanding, and neither the old nor the new buffers may
 change until firmware serves the new commands.
 
-Every mailbox test failed while the mailbox still completed forwarded
-commands at once with Invalid Command Opcode. We also ran two deliberate
-faults of the checking side. With MDTS 6 in the model's table,
-``mbox_identify`` fails on the host bytes, and with XFER_OFFSET 4 bytes too
-far in the firmware model, ``mbox_xfer_split`` fails with Data Transfer
-Error on every command that needs more than one request.
-
-Model checks
-------------
-
-The queue protocol and the completion pipeline are also checked by two
-small Murphi models in ``dv/model_check``. The protocol model is written
-from the specification. The pipeline model follows ``doc/units/tail.rst``,
-with its tables, stalls and bypasses taken from ``rtl/cpl`` and
-``rtl/queue``. ``make model`` turns each into a verifier with rumur (the
-Debian package of that name), compiles it with ``gcc -O2 -mcx16`` and runs
-it. A run fails when its
-verifier reports an error or crashes, or when it takes more than five
-minutes (``MODEL_LIMIT``, in seconds). The target is not part of CI.
-
-``dv/model_check/pln_queue_proto.m`` is the protocol seen at the ports. It
-holds the host driver with its SQ and CQ rings in host memory, the fetch with
-its entry returns, hardware commands with a data write, firmware commands
-(pop, transfer, CPL_STATUS), the pending list, the CQE writes, the MSI-X
-message, both doorbells, and a controller reset with the firmware's
-acknowledgement or its timeout and the enable epoch. A message that a state
-does not expect fails an assertion. We made these choices where the
-specification leaves the model free:
-
-- An entry and its tail doorbell are one step, because PCIe keeps the
-  host's posted writes in order.
-- Host memory takes a write and answers it in one step, because the data is
-  visible before its B response.
-- CQE writes of one CQ share an AXI ID, so host memory takes them in order.
-  Data writes and CQE writes are not ordered with each other.
-- The entries of a read reach their commands when its last beat returns, as
-  the head moves (see M1 below).
-- The firmware keeps its records per epoch, so after an acknowledgement
-  timeout it can still send a completion or a transfer start for a tag that
-  a new command already holds.
-
-``dv/model_check/pln_cpl_pipe.m`` is ``pln_cpl`` cycle by cycle, with the
-post side of ``pln_queue``. One rule fires per clock. It holds the intake
-and append stages, the list flops, the next-context and record RAMs with
-their one-cycle read, the four-phase group pick, the pop and post registers,
-the wait, CQE, write and done FIFOs, the release and event flags, and on the
-queue side the post slot, the wait for the arbiter's grant, stages RD to P3,
-``cq_room_r``, ``post_held`` and ``post_rsp``. The environment may present
-one request a cycle, any pattern of ``cwr_ready``, ``cdone``, release and
-event readies, a grant after any wait, and a head doorbell that frees every
-written entry of a CQ while no post to it is between RD and P3. CC.EN
-cleared raises halt, and ``init_req`` follows once the unit is idle. A RAM
-row of a released context is undefined, so a read of it before it is written
-again stops the verifier.
-
-Checks
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Model
-   * - a fetch reads only published SQ slots, and no slot goes back to the
-       host while a fetch still reads it
-     - protocol
-   * - a CQE is never written to a CQ slot that the host has not read
-     - protocol
-   * - a CQE is never visible before its command's data, and an MSI-X message
-       never before the CQEs it covers
-     - protocol
-   * - every CQE is for an outstanding command, is new when its phase
-       matches, and reports an SQ head between the host's head and tail that
-       has passed the command's own entry
-     - protocol
-   * - every command in flight has a free CQ entry, and the credit counts the
-       free entries less those commands
-     - protocol
-   * - host memory is idle when CSTS.RDY falls (a completion of an earlier
-       epoch shows as a CQE before its data)
-     - protocol
-   * - from every state, every outstanding command can still complete
-     - protocol
-   * - a pop takes the oldest context of its list, the lists match the
-       append order, and a post carries the record of its own context
-     - pipeline
-   * - a shown post never waits for CQ room, no post reaches a full CQ, and
-       the FIFOs have room for every post and ``cdone``
-     - pipeline
-   * - no ``init_req`` while a CQE write is open, and from every state every
-       context can be released
-     - pipeline
-
-Results
-~~~~~~~
-
-Measured with ``make model`` at commit ``6b66a7f`` on a shared machine
-with two verifier threads. A run that changes the model's constants names
-them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Sizes
-     - States
-     - Seconds
-   * - ``proto_reset``
-     - one SQ of 3 entries, a CQ of 3, 3 CIDs, 3 contexts, reads of up to 2
-       entries, firmware commands, one controller reset
-     - 358,928
-     - 21.9
-   * - ``proto_shared``
-     - two SQs of 3 entries sharing a CQ of 3, 2 CIDs each, 3 contexts,
-       reads of up to 2 entries, hardware commands only, one controller
-       reset (``NumSq=2 NumCid=2 FwCommands=false``)
-     - 321,464
-     - 20.3
-   * - ``proto_two_fw``
-     - as ``proto_shared`` with one CID per SQ and firmware commands
-       (``NumSq=2 NumCid=1``)
-     - 191,160
-     - 11.0
-   * - ``cpl_pipe``
-     - two CQs of 2 entries (CQ 0 with IEN), 3 contexts, FIFOs of 4 and 8 as
-       in the RTL, one controller reset
-     - 103,780
-     - 48.5
-
-A fault run breaks one rule of the design in a copy of the model, and its
-verifier must report an error. Each does, with the property named:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Rule broken
-     - Caught by
-   * - ``proto_fault1``
-     - the head moves when the fetch is issued (plan review row R1)
-     - SQ slot handed back while its fetch is still reading it
-   * - ``proto_fault2``
-     - a completion is requested before the data write's B response
-     - CQE visible before the command's data
-   * - ``proto_fault3``
-     - the MSI-X event is raised at the post, not at the CQE's B response
-     - MSI-X message seen before the CQE it covers
-   * - ``proto_fault4``
-     - no CQ credit (row R6)
-     - every command in flight has a free CQ entry
-   * - ``proto_fault5``
-     - CPL_STATUS without the epoch check (row R5)
-     - CQE visible before the command's data
-   * - ``proto_fault6``
-     - entries go to their commands as their beats return, as ``pln_fetch``
-       did before the fix of M1
-     - SQ head in a CQE has not passed the command's own entry
-   * - ``pipe_fault1``
-     - no ``post_held``
-     - a shown post never waits for CQ room
-   * - ``pipe_fault2``
-     - no link skip when a pop empties the list that an append joins
-     - lists hold their contexts in append order
-   * - ``pipe_deadlock``
-     - fault 1 with the room invariant off (``PostRoomCheck=false``)
-     - the liveness property, because the reset drain waits for a post that
-       waits for a head doorbell
-
-Findings
-~~~~~~~~
-
-- M1. A command that completes at decode can be posted before the last beat
-  of the read that fetched it, and its CQE then reports a head that has not
-  passed its own entry. ``pln_fetch`` sends an entry to decode as soon as
-  its four beats are in, while the head moves at the read's last beat.
-  ``proto_fault6`` is this behaviour. We added the rule to the specification
-  (SQ head reporting), and the test ``batch_head`` showed the fault on both
-  builds. ``pln_fetch`` now sends a batch's entries to decode only after the
-  head has moved past them, and ``batch_head`` passes.
-- The specification had no word on host memory after a controller reset. We
-  added that the host may rewrite its queues and buffers once CSTS.RDY reads
-  0, which the protocol model checks.
-- Every other property held at the sizes above. The fault runs stand for
-  rules that tests cover: ``sq_full_head`` (fault 1), ``cqe_after_data``
-  (fault 2, which fails when a CQE write starts while a data write of its
-  command waits for its B), ``check_interrupts`` in every test (fault 3),
-  ``cq_unreaped`` (fault 4), ``mbox_reset_late`` and ``meet_fw_cpl_reset``
-  (fault 5) and ``batch_head`` (fault 6). ``reset_admin_cq_full`` clears
-  CC.EN while an event completion waits for the one free entry of a full
-  2-entry admin CQ, with the gap between the two events swept, and the reset
-  must finish. With ``post_held`` taken out of ``room_out`` in
-  ``pln_queue_flags``, the test fails on both builds with CSTS.RDY still set
-  after CC.EN is cleared, as pipeline fault 1 predicts. Pipeline fault 2 has
-  no top-level test of its own.
-
-Not modeled
-~~~~~~~~~~~
-
-- One CQ in the protocol model. An early version of the model with two SQs
-  of two CIDs each, firmware commands and a reset had not finished after ten
-  minutes, so the runs split these as the table shows.
-- Error responses and CSTS.CFS, Delete I/O SQ and CQ, shutdown, Abort, AERs
-  and their loan of admin CQ credit, WRR arbitration, coalescing, masking,
-  and more than one data write per command.
-- One controller reset per run, so the epoch does not wrap.
-- In the pipeline model, three contexts and CQs of two entries, so the wait
-  and CQE FIFOs (4) and the write FIFO (8) never fill and the post room check
-  never stalls a pop. The source arbiter is replaced by one request a cycle,
-  ``cdone`` never carries an error, and the error log port is left out. Run
-  falls and halt rises in the same cycle.
-
-Running
--------
-
-``dv/regress.sh [LIST]`` runs ``dv/tests.list`` (or LIST), one run per line
-``name build seed``, optionally followed by plusargs, up to ``nproc`` at a
-time. ``SIM`` holds the simulator
-command, as set by the make include in ``tools/``. ``SIM_RANDOM_INIT_FMT``,
-if set, gives the options for a random start state of the block with ``%s``
-for the seed. When ``SIM`` names Verilator, the script builds each build
-once in ``build/tb/regress`` and runs the binary (see `Verilator builds`_).
-Logs are kept in ``build/tb/regress``. ``VL_BUILD_OPTS`` adds options to the
-Verilator builds, and a build is redone when they or any source change.
-
-Each run prints one line, and the last line is ``N passed, N failed``. The
-script exits non-zero when a run that is not listed in
-``dv/known_issues.list`` fails or a run cannot start. A listed run that
-fails is reported with its reason, and one that passes is reported so that
-its entry can be removed.
-
-``FILELIST_DIR`` and ``TB_FILELIST`` change where the design and testbench
-file lists are read from, which is useful for a local variant of either.
-``REGRESS_OUT`` moves the logs, so that two regressions can run in one tree,
-and ``JOBS`` limits the number of runs at a time and the number of
-compilers of the Verilator builds.
-
-A single test is run by hand with ``+test=NAME +seed=N``, plus ``+verbose``
-for every submission and completion, ``+axi_trace`` for every burst and
-``+timeout=CYCLES``.
-
-Verilator builds
-~~~~~~~~~~~~~~~~
-
-Verilator expands every call of a module task or function in place, and
-the host helpers call one another, so each test carried its own copy of
-every helper it reached. The small build with coverage came to 172 MB of
-C++, 103 MB of it in one coroutine of 1.56 million lines that held every
-test. Verilating it took 131 s of CPU time and 2.6 GB, and compiling that
-one file at ``-O0`` had not finished after 8 minutes of CPU time (38
-minutes on the loaded machine), when we stopped it. We keep the build small
-in three ways:
-
-- The large host helpers (``access``, ``set_namespace``,
-  ``controller_enable``, ``submit``, ``reap``, ``admin``, ``create_pair``,
-  ``bring_up``, ``build_prp``, ``io_command``, ``sgl_arena``, ``sgl_build``
-  and ``sgl_io``) are static methods of the class ``host_calls`` in
-  ``dv/tb/tb_calls.svh``. Verilator builds a class method once and calls
-  it. The module tasks of the same names forward to it, so the tests call
-  them as before. A class declared in ``tb`` reaches the variables, tasks
-  and instances of the module, and both simulators take it.
-- ``tb_tests.svh`` starts each test in a ``fork`` ... ``join`` of its own,
-  which Verilator builds as a function of its own, so the tests spread
-  over files that compile in parallel.
-- The builds are verilated side by side, and one make then compiles all of
-  them, so ``JOBS`` compilers stay busy until the last build is linked.
-
-A helper that the tests call often belongs in ``host_calls``, and a new test
-goes into the ``case`` of ``tb_tests.svh`` with a ``fork`` ... ``join`` of
-its own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Small build with coverage
-     - One coroutine
-     - Current
-   * - C++
-     - 172 MB, 197 files
-     - 28 MB, 144 files
-   * - Verilator, CPU time and memory
-     - 131 s, 2.6 GB
-     - 24 s, 0.3 GB
-   * - C++ compile at ``-O0``, CPU time
-     - not finished
-     - 308 s (350 s with system time)
-
-The C++ is compiled at ``-O0``. A test coroutine compiled about seven times
-slower per line at ``-Os`` (32 s against 4.6 s of code generation for a file
-of 12,000 lines), and we have not measured how much faster the runs would be
-at ``-O1``.
-
 Cover points
 ------------
 
@@ -1301,8 +1077,11 @@ their own, with ``iff``. Each run prints one line per group starting with
      - opcode crossed with PSDT (01b, 10b) and with the number of segments
        (SGL1 only, 1, 2, more)
 
-The one cover property is ``c_grant_zero`` of ``pln_fetch_chk``, a grant of
-no entries from ``pln_queue``. ``pln_fetch`` drops such a grant without a read,
+There are three cover properties. ``c_back_to_back`` of
+``pln_xfer_bind_chk`` is a channel load in two cycles in a row, and
+``c_free_reuse`` a channel picked in the cycle after it was busy.
+``c_grant_zero`` of ``pln_fetch_chk`` is a grant of no entries from
+``pln_queue``. ``pln_fetch`` drops such a grant without a read,
 and the drop has no line or branch point of its own, so the cover property is
 its only evidence. The pick is made at least two cycles
 after the previous grant, and with one claim outstanding the SQ's entries and
@@ -1324,6 +1103,100 @@ Besides the covergroups, the tests are written to reach these events:
 - a CQ wrap on the admin and on an I/O CQ, a full CQ that stalls its SQ
 - SLVERR on data read, data write, list read, SQ fetch and CQE write
 - read beats of two IDs interleaved, write data before its address
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs and checks
+     - Fails when
+   * - ``make test``
+     - ``dv/regress.sh`` on ``dv/tests.list``, the top-level tests on both
+       builds and the unit testbenches, from a random start state, with the
+       checks of every test and every bound checker
+     - a run that is not a known issue fails, times out or cannot start, or a
+       build fails
+   * - ``make perf``
+     - ``dv/regress.sh`` on ``dv/tests_long.list``, the 4 KiB performance
+       tests with 2,000 commands against their throughput targets, outside
+       CI
+     - as ``make test``
+   * - ``make coverage``
+     - the regression under Verilator, with line, branch and cover point
+       coverage merged over every run
+     - as under `Coverage`_
+   * - ``make formal``
+     - every proof of ``dv/formal/proofs.list`` with SymbiYosys
+     - as under `Formal`_
+   * - ``make mutants``
+     - every row of ``dv/mutants/table.rst``, each on its own copy of the
+       tree, with the test named in the row
+     - a row survives, its baseline fails, its test does not start or times
+       out, a proved row is no longer proved, or more than two rows are
+       waived (see the mutation check notes)
+   * - ``make model``
+     - the Murphi models of the queue protocol and the completion
+       pipeline, with their fault runs, outside CI
+     - as under `Model checks`_
+
+Regression
+~~~~~~~~~~
+
+``dv/regress.sh [LIST]`` runs ``dv/tests.list`` (or LIST), one run per line
+``name build seed``, optionally followed by plusargs, up to ``nproc`` at a
+time. ``SIM`` holds the simulator
+command, as set by the make include in ``tools/``. ``SIM_RANDOM_INIT_FMT``,
+if set, gives the options for a random start state of the block with ``%s``
+for the seed. When ``SIM`` names Verilator, the script builds each build
+once in ``build/tb/regress`` and runs the binary (see `Verilator builds`_).
+Logs are kept in ``build/tb/regress``. ``VL_BUILD_OPTS`` adds options to the
+Verilator builds, and a build is redone when they or any source change.
+
+Each run prints one line, and the last line is ``N passed, N failed``. The
+script exits non-zero when a run that is not a known issue fails or a run
+cannot start.
+
+``FILELIST_DIR`` and ``TB_FILELIST`` change where the design and testbench
+file lists are read from, which is useful for a local variant of either.
+``REGRESS_OUT`` moves the logs, so that two regressions can run in one tree,
+and ``JOBS`` limits the number of runs at a time and the number of
+compilers of the Verilator builds.
+
+A single test is run by hand with ``+test=NAME +seed=N``, plus ``+verbose``
+for every submission and completion, ``+axi_trace`` for every burst and
+``+timeout=CYCLES``.
+
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+Verilator expands every call of a module task or function in place, and
+the host helpers call one another, so with plain module tasks each test
+would carry its own copy of every helper it reaches, and the build would
+not compile in reasonable time. We keep the build small in three ways:
+
+- The large host helpers (``access``, ``set_namespace``,
+  ``controller_enable``, ``submit``, ``reap``, ``admin``, ``create_pair``,
+  ``bring_up``, ``build_prp``, ``io_command``, ``sgl_arena``, ``sgl_build``
+  and ``sgl_io``) are static methods of the class ``host_calls`` in
+  ``dv/tb/tb_calls.svh``. Verilator builds a class method once and calls
+  it. The module tasks of the same names forward to it, so the tests call
+  them as before. A class declared in ``tb`` reaches the variables, tasks
+  and instances of the module, and both simulators take it.
+- ``tb_tests.svh`` starts each test in a ``fork`` ... ``join`` of its own,
+  which Verilator builds as a function of its own, so the tests spread
+  over files that compile in parallel.
+- The builds are verilated side by side, and one make then compiles all of
+  them, so ``JOBS`` compilers stay busy until the last build is linked.
+
+A helper that the tests call often belongs in ``host_calls``, and a new test
+goes into the ``case`` of ``tb_tests.svh`` with a ``fork`` ... ``join`` of
+its own.
+
+The C++ is compiled at ``-O0``, because the test coroutines compile several
+times slower at ``-Os``.
 
 Coverage
 --------
@@ -1360,18 +1233,465 @@ many instances and runs hold it, and is hit when any of them hit it.
 
 Verilator does not count the taken side of an ``if`` that ends in
 ``return`` inside a function, so those lines read as not hit even when the
-tests reach them (``pln_bar.sv`` 105 to 107, ``pln_ctx_state.sv`` 54 to 64).
-We leave them in, so the figures are slightly low.
+tests reach them (``area_of`` in ``pln_bar``, ``status_rank`` in
+``pln_ctx_state``). We leave them in, so the figures are slightly low.
 
-Results
-~~~~~~~
+Exclusions
+~~~~~~~~~~
 
-The release figures come from ``make coverage`` as ``.ci/run`` runs it, on a
-clean clone of commit ``3acff81`` with all 275 runs of ``dv/tests.list``
-passing. Every covergroup bin (218) and every cover property was hit
-(``c_grant_zero`` 48 times, ``c_back_to_back`` of ``pln_xfer_bind_chk`` 91
-times, ``c_free_reuse`` 9,199 times), so the target held. The coverage step
-took about 12 minutes of a 32-minute CI run on 8 cores.
+``dv/coverage_exclusions`` holds one range a line with its reason. Only code
+that never runs in simulation is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - ``rtl/common/pln_ram_1rw_tiles.sv`` 22 to 40
+     - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
+   * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
+     - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
+   * - ``rtl/pi/pln_pi_engine.sv`` 68 to 97
+     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
+       parameters
+
+Formal
+------
+
+We prove the units that own the ownership and completion invariants with
+SymbiYosys, at the formal size of the interface specification where it
+elaborates. Each harness (``dv/formal/fv_<unit>.sv``) instantiates one unit,
+drives its peers as free inputs under the assumptions below and checks
+immediate assertions. The harness keeps its own shadow of every context, so
+the design provides none of the expected values. ``make formal`` runs every
+line of ``dv/formal/proofs.list`` through ``dv/formal/run.sh`` and prints one
+line per proof. It fails when a proof fails, is undecided or runs out of
+time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
+proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
+and does not fail the target. ``JOBS`` sets the number of proofs run at a
+time (3 by default).
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - What it proves
+     - Unit and size
+     - Kind and depth
+   * - ``fifo_ram_depth8``, ``fifo_ram_depth16``
+     - every entry leaves once and in push order, ``count`` and ``in_ready``
+       agree with the reference queue, and ``out_valid`` is high exactly
+       while ``count`` is not 0
+     - ``pln_fifo_ram``, Depth 8 and 16, 3-bit entries four to a RAM word
+     - k-induction, depth 2, unbounded
+   * - ``ctx_state_safety``
+     - one completion request per arm, only after every part the arm needs
+       was taken, with the SQ id and CID of that arm, an error status and
+       the error log flag exactly when a part failed, and dw0 0 unless it
+       carries a failing block for the log
+     - ``pln_ctx_state``, 6 contexts
+     - k-induction, depth 2, unbounded
+   * - ``ctx_state_progress``
+     - the completion request is taken within 13 cycles of the last part
+       taken, while ``cpl_ready`` is low for at most 2 cycles in a row
+     - ``pln_ctx_state``, 6 contexts
+     - k-induction, depth 2, unbounded
+   * - ``ctx_lists``
+     - no context is handed out twice without its release, each list hands
+       out only its own range, handed-out and free contexts add up to all of
+       them after the fill, ``avail`` only with a free count, and the fill
+       ends within 9 cycles of ``init_req``
+     - ``pln_ctx`` free lists, 4 I/O and 2 admin contexts
+     - k-induction, depth 2, unbounded
+   * - ``cpl_safety``
+     - every CQE write names a context in flight that has no CQE yet, on the
+       CQ of its SQ and after every context taken earlier for that CQ, and a
+       release follows the CQE of its own context, once
+     - ``pln_cpl``, 2 I/O queues, 4 I/O and 2 admin contexts
+     - bounded (ABC bmc3), 16 steps
+   * - ``ctx_state_reach``
+     - a completion with an error status and one that needed both parts,
+       under the ``cpl_ready`` bound, are reachable
+     - as ``ctx_state_safety``
+     - cover, 8 steps
+   * - ``ctx_lists_reach``
+     - a release and a pop of each list in one cycle after the fill are
+       reachable
+     - as ``ctx_lists``
+     - cover, 16 steps
+   * - ``cpl_reach``
+     - a CQE write and a release are reachable
+     - as ``cpl_safety``
+     - cover, 16 steps
+
+A new proof adds its line to ``dv/formal/proofs.list`` and its row here.
+The cover proofs show that the assumptions leave the events that the proofs
+are about reachable, so that no proof passes on an empty set of runs.
+
+``cpl_safety`` is weak. After reset the first CQE write can come in step 12
+and the first release in step 14, and a second CQE cannot come before step
+16, because the pick offers a CQ only every fourth cycle. The proof
+therefore checks the first CQE writes and releases (it catches a second
+release of one context in step 15), but not the order of two CQEs of one
+CQ. One more step costs about four times the run time, which is beyond
+what we give CI. ``cpl_reach`` covers the first CQE write and release within
+the same 16 steps, so a change that pushes them out of reach fails. The
+simulator checks the same rules in every run through ``pln_cpl_chk``.
+
+The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
+assert how the unit's own registers match the shadow, which makes the
+induction step hold: the RAM lanes and output buffer of ``pln_fifo_ram``,
+the state RAM rows, pipeline, forwarding registers and completion queue of
+``pln_ctx_state``, and for the free lists that every context is either
+handed out or held exactly once by its list (during the fill, exactly the
+contexts below the fill index). The progress bound is counted the same way:
+two cycles in the pipeline, then each of the three entries that can be ahead
+in the completion queue leaves within 3 cycles, and the last 2 cycles are
+the request's own wait.
+
+Assumptions
+~~~~~~~~~~~
+
+- Every harness starts in reset, and offers are held with their payload
+  until taken.
+- ``pln_ctx_state``: an arm names a free context, and an XFER or MEDIA event
+  names an armed context that needs that part and has not reported it. The
+  CID and SQ id of an arm equal its context, so that a completion shows which
+  row it came from, and block numbers are below 4. ``clr`` is free. The
+  progress proof adds no ``clr`` and the ``cpl_ready`` bound.
+- ``pln_ctx``: contexts are popped only while offered and released only
+  while handed out, and ``init_req`` comes once after reset.
+- ``pln_cpl``: a request names a free context and an existing SQ, two sources
+  never offer one context, and the CID equals the context. The SQ to CQ map
+  is fixed, a post response comes only for an open post and a ``cdone`` only
+  for an open CQE write, and ``halt`` stays high until ``init_req``, as
+  ``pln_ctrl`` drives it. ``run``, ``cq_room`` and every ready are free.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The producer rules above and every property are also concurrent assertions
+in the bound checkers, so the simulator checks them in each regression run
+at both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertions
+   * - ``pln_fifo_ram_chk``
+     - ``a_out_order``, ``a_none_lost``, ``a_count_bound``, ``a_no_push_full``,
+       ``a_no_bubble``
+   * - ``pln_ctx_chk``
+     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``
+   * - ``pln_ctx_state_chk``
+     - ``a_arm_free``, ``a_xev_needed``, ``a_mev_needed``, ``a_cpl_parts``,
+       ``a_cpl_ids``, ``a_cpl_status``, ``a_cpl_latency``
+   * - ``pln_cpl_chk``
+     - ``a_acc_free``, ``a_cwr_owner``, ``a_cwr_cq``, ``a_cwr_order``,
+       ``a_rel_owner``
+
+``a_cpl_latency`` uses 17 cycles, because ``pln_cpl`` grants ``ctx_ready``
+within 3 cycles among its four sources, so each queue entry leaves within 4.
+``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
+same rule as the harness's list of earlier contexts.
+
+Not proved
+~~~~~~~~~~
+
+- Completion progress through ``pln_cpl`` (pick, post, CQE write and
+  release). A bounded proof would need more than 30 steps for the last of
+  six contexts, far beyond the time a proof gets.
+- CQ overflow and the phase tag, which ``pln_queue`` owns. The simulator
+  checks them (``drain_cqe_log``, and ``pln_queue_chk`` forbids a post to a
+  full CQ).
+- The rules of ``pln_cpl`` beyond 16 steps, the order of CQEs of one CQ
+  among them, and the intake latency of ``pln_ctx_state`` (how long an arm
+  or event waits to be taken).
+- ``pln_top`` as a whole, and every unit not named in the table.
+
+Model checks
+------------
+
+The queue protocol and the completion pipeline are also checked by two
+small Murphi models in ``dv/model_check``. The protocol model is written
+from the specification. The pipeline model follows ``doc/units/tail.rst``,
+with its tables, stalls and bypasses taken from ``rtl/cpl`` and
+``rtl/queue``. ``make model`` turns each into a verifier with rumur (the
+Debian package of that name), compiles it with ``gcc -O2 -mcx16`` and runs
+it. A run fails when its
+verifier reports an error or crashes, or when it takes more than five
+minutes (``MODEL_LIMIT``, in seconds). The target is not part of CI.
+
+``dv/model_check/pln_queue_proto.m`` is the protocol seen at the ports. It
+holds the host driver with its SQ and CQ rings in host memory, the fetch with
+its entry returns, hardware commands with a data write, firmware commands
+(pop, transfer, CPL_STATUS), the pending list, the CQE writes, the MSI-X
+message, both doorbells, and a controller reset with the firmware's
+acknowledgement or its timeout and the enable epoch. A message that a state
+does not expect fails an assertion. We made these choices where the
+specification leaves the model free:
+
+- An entry and its tail doorbell are one step, because PCIe keeps the
+  host's posted writes in order.
+- Host memory takes a write and answers it in one step, because the data is
+  visible before its B response.
+- CQE writes of one CQ share an AXI ID, so host memory takes them in order.
+  Data writes and CQE writes are not ordered with each other.
+- The entries of a read reach their commands when its last beat returns, as
+  the head moves (finding M1 under `Findings`_).
+- The firmware keeps its records per epoch, so after an acknowledgement
+  timeout it can still send a completion or a transfer start for a tag that
+  a new command already holds.
+
+``dv/model_check/pln_cpl_pipe.m`` is ``pln_cpl`` cycle by cycle, with the
+post side of ``pln_queue``. One rule fires per clock. It holds the intake
+and append stages, the list flops, the next-context and record RAMs with
+their one-cycle read, the four-phase group pick, the pop and post registers,
+the wait, CQE, write and done FIFOs, the release and event flags, and on the
+queue side the post slot, the wait for the arbiter's grant, stages RD to P3,
+``cq_room_r``, ``post_held`` and ``post_rsp``. The environment may present
+one request a cycle, any pattern of ``cwr_ready``, ``cdone``, release and
+event readies, a grant after any wait, and a head doorbell that frees every
+written entry of a CQ while no post to it is between RD and P3. CC.EN
+cleared raises halt, and ``init_req`` follows once the unit is idle. A RAM
+row of a released context is undefined, so a read of it before it is written
+again stops the verifier.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Model
+   * - a fetch reads only published SQ slots, and no slot goes back to the
+       host while a fetch still reads it
+     - protocol
+   * - a CQE is never written to a CQ slot that the host has not read
+     - protocol
+   * - a CQE is never visible before its command's data, and an MSI-X message
+       never before the CQEs it covers
+     - protocol
+   * - every CQE is for an outstanding command, is new when its phase
+       matches, and reports an SQ head between the host's head and tail that
+       has passed the command's own entry
+     - protocol
+   * - every command in flight has a free CQ entry, and the credit counts the
+       free entries less those commands
+     - protocol
+   * - host memory is idle when CSTS.RDY falls (a completion of an earlier
+       epoch shows as a CQE before its data)
+     - protocol
+   * - from every state, every outstanding command can still complete
+     - protocol
+   * - a pop takes the oldest context of its list, the lists match the
+       append order, and a post carries the record of its own context
+     - pipeline
+   * - a shown post never waits for CQ room, no post reaches a full CQ, and
+       the FIFOs have room for every post and ``cdone``
+     - pipeline
+   * - no ``init_req`` while a CQE write is open, and from every state every
+       context can be released
+     - pipeline
+
+Runs
+~~~~
+
+``make model`` runs the models at the sizes below. A run that changes the
+model's constants names them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Sizes
+   * - ``proto_reset``
+     - one SQ of 3 entries, a CQ of 3, 3 CIDs, 3 contexts, reads of up to 2
+       entries, firmware commands, one controller reset
+   * - ``proto_shared``
+     - two SQs of 3 entries sharing a CQ of 3, 2 CIDs each, 3 contexts,
+       reads of up to 2 entries, hardware commands only, one controller
+       reset (``NumSq=2 NumCid=2 FwCommands=false``)
+   * - ``proto_two_fw``
+     - as ``proto_shared`` with one CID per SQ and firmware commands
+       (``NumSq=2 NumCid=1``)
+   * - ``cpl_pipe``
+     - two CQs of 2 entries (CQ 0 with IEN), 3 contexts, FIFOs of 4 and 8 as
+       in the RTL, one controller reset
+
+A fault run breaks one rule of the design in a copy of the model, and its
+verifier must report an error, or ``make model`` fails. The property that
+catches each fault is named below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rule broken
+     - Caught by
+     - Top-level test of the rule
+   * - ``proto_fault1``
+     - the head moves when the fetch is issued (plan review row R1)
+     - SQ slot handed back while its fetch is still reading it
+     - ``sq_full_head``
+   * - ``proto_fault2``
+     - a completion is requested before the data write's B response
+     - CQE visible before the command's data
+     - ``cqe_after_data``
+   * - ``proto_fault3``
+     - the MSI-X event is raised at the post, not at the CQE's B response
+     - MSI-X message seen before the CQE it covers
+     - ``check_interrupts`` in every test
+   * - ``proto_fault4``
+     - no CQ credit (row R6)
+     - every command in flight has a free CQ entry
+     - ``cq_unreaped``
+   * - ``proto_fault5``
+     - CPL_STATUS without the epoch check (row R5)
+     - CQE visible before the command's data
+     - ``mbox_reset_late``, ``meet_fw_cpl_reset``
+   * - ``proto_fault6``
+     - entries go to their commands as their beats return (finding M1)
+     - SQ head in a CQE has not passed the command's own entry
+     - ``batch_head``
+   * - ``pipe_fault1``
+     - no ``post_held``
+     - a shown post never waits for CQ room
+     - ``reset_admin_cq_full``
+   * - ``pipe_fault2``
+     - no link skip when a pop empties the list that an append joins
+     - lists hold their contexts in append order
+     - none
+   * - ``pipe_deadlock``
+     - fault 1 with the room invariant off (``PostRoomCheck=false``)
+     - the liveness property, because the reset drain waits for a post that
+       waits for a head doorbell
+     - ``reset_admin_cq_full``
+
+Not modeled
+~~~~~~~~~~~
+
+- One CQ in the protocol model. A run with two SQs of two CIDs each,
+  firmware commands and a reset does not finish within the time limit, so
+  the runs split these as the table shows.
+- Error responses and CSTS.CFS, Delete I/O SQ and CQ, shutdown, Abort, AERs
+  and their loan of admin CQ credit, WRR arbitration, coalescing, masking,
+  and more than one data write per command.
+- One controller reset per run, so the epoch does not wrap.
+- In the pipeline model, three contexts and CQs of two entries, so the wait
+  and CQE FIFOs (4) and the write FIFO (8) never fill and the post room check
+  never stalls a pop. The source arbiter is replaced by one request a cycle,
+  ``cdone`` never carries an error, and the error log port is left out. Run
+  falls and halt rises in the same cycle.
+
+Findings
+--------
+
+These are the bugs that a test, a proof or a model run found in the RTL or
+in the specification, each with what found it and the fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Found by
+     - Fix
+   * - M1. A command that completes at decode could be posted before the
+       last beat of the read that fetched it, and its CQE then reported an SQ
+       head that had not passed its own entry.
+     - protocol model (``proto_fault6``), then ``batch_head``
+     - ``pln_fetch`` sends a batch's entries to decode only after the head
+       has moved past them, and the specification states the rule (SQ head
+       reporting).
+   * - The specification had no word on host memory after a controller
+       reset.
+     - protocol model
+     - The specification lets the host rewrite its queues and buffers once
+       CSTS.RDY reads 0, and the protocol model checks it.
+   * - ``pln_fifo_ram`` could hold ``out_valid`` low for one cycle with
+       entries in it, when a push met a RAM read in flight and the buffer
+       drained before that word was read. No entry was lost or reordered.
+     - ``fifo_ram_depth8``
+     - Such a push takes the buffer slot behind the arriving word, and
+       ``a_no_bubble`` holds ``out_valid`` to ``count != 0``.
+   * - ``pln_ctx`` did not elaborate at the formal size, because a
+       ``pln_fifo_ram`` of Depth 4 got 4 lanes a word.
+     - ``ctx_lists``
+     - A shallow ``pln_fifo_ram`` packs fewer lanes a word.
+   * - An aborted Write that waited for a channel completed normally.
+     - ``abort_states``, ``abort_write_cancel``
+     - The binder compares the armed aborts as a command leaves the wait
+       queue, cancels its descriptor and holds the context until the
+       backend's status.
+   * - Create I/O CQ hung with AERs outstanding on an admin CQ of 2 entries.
+     - ``aer_admin_cq``
+     - Outstanding AERs are lent back to the admin CQ's credit
+       (``aer_out``, ``adm_limit``).
+   * - A refused Abort reported a DW0 other than the model's.
+     - ``abort_limit``
+     - A refused Abort reports not aborted (DW0 bit 0 set).
+   * - An Abort of a completed command hung after mailbox transfers, because
+       mailbox loads counted as wait queue exits.
+     - ``abort_after_mbox``
+     - ``xfer_pop`` pulses only for commands of the wait queue.
+   * - A window read past the MSI-X table read the table RAM out of range.
+     - ``msix_window_edges`` (table RAM checker)
+     - The table RAM is read only for window reads inside the table.
+
+Release figures
+---------------
+
+The release's figures are kept here and nowhere else in the verification
+notes. Each names the make target that measured it and the commit it was
+measured on. For a new release, every row is measured again on the release
+commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+     - Commit
+   * - Regression under the simulator, runs of ``dv/tests.list`` passed
+     - not recorded
+     - ``make test``
+     -
+   * - Regression under Verilator with coverage, runs of ``dv/tests.list``
+       passed
+     - 275 of 275
+     - ``make coverage``
+     - ``3acff81``
+   * - Line and branch coverage of the RTL, both builds and the unit
+       testbenches merged (4,218 lines, 2,163 branches)
+     - 98.2% of lines, 96.7% of branches
+     - ``make coverage``
+     - ``3acff81``
+   * - Covergroup bins and cover properties hit
+     - 218 of 218 bins, 3 of 3 properties (``c_grant_zero`` 48 times,
+       ``c_back_to_back`` 91, ``c_free_reuse`` 9,199)
+     - ``make coverage``
+     - ``3acff81``
+   * - Proofs passed
+     - 9 of 9
+     - ``make formal``
+     - ``69b083d``
+   * - Mutant rows killed, proved, waived and failed
+     - 31, 1 (row 3), 2 (rows 9 and 30), 0 of 34
+     - ``make mutants``, as recorded in ``dv/mutants/table.rst``
+     - ``8741d64``
+   * - Model check runs that ended as expected
+     - 13 of 13
+     - ``make model``
+     - ``6b66a7f``
+
+The per-unit coverage figures follow. The build rows leave out the unit
+testbenches.
 
 .. list-table:: ``make coverage`` at commit ``3acff81``
    :header-rows: 1
@@ -1437,433 +1757,98 @@ took about 12 minutes of a 32-minute CI run on 8 cores.
      - 98.0%
      - 96.3%
 
-The target applies to the total. ``ctx`` and ``err`` are below 90% in
-branches on their own.
+``ctx`` and ``err`` are below 90% in branches on their own, and the 90%
+target applies to the total.
 
-The first measurement of this release was ``JOBS=4 make coverage`` on
-``dv/tests.list`` (227 runs, all passed) at commit ``8b8f188``, with ``c_grant_zero`` taken out of
-``pln_fetch_chk`` for that run. The line numbers below are those of that
-commit. The total merges both builds and the unit testbenches, and the build
-rows leave out the unit testbenches. The machine carried a load average of 40
-to 50 from other work, and the run took 59 minutes: 29 for the builds, 30 for
-the runs and one for the merge. We did not measure it with ``JOBS=8``.
+The throughput and latency figures below are per build, against the targets
+of the requirements.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines hit
-     - Line coverage
-     - Branches hit
-     - Branch coverage
-   * - ``pln_bar``
-     - 88 of 92
-     - 95.7%
-     - 64 of 68
-     - 94.1%
-   * - ``pln_be``
-     - 65 of 65
-     - 100.0%
-     - 32 of 32
-     - 100.0%
-   * - ``rtl/common``
-     - 150 of 150
-     - 100.0%
-     - 98 of 99
-     - 99.0%
-   * - ``pln_cpl``
-     - 103 of 106
-     - 97.2%
-     - 44 of 49
-     - 89.8%
-   * - ``pln_ctrl``
-     - 106 of 110
-     - 96.4%
-     - 61 of 64
-     - 95.3%
-   * - ``pln_ctx``
-     - 113 of 122
-     - 92.6%
-     - 52 of 59
-     - 88.1%
-   * - ``pln_decode``
-     - 288 of 295
-     - 97.6%
-     - 149 of 154
-     - 96.8%
-   * - ``pln_dma``
-     - 399 of 399
-     - 100.0%
-     - 201 of 201
-     - 100.0%
-   * - ``pln_err``
-     - 213 of 216
-     - 98.6%
-     - 99 of 102
-     - 97.1%
-   * - ``pln_fetch``
-     - 236 of 241
-     - 97.9%
-     - 118 of 124
-     - 95.2%
-   * - ``pln_intr``
-     - 134 of 135
-     - 99.3%
-     - 85 of 87
-     - 97.7%
-   * - ``pln_mbox``
-     - 223 of 229
-     - 97.4%
-     - 144 of 152
-     - 94.7%
-   * - ``pln_pi``
-     - 159 of 159
-     - 100.0%
-     - 96 of 96
-     - 100.0%
-   * - ``pln_queue``
-     - 522 of 528
-     - 98.9%
-     - 183 of 189
-     - 96.8%
-   * - ``pln_stage``
-     - 214 of 217
-     - 98.6%
-     - 101 of 103
-     - 98.1%
-   * - ``pln_xfer``
-     - 1,011 of 1,017
-     - 99.4%
-     - 522 of 527
+   * - Measure
+     - Large build
+     - Small build
+     - Target
+     - Make target
+     - Commit
+   * - ``perf_read``, 4 KiB reads without metadata
+     - 99.5%
+     - 99.5%
+     - at least 85% of 16 bytes a cycle
+     - ``make perf``
+     - ``a4e7ffb``
+   * - ``perf_write``, 4 KiB writes without metadata
+     - 90.1%
+     - 90.1%
+     - at least 85%
+     - ``make perf``
+     - ``a4e7ffb``
+   * - ``perf_read_pi``, Type 1 PI stripped
      - 99.1%
-   * - total
-     - 4,024 of 4,081
-     - 98.6%
-     - 2,049 of 2,106
-     - 97.3%
-   * - large build
-     - 4,010 of 4,077
-     - 98.4%
-     - 2,037 of 2,104
-     - 96.8%
-   * - small build
-     - 4,015 of 4,081
-     - 98.4%
-     - 2,041 of 2,106
-     - 96.9%
+     - 99.1%
+     - at least 85%
+     - ``make perf``
+     - ``a4e7ffb``
+   * - ``perf_write_pi``, PI checked and passed
+     - 90.5%
+     - 90.6%
+     - at least 85%
+     - ``make perf``
+     - ``a4e7ffb``
+   * - ``perf_sgl_read``
+     - 99.5%
+     - 99.5%
+     - at least 85%
+     - ``make perf``
+     - ``a4e7ffb``
+   * - ``perf_sgl_write``
+     - 90.1%
+     - 90.1%
+     - at least 85%
+     - ``make perf``
+     - ``a4e7ffb``
+   * - ``perf_short``, 800 one-block commands
+     - 94.6%
+     - 94.5%
+     - at least 85%
+     - ``make test``
+     - ``a4e7ffb``
+   * - ``perf_latency``, doorbell to first backend descriptor
+     - 30 cycles beyond host latency
+     - 31 cycles beyond host latency
+     - at most 40
+     - ``make test``
+     - ``a4e7ffb``
 
-Both totals meet the 90% target, and every unit is above 90% in lines.
-``pln_cpl`` and ``pln_ctx`` are below 90% in branches. The lines not hit are
-of these kinds:
+The pass runs of ``make model`` reached these state counts.
 
-- Functions whose ``if`` ends in ``return`` (``pln_bar.sv`` 105 to 107,
-  ``pln_ctx_state.sv`` 54 to 64), which do run, as described above.
-- Handshakes whose peer answers later than the tests make it: the entry
-  write and the interrupt vector check of ``pln_decode`` (105, 483 to 500),
-  the claim and context waits of ``pln_fetch`` (159 to 162, 267 to 269), the
-  release and event handshakes of ``pln_cpl`` (508 to 510) and the mailbox
-  completion and transfer waits (``pln_mbox.sv`` 426 to 469,
-  ``pln_mbox_cpl.sv`` 63, 64).
-- Default items of state machines and decoders that no legal state reaches
-  (``pln_bar`` 185, ``pln_ctrl`` 135 and 204, ``pln_queue_flags`` 143,
-  ``pln_queue`` 528, ``pln_queue_adm`` 115 and 161, ``pln_decode`` 221), and
-  the arbiter inputs of ``pln_fetch_arb`` past the last I/O SQ (67, 68).
-- Single arms, among them CC.EN cleared while the flush-all of a shutdown
-  waits for the backend (``pln_ctrl.sv`` 170, 171), the coalescing age tick
-  (``pln_intr.sv`` 216), a read of the MSI-X window outside the table and
-  PBA (376), Delete I/O SQ finishing at a claim (``pln_queue_flags.sv`` 134,
-  135), the wait of ``pln_xfer_bind`` for its list read (152, 159) and two
-  arms of the SGL walker (``pln_xfer_sgl.sv`` 508, 675 to 677).
-
-``msix_window_edges`` was written for line 376 of ``pln_intr.sv`` after this
-run. It fails on the table RAM checker and is a known issue.
-
-The cover points are listed below. No cover property was in the run.
-
-.. list-table::
+.. list-table:: ``make model`` at commit ``6b66a7f``
    :header-rows: 1
 
-   * - Covergroup
-     - Bins hit
-   * - ``cg_admin_command``
-     - 11 of 11
-   * - ``cg_io_command``
-     - 64 of 75
-   * - ``cg_msix_event``
-     - 8 of 10
-   * - ``cg_msix_unmask``
-     - 2 of 2
-   * - ``cg_prp``
-     - 30 of 33
-   * - ``cg_sgl``
-     - 31 of 33
-   * - ``cg_status``
-     - 57 of 77
-   * - ``cg_wrap``
-     - 16 of 19
+   * - Run
+     - States
+   * - ``proto_reset``
+     - 358,928
+   * - ``proto_shared``
+     - 321,464
+   * - ``proto_two_fw``
+     - 191,160
+   * - ``cpl_pipe``
+     - 103,780
 
-The bins not hit are of three kinds:
+Not covered
+-----------
 
-- 19 of the 20 in ``cg_status`` are pairs that cannot occur, such as LBA Out
-  of Range on the admin queue. After the run the group was changed to sample
-  each queue on its own statuses, with the SGL statuses added, which has
-  not been measured. Of its bins, Command Abort Requested on the admin queue
-  was not hit in the run, and the SGL bins are new.
-- Flush and unknown opcodes on some formats and PI types (11 bins of
-  ``cg_io_command``), Compare with an aligned PRP1 (3 of ``cg_prp``), Compare
-  with SGL1 only (2 of ``cg_sgl``) and the wrap of a CQ or SQ of more than 64
-  entries on the admin queue and of an I/O CQ (3 of ``cg_wrap``). These can
-  occur, and no test does them yet.
-- A CQE event with MSI-X disabled, and with the vector and the function both
-  masked (2 of ``cg_msix_event``), which can also occur.
-
-Six directed tests were added for these bins and for ``c_grant_zero``. Each
-checks its completions against the model, and ``msix_states`` also counts
-the messages of its vector.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it does
-   * - ``aer_grant_race``
-     - the race of an AER completion with an admin pick, described under
-       `Cover points`_, at 49 offsets
-   * - ``opcode_formats``
-     - Flush and an unknown opcode on each block size, metadata layout and
-       PI type
-   * - ``compare_layouts``
-     - Compare with PRP1 on a page boundary in each PRP layout, and Compare
-       with only SGL1 under PSDT 01b and 10b
-   * - ``wrap_large``
-     - admin and I/O queue pairs of 128 entries, each wrapped twice
-   * - ``msix_states``
-     - CQE events with both masks set and with MSI-X disabled, then one
-       message once the vector is deliverable
-   * - ``admin_fw_abort``
-     - firmware completes a forwarded admin command with Command Abort
-       Requested, which the controller itself never gives on the admin queue
-
-We measured them with ``JOBS=4 COVERAGE_OUT=build/cov_mine2
-dv/coverage.sh`` on a list of the six tests and ``msix`` on both builds (14
-runs, all passed). Every bin named above and ``c_grant_zero`` (48 hits) was
-hit, and the release run above hit them again.
-
-Exclusions
-~~~~~~~~~~
-
-``dv/coverage_exclusions`` holds one range a line with its reason. Only code
-that never runs in simulation is excluded.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Lines
-     - Reason
-   * - ``rtl/common/pln_ram_1rw_tiles.sv`` 22 to 40
-     - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
-   * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
-     - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
-   * - ``rtl/pi/pln_pi_engine.sv`` 68 to 97
-     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
-       parameters
-
-Formal
-------
-
-We prove the units that own the ownership and completion invariants with
-SymbiYosys, at the formal size of the interface specification where it
-elaborates. Each harness (``dv/formal/fv_<unit>.sv``) instantiates one unit,
-drives its peers as free inputs under the assumptions below and checks
-immediate assertions. The harness keeps its own shadow of every context, so
-the design provides none of the expected values. ``make formal`` runs every
-line of ``dv/formal/proofs.list`` through ``dv/formal/run.sh`` and prints one
-line per proof. It fails when a proof fails, is undecided or runs out of
-time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
-proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
-and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
-default), and the whole list took about 100 s with three on a busy
-machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Unit and size
-     - Method
-     - What holds
-   * - ``fifo_ram_depth8``, ``fifo_ram_depth16``
-     - ``pln_fifo_ram``, Depth 8 and 16, 3-bit entries four to a RAM word
-     - k-induction, unbounded
-     - every entry leaves once and in push order, ``count`` and ``in_ready``
-       agree with the reference queue, and ``out_valid`` is high exactly
-       while ``count`` is not 0
-   * - ``ctx_state_safety``
-     - ``pln_ctx_state``, 6 contexts
-     - k-induction, unbounded
-     - one completion request per arm, only after every part the arm needs
-       was taken, with the SQ id and CID of that arm, an error status and
-       the error log flag exactly when a part failed, and dw0 0 unless it
-       carries a failing block for the log
-   * - ``ctx_state_progress``
-     - ``pln_ctx_state``, 6 contexts
-     - k-induction, unbounded
-     - the completion request is taken within 13 cycles of the last part
-       taken, while ``cpl_ready`` is low for at most 2 cycles in a row
-   * - ``ctx_lists``
-     - ``pln_ctx`` free lists, 4 I/O and 2 admin contexts
-     - k-induction, unbounded
-     - no context is handed out twice without its release, each list hands
-       out only its own range, handed-out and free contexts add up to all of
-       them after the fill, ``avail`` only with a free count, and the fill
-       ends within 9 cycles of ``init_req``
-   * - ``cpl_safety``
-     - ``pln_cpl``, 2 I/O queues, 4 I/O and 2 admin contexts
-     - bounded, 16 steps
-     - every CQE write names a context in flight that has no CQE yet, on the
-       CQ of its SQ and after every context taken earlier for that CQ, and a
-       release follows the CQE of its own context, once
-   * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
-     - as above
-     - cover, 8, 16 and 16 steps
-     - reached under the same assumptions: a completion with an error status
-       and one that needed both parts (with the ``cpl_ready`` bound), a
-       release and a pop of each list in one cycle after the fill, and a CQE
-       write and a release
-
-The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
-assert how the unit's own registers match the shadow, which makes the
-induction step hold: the RAM lanes and output buffer of ``pln_fifo_ram``,
-the state RAM rows, pipeline, forwarding registers and completion queue of
-``pln_ctx_state``, and for the free lists that every context is either
-handed out or held exactly once by its list (during the fill, exactly the
-contexts below the fill index). The progress bound is counted the same way:
-two cycles in the pipeline, then each of the three entries that can be ahead
-in the completion queue leaves within 3 cycles, and the last 2 cycles are
-the request's own wait.
-
-``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. After
-reset the first CQE write can come in step 12 and the first release in step
-14, and a second CQE cannot come before step 16, one past the last step
-checked, because the pick offers a CQ only every fourth cycle. The proof
-therefore checks the first CQE writes and releases (it catches a second
-release of one context in step 15), but not the order of two CQEs of one CQ.
-One more step took four times as long (81 s against 19 s on a loaded
-machine), beyond what we give CI. The proof ``cpl_reach`` covers the first
-CQE write and release within the same 16 steps, so that a change that pushes
-them out of reach fails. The simulator checks the same rules in every run
-through ``pln_cpl_chk``.
-
-The cover proofs show that the assumptions leave the events that the
-proofs are about reachable, so that no proof passes on an empty set of runs.
-
-Assumptions of the peers:
-
-- Every harness starts in reset, and offers are held with their payload
-  until taken.
-- ``pln_ctx_state``: an arm names a free context, and an XFER or MEDIA event
-  names an armed context that needs that part and has not reported it. The
-  CID and SQ id of an arm equal its context, so that a completion shows which
-  row it came from, and block numbers are below 4. ``clr`` is free. The
-  progress proof adds no ``clr`` and the ``cpl_ready`` bound.
-- ``pln_ctx``: contexts are popped only while offered and released only
-  while handed out, and ``init_req`` comes once after reset.
-- ``pln_cpl``: a request names a free context and an existing SQ, two sources
-  never offer one context, and the CID equals the context. The SQ to CQ map
-  is fixed, a post response comes only for an open post and a ``cdone`` only
-  for an open CQE write, and ``halt`` stays high until ``init_req``, as
-  ``pln_ctrl`` drives it. ``run``, ``cq_room`` and every ready are free.
-
-The producer rules above and every property are also concurrent assertions
-in the bound checkers, so the simulator checks them in each regression run
-at both builds:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Checker
-     - Assertions
-   * - ``pln_fifo_ram_chk``
-     - ``a_out_order``, ``a_none_lost``, ``a_count_bound``, ``a_no_push_full``,
-       ``a_no_bubble``
-   * - ``pln_ctx_chk``
-     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``
-   * - ``pln_ctx_state_chk``
-     - ``a_arm_free``, ``a_xev_needed``, ``a_mev_needed``, ``a_cpl_parts``,
-       ``a_cpl_ids``, ``a_cpl_status``, ``a_cpl_latency``
-   * - ``pln_cpl_chk``
-     - ``a_acc_free``, ``a_cwr_owner``, ``a_cwr_cq``, ``a_cwr_order``,
-       ``a_rel_owner``
-
-``a_cpl_latency`` uses 17 cycles, because ``pln_cpl`` grants ``ctx_ready``
-within 3 cycles among its four sources, so each queue entry leaves within 4.
-``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
-same rule as the harness's list of earlier contexts.
-
-We checked that the proofs and the new assertions can fail with four
-deliberate faults on a copy of the tree. A fault that the induction step
-catches before the two-cycle base case reaches it leaves the proof
-undecided, which fails ``make formal`` all the same.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Fault
-     - Proof
-     - Simulator, ``io_basic`` small seed 6
-   * - ``pln_ctx_state`` completes when the data part alone is done
-     - ``ctx_state_safety`` undecided (induction fails), so ``make formal``
-       fails
-     - fails on ``a_cpl_parts``, ``a_mev_needed`` and ``a_acc_free``
-   * - ``pln_fifo_ram`` bypasses the RAM while a read is in flight
-     - ``fifo_ram_depth8`` fails
-     - not run
-   * - ``pln_ctx`` returns the first admin context to the I/O list
-     - ``ctx_lists`` undecided (induction fails)
-     - not run
-   * - ``pln_cpl`` releases again while the event waits
-     - ``cpl_safety`` fails in step 15 (it passed at 14 steps)
-     - passes (the event port is never slow there)
-
-Findings:
-
-- The formal size did not elaborate. With 4 I/O contexts ``pln_ctx`` built
-  ``pln_fifo_ram`` with Depth 4 and 4 lanes, which its size check refused.
-  A shallow ``pln_fifo_ram`` now packs fewer lanes a word, and ``ctx_lists``
-  runs at 4 I/O contexts.
-- ``pln_fifo_ram`` could hold ``out_valid`` low for one cycle with entries in
-  it. With one push and one pop a cycle, a push that met a RAM read in
-  flight went into the RAM, and when the buffer drained before that word was
-  read the head was one cycle late. No entry was lost or reordered. Such a
-  push now takes the buffer slot behind the arriving word, and the proofs
-  and ``a_no_bubble`` hold ``out_valid`` to ``count != 0``.
-
-Not proved:
-
-- Completion progress through ``pln_cpl`` (pick, post, CQE write and
-  release). A bounded proof needs more than 30 steps for the last of six
-  contexts, and 19 steps already took seven minutes. An induction proof with
-  the pending lists walked through the next-context RAM did not finish in
-  ten minutes with bitwuzla or yices, so it is not in the repository.
-- CQ overflow and the phase tag, which ``pln_queue`` owns. The simulator
-  checks them (``drain_cqe_log``, and ``pln_queue_chk`` forbids a post to a
-  full CQ).
-- The rules of ``pln_cpl`` beyond 16 steps, the order of CQEs of one CQ
-  among them, and the intake latency of ``pln_ctx_state`` (how long an arm
-  or event waits to be taken).
-- ``pln_top`` as a whole, and every unit not named in the table.
-
-Not covered yet
----------------
-
-- The error log contents in ``mbox_get_log`` are checked only for the queue,
+- ``mbox_get_log`` checks the error log entries it reads only for the queue,
   identifier, status and parameter error location of the failed commands.
   The error unit's own tests cover the rest of each entry.
-- SGL commands caught by an Abort or by ``rst_n`` alone, and a data window
-  error and an SGL fault in one block.
-- Invalid doorbell events, which need an outstanding Asynchronous Event
-  Request.
-- The DNR bit of Command Sequence Error is now specified as set, and the
-  test still accepts either value.
-- Abort against the completion of its target, which waits for the error
-  unit.
+- No test puts a data window error and an SGL fault in one block.
+- The specification gives Command Sequence Error of a Delete I/O SQ during a
+  shutdown with DNR set, and ``shutdown_delete_sq`` still accepts either
+  value.
+- Two commands on overlapping LBAs or host buffers, and a namespace table
+  write against commands to that namespace, are kept apart by the tests
+  (see `Requests that meet`_).
+- The proofs and the model checks leave out what their own lists above
+  name.
