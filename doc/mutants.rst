@@ -2,11 +2,11 @@ Mutation check
 ==============
 
 We plant one-line faults in the RTL and check that a test catches each of
-them. Thirty mutants are drawn across the units (``bar``, ``ctrl``,
+them. The main draw has thirty mutants across the units (``bar``, ``ctrl``,
 ``queue``, ``fetch``, ``decode``, ``ctx``, ``xfer``, ``dma``, ``stage``,
 ``pi``, ``be``, ``cpl``, ``intr`` and ``mbox``), 15 in control logic and 15
-in data logic. Units that came later (``err`` and the SGL walker of
-``xfer``) add rows of their own. The rows live in ``dv/mutants/table.rst``
+in data logic. Held draws add rows for ``err`` and for the SGL walker of
+``xfer``. The rows live in ``dv/mutants/table.rst``
 with the old line, the new line and the test that should catch it. Every
 row is a deliberate test bug. A mutant is only ever applied to a copy of
 the tree under ``build/mutants/``, and nothing in the design can switch
@@ -151,8 +151,8 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
   every Flush descriptor has 0 in the fields that Flush does not use.
 - ``chan_reload`` runs a read on SQ 1 and a second read on SQ 2 rung a
   cycle later each round, so that channel 0 is loaded again soon after its
-  release. Row 38 raises a list failure as the walker leaves its clear. The
-  binder now loads a channel six cycles after its release at the earliest,
+  release. Row 38 raises a list failure as the walker leaves its clear.
+  The binder loads a channel six cycles after its release at the earliest,
   so that failure reaches a free channel, and ``a_list_fail_bound`` of
   ``pln_xfer_chk`` catches it at the first release of any PRP channel.
 - ``sgl_meta_page_end`` places the separate metadata buffer of SGL reads
@@ -164,16 +164,13 @@ and eight reads of 512-byte blocks with separate metadata run with every
 request taken at once, so the heads of several segment queues empty in the
 same cycle. A write channel with a reserved block must get a data read
 before 16 data reads of other channels pass it (two round robin stages of
-seven other channels each, plus two). The design stays at 7, while a
-segment read port that always favours the lowest channel lets 32 reads
-pass a channel with seed 1. ``a_seg_head_turn`` of ``pln_xfer_chk`` also
-fails, because it allows no channel two grants of that port while another
-channel waits. Of seeds 1 to 8, seeds 1, 3, 4 and 6 catch the row in
-``dv/unit/xfer_fair``, and the others do not build up the contention, so
-the row names seed 1. The main unit testbench ``dv/unit/xfer`` takes its
-requests at random and catches the row through ``a_seg_head_turn`` with
-each of seeds 1 to 10. The row keeps its test, because only a survivor gets
-a new one.
+seven other channels each, plus two). A segment read port that always
+favours the lowest channel breaks that bound, and ``a_seg_head_turn`` of
+``pln_xfer_chk`` fails as well, because it allows no channel two grants of
+that port while another channel waits. Not every seed builds up the
+contention, so the row names seed 1, which does. The main unit testbench
+``dv/unit/xfer`` takes its requests at random and also catches the row
+through ``a_seg_head_turn``.
 
 Proofs are kept in ``dv/mutants/eqy/``, as an eqy set-up per row and
 build or as a SymbiYosys job with its miter. ``dv/mutants/prove.sh ID
@@ -192,7 +189,7 @@ walker whose ``seg_valid`` is high. ``row3_prp.sby`` places the walker and
 its mutant side by side from reset, compares every port (``seg_data`` only
 while ``seg_valid`` is high), and asserts that every register matches and
 that ``g_room`` matches while the generator is active. k-induction of depth
-3 proves it in a few seconds. A proved row is not a waiver. Its result
+3 proves it. A proved row is not a waiver. Its result
 column starts with ``proved``, and every run of ``run.sh`` proves it again,
 so a design change that breaks the proof fails the run. Rows 9 and 30 are
 the two waivers, equivalent by reasoning without a tool proof.
