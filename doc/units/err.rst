@@ -113,10 +113,7 @@ No other command arms in between, and an entry whose SQ went or that met a
 shutdown in that cycle still ends as not aborted.
 
 Without these registers the row select and the 12-bit subtraction, or the
-checks and the load enables, fill the period. At an ideal clock, synthesis of
-the small build gave the first path 210.5 ps of slack before the error log
-grew and -27.2 ps after, with the path's own RTL unchanged, and then the
-second -26.2 ps.
+checks and the load enables, fill the period.
 
 Note that a command leaves the wait queue only when a channel is free, so an
 Abort of a command waiting for a channel can take as long as the transfers
@@ -215,8 +212,8 @@ The costs of the three fields are:
    * - Where
      - Added
    * - ``cpl_req_t`` and the record RAM row of pln_cpl
-     - 1 bit (``dw0_detail``). A record row grows from 68 to 69 bits and
-       still fits the two 46-bit macro columns.
+     - 1 bit (``dw0_detail``). A record row of 69 bits still fits the two
+       46-bit macro columns.
    * - per-context state
      - none
    * - decode pipeline
@@ -228,41 +225,6 @@ The costs of the three fields are:
      - about 360 flops
    * - log RAM
      - 100 bits a row (NSID, LBA and location code), 16 rows of flops
-
-We ran ``make synth`` on the small build before the change (commit
-``65246d1``) and after it (commit ``22d0ac4``). The standard-cell area grew
-by 1,125 um2 (3.6%), nearly all of it in pln_err, and the macro area did not
-change. Both timing views still meet the clock.
-
-.. list-table:: Small build, area in um2 and worst setup slack
-   :header-rows: 1
-
-   * - Figure
-     - Before
-     - After
-   * - Standard-cell area
-     - 30,963.3
-     - 32,088.7
-   * - ``pln_err``
-     - 1,231.7
-     - 2,308.1
-   * - ``pln_ctx``, ``pln_cpl``, ``pln_decode``
-     - 1,591.2, 1,112.2, 1,161.4
-     - 1,628.7, 1,131.0, 1,174.1
-   * - Macro area
-     - 16,314.1
-     - 16,314.1
-   * - Slack by the layout estimate
-     - 8.4 ps
-     - 7.5 ps
-   * - Slack at an ideal clock
-     - 21.4 ps
-     - 37.9 ps
-
-The large build was synthesized at commit ``57b611d``, before the last two
-changes to the arm and the log row. It gave 33,549.4 um2 of standard cells
-with 3,239.5 um2 in pln_err, 19.9 ps by the layout estimate and -5.2 ps at
-an ideal clock in ``pln_xfer``, whose RTL this change does not touch.
 
 Log RAM
 ~~~~~~~
