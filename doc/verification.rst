@@ -1649,7 +1649,8 @@ Release figures
 The release's figures are kept here and nowhere else in the verification
 notes. Each names the make target that measured it and the commit it was
 measured on. For a new release, every row is measured again on the release
-commit.
+commit. ``make coverage`` writes the figures of each unit to
+``build/cov/report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1672,6 +1673,15 @@ commit.
      - 98.2% of lines, 96.7% of branches
      - ``make coverage``
      - ``3acff81``
+   * - The same for each build alone, without the unit testbenches
+     - large 98.0% and 96.3%, small 98.0% and 96.3%
+     - ``make coverage``
+     - ``3acff81``
+   * - Units below 90% of branches on their own (the target applies to the
+       total)
+     - ``ctx`` 88.9%, ``err`` 89.4%
+     - ``make coverage``
+     - ``3acff81``
    * - Covergroup bins and cover properties hit
      - 218 of 218 bins, 3 of 3 properties (``c_grant_zero`` 48 times,
        ``c_back_to_back`` 91, ``c_free_reuse`` 9,199)
@@ -1685,80 +1695,12 @@ commit.
      - 31, 1 (row 3), 2 (rows 9 and 30), 0 of 34
      - ``make mutants``, as recorded in ``dv/mutants/table.rst``
      - ``8741d64``
-   * - Model check runs that ended as expected
-     - 13 of 13
+   * - Model check runs that ended as expected, and the states of the pass
+       runs ``proto_reset``, ``proto_shared``, ``proto_two_fw`` and
+       ``cpl_pipe``
+     - 13 of 13, with 358,928, 321,464, 191,160 and 103,780 states
      - ``make model``
      - ``6b66a7f``
-
-The per-unit coverage figures follow. The build rows leave out the unit
-testbenches.
-
-.. list-table:: ``make coverage`` at commit ``3acff81``
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``bar``
-     - 95.7%
-     - 94.1%
-   * - ``be``
-     - 100.0%
-     - 100.0%
-   * - ``common``
-     - 100.0%
-     - 99.0%
-   * - ``cpl``
-     - 97.3%
-     - 90.6%
-   * - ``ctrl``
-     - 96.4%
-     - 95.3%
-   * - ``ctx``
-     - 92.8%
-     - 88.9%
-   * - ``decode``
-     - 97.0%
-     - 94.7%
-   * - ``dma``
-     - 100.0%
-     - 100.0%
-   * - ``err``
-     - 95.8%
-     - 89.4%
-   * - ``fetch``
-     - 98.8%
-     - 96.2%
-   * - ``intr``
-     - 99.3%
-     - 98.9%
-   * - ``mbox``
-     - 95.7%
-     - 94.1%
-   * - ``pi``
-     - 100.0%
-     - 100.0%
-   * - ``queue``
-     - 98.8%
-     - 97.4%
-   * - ``stage``
-     - 98.6%
-     - 98.1%
-   * - ``xfer``
-     - 99.1%
-     - 99.0%
-   * - total (4,218 lines, 2,163 branches)
-     - 98.2%
-     - 96.7%
-   * - large build alone
-     - 98.0%
-     - 96.3%
-   * - small build alone
-     - 98.0%
-     - 96.3%
-
-``ctx`` and ``err`` are below 90% in branches on their own, and the 90%
-target applies to the total.
 
 The throughput and latency figures below are per build, against the targets
 of the requirements.
@@ -1820,22 +1762,6 @@ of the requirements.
      - at most 40
      - ``make test``
      - ``a4e7ffb``
-
-The pass runs of ``make model`` reached these state counts.
-
-.. list-table:: ``make model`` at commit ``6b66a7f``
-   :header-rows: 1
-
-   * - Run
-     - States
-   * - ``proto_reset``
-     - 358,928
-   * - ``proto_shared``
-     - 321,464
-   * - ``proto_two_fw``
-     - 191,160
-   * - ``cpl_pipe``
-     - 103,780
 
 Not covered
 -----------
