@@ -1776,5 +1776,5 @@ Not covered
 - Two commands on overlapping LBAs or host buffers, and a namespace table
   write against commands to that namespace, are kept apart by the tests
   (see `Requests that meet`_).
-- The proofs and the model checks leave out what their own lists above
-  name.
+- What the proofs and the model checks leave out is listed under
+  `Not proved`_ and `Not modeled`_.
