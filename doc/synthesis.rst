@@ -318,8 +318,8 @@ at the unit's ports, and an item that adds a cycle says so.
   for every context of the build, rounded up to a power of two (512 rows
   large, 64 small).
 - ``pln_group_pick`` resets only its phase and valid bits, which keeps
-  ``rst_n`` and ``init_req`` off the 72-bit snapshots of the interrupt and
-  completion picks.
+  ``rst_n`` and its clear (``clr``) off the 72-bit snapshots of the
+  interrupt and completion picks.
 - ``pln_bar`` registers the MSI-X window address at the grant, and
   ``pln_intr`` compares a mask write with the armed vector instead of
   reading the armed vector's bit out of the next mask. A mask written in the
