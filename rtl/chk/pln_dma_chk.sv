@@ -74,6 +74,7 @@ module pln_dma_chk
     input logic              wr_last,
     input logic [       3:0] wr_lane_lo,
     input logic [       4:0] wr_lane_hi,
+    input logic [       4:0] wr_lane_count,
     input logic [       3:0] wr_sp,
     input logic [      15:0] wr_hi_sel,
     input logic [      15:0] wr_lo_sel,
@@ -244,6 +245,8 @@ module pln_dma_chk
   a_wr_lanes :
   assert property (wr_desc_valid |-> wr_lane_lo == (wr_first ? d_lo : 4'd0) &&
                    wr_lane_hi == ((wr_last && d_hend != 4'd0) ? {1'b0, d_hend} : 5'd16));
+  a_wr_lane_count :
+  assert property (wr_desc_valid |-> wr_lane_count == wr_lane_hi - {1'b0, wr_lane_lo});
   logic [3:0] wr_shift;
 
   assign wr_shift = wr_sp - wr_lane_lo;
@@ -326,6 +329,7 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .wr_last      (u_wr.last),
     .wr_lane_lo   (u_wr.lane_lo),
     .wr_lane_hi   (u_wr.lane_hi),
+    .wr_lane_count(u_wr.lane_count),
     .wr_sp        (u_wr.sp),
     .wr_hi_sel    (u_wr.hi_sel),
     .wr_lo_sel    (u_wr.lo_sel),

@@ -282,7 +282,8 @@ module pln_dma_wr
   logic [      3:0] q_hend;
   logic [      7:0] q_len;
   logic [      3:0] sp_next;
-  logic [      4:0] nbytes;
+  logic [      4:0] lane_count;  // lane_hi less lane_lo
+  logic [      4:0] next_count;
   logic [      3:0] sp;  // stream lane of the next unused byte in cur
   logic             cur_valid;
   logic [DataW-1:0] cur;
@@ -293,6 +294,7 @@ module pln_dma_wr
   logic             fire_data;
   logic             fire_dummy;
   logic             fire;
+  logic             advance;  // a data beat moves the stream position
   logic             w_in_ready;
   logic             w_room;  // the beat can leave: W has room or the beat is dropped
   logic             blk_end;
@@ -301,8 +303,7 @@ module pln_dma_wr
   logic             refill;
   logic             broken;
 
-  assign nbytes = lane_hi - {1'b0, lane_lo};
-  assign sum = {1'b0, sp} + nbytes;
+  assign sum = {1'b0, sp} + lane_count;
   assign need_next = (sum > 5'd16);
   assign blk_end = last && d_blk_end;
 
@@ -317,6 +318,7 @@ module pln_dma_wr
   assign fire_data = may_start && data_ok && (d_cqe || !broken) && w_room;
   assign fire_dummy = may_start && !d_cqe && (broken || (!data_ok && halt)) && w_room;
   assign fire = fire_data || fire_dummy;
+  assign advance = fire_data && !d_cqe;
   assign w_start = fire && first && !d_drop;
   assign desc_pop = fire && last;
 
@@ -343,58 +345,89 @@ module pln_dma_wr
   assign {q_lo, q_hend, q_len} = queue_out[16:1];
 
   always_comb begin
-    next_last = last;
-    next_lo   = lane_lo;
-    next_hi   = lane_hi;
+    next_last  = last;
+    next_lo    = lane_lo;
+    next_hi    = lane_hi;
+    next_count = lane_count;
     if (head_load) begin
-      next_last = (q_len == 8'd0);
-      next_lo   = q_lo;
-      next_hi   = (next_last && (q_hend != 4'd0)) ? {1'b0, q_hend} : 5'd16;
+      next_last  = (q_len == 8'd0);
+      next_lo    = q_lo;
+      next_hi    = (next_last && (q_hend != 4'd0)) ? {1'b0, q_hend} : 5'd16;
+      next_count = next_hi - {1'b0, q_lo};
     end else if (fire) begin
-      next_last = (beat + 1'b1 == d_len);
-      next_lo   = 4'd0;
-      next_hi   = (next_last && (d_hend != 4'd0)) ? {1'b0, d_hend} : 5'd16;
+      next_last  = (beat + 1'b1 == d_len);
+      next_lo    = 4'd0;
+      next_hi    = (next_last && (d_hend != 4'd0)) ? {1'b0, d_hend} : 5'd16;
+      next_count = next_hi;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_load) first <= 1'b1;
     else if (fire) first <= 1'b0;
-    last    <= next_last;
-    lane_lo <= next_lo;
-    lane_hi <= next_hi;
+    last       <= next_last;
+    lane_lo    <= next_lo;
+    lane_hi    <= next_hi;
+    lane_count <= next_count;
   end
 
   // STREAM REALIGNMENT
   // The output lane h takes stream byte h + sp - lane_lo of the window
   // {next, cur}; when sp < lane_lo every byte comes from cur. The rotation
   // and the lanes taken from next are registered from the next sp and lane_lo.
-  logic [       3:0]      shift_next;
-  logic [       3:0]      hi_next;
-  logic [       3:0]      lo_next;
-  logic [Groups-1:0][3:0] hi_sel;  // one-hot, rotation by 4 lanes
-  logic [Groups-1:0][3:0] lo_sel;  // one-hot, rotation by 1 lane
-  logic [ StrbW-1:0]      next_lanes;  // lanes taken from hw_data
-  logic [ DataW-1:0]      mid_cur;
-  logic [ DataW-1:0]      mid_next;
-  logic [ DataW-1:0]      rot_cur;
-  logic [ DataW-1:0]      rot_next;
-  logic [ StrbW-1:0]      strb;
-  logic [ DataW-1:0]      aligned;
-  logic [    WW-1:0]      w_in;
-  logic [    WW-1:0]      w_out;
+  typedef struct packed {
+    logic [3:0]       hi;     // one-hot, rotation by 4 lanes
+    logic [3:0]       lo;     // one-hot, rotation by 1 lane
+    logic [StrbW-1:0] lanes;  // lanes taken from hw_data
+  } rotation_t;
 
-  assign shift_next = sp_next - next_lo;
-  assign hi_next = 4'b1 << shift_next[3:2];
-  assign lo_next = 4'b1 << shift_next[1:0];
+  function automatic rotation_t rotation_of(input logic [3:0] position,
+                                            input logic [3:0] first_lane);
+    logic [3:0] shift;
+    shift = position - first_lane;
+    rotation_of.hi = 4'b1 << shift[3:2];
+    rotation_of.lo = 4'b1 << shift[1:0];
+    rotation_of.lanes = (position >= first_lane) ? ~(StrbW'('1) >> shift) : '0;
+  endfunction
+
+  logic      [       3:0]      sp_advanced;
+  logic      [       3:0]      head_lo;
+  rotation_t                   rotation_keep;
+  rotation_t                   rotation_move;
+  rotation_t                   rotation_next;
+  logic      [Groups-1:0][3:0] hi_sel;  // one-hot, rotation by 4 lanes
+  logic      [Groups-1:0][3:0] lo_sel;  // one-hot, rotation by 1 lane
+  logic      [ StrbW-1:0]      next_lanes;  // lanes taken from hw_data
+  logic      [ DataW-1:0]      mid_cur;
+  logic      [ DataW-1:0]      mid_next;
+  logic      [ DataW-1:0]      rot_cur;
+  logic      [ DataW-1:0]      rot_next;
+  logic      [ StrbW-1:0]      strb;
+  logic      [ DataW-1:0]      aligned;
+  logic      [    WW-1:0]      w_in;
+  logic      [    WW-1:0]      w_out;
+
+  // The next rotation is formed for both outcomes of a beat, sp held and sp
+  // advanced, and the late fire only picks one, so the subtract and the lane
+  // decode stay ahead of it. The registers hold while no beat fires, as sp
+  // and lane_lo change only at a beat or a head load.
+  assign sp_advanced = blk_end ? 4'd0 : sum[3:0];
+  assign head_lo = (!desc_valid || last) ? q_lo : 4'd0;
+  assign rotation_keep = rotation_of(sp, head_lo);
+  assign rotation_move = rotation_of(sp_advanced, head_lo);
+
+  always_comb begin
+    rotation_next = {hi_sel[0], lo_sel[0], next_lanes};
+    if (!desc_valid || fire) rotation_next = advance ? rotation_move : rotation_keep;
+  end
 
   // The rotation is kept as one-hot selects of two rotators in a row, with
   // a copy for every four output lanes. A single 4-bit register drove over
   // 250 select pins and the buffer tree and decode behind it missed the clock.
   always_ff @(posedge clk) begin
-    hi_sel     <= {Groups{hi_next}};
-    lo_sel     <= {Groups{lo_next}};
-    next_lanes <= (sp_next >= next_lo) ? ~(StrbW'('1) >> shift_next) : '0;
+    hi_sel     <= {Groups{rotation_next.hi}};
+    lo_sel     <= {Groups{rotation_next.lo}};
+    next_lanes <= rotation_next.lanes;
   end
 
   // ROTATORS
@@ -453,12 +486,9 @@ module pln_dma_wr
   assign refill = hw_valid && !init && !pop_next && (!cur_valid || cur_done);
   assign hw_ready = pop_next || refill;
 
-  always_comb begin
-    sp_next = sp;
-    if (pop_next) sp_next = blk_end ? 4'd0 : sum[3:0];
-    else if (cur_done) sp_next = '0;
-    else if (fire_data && !d_cqe) sp_next = sum[3:0];
-  end
+  // A beat that ends the stream beat exactly leaves sum[3:0] at 0, so every
+  // data beat moves sp to sp_advanced.
+  assign sp_next = advance ? sp_advanced : sp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
