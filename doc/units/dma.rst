@@ -138,14 +138,24 @@ The W stage consumes the stream bytes of such a burst one beat a cycle
 without a W beat or an AW credit. The request takes no B tracking entry and
 gives no ``wdone``.
 
-The first and last flags of the coming beat and its first and last lanes are
-registered beside the beat counter. They are loaded from the FIFO head when
-a burst's descriptor enters the head register and advanced at each beat.
+The first and last flags of the coming beat, its first and last lanes and
+its lane count (last lane less first lane) are registered beside the beat
+counter. They are loaded from the FIFO head when a burst's descriptor enters
+the head register and advanced at each beat. With the count in a register,
+the stream position after a beat is one 5-bit add from flops.
 The rotation is registered too, as one-hot selects of two byte rotators in a
 row (by four lanes, then by one), with a copy for every four output lanes so
 that no select drives more than 64 pins. Together with a registered mask of
 the lanes taken from ``hw``, this lets the rotators and WSTRB start from
 flops.
+
+The next rotation and lane mask are formed for two cases, a stream position
+that stays and the position after a data beat, each against the first lane
+of the coming beat. That lane is the FIFO head's first lane when the head
+register is empty or the beat is a burst's last, and lane 0 otherwise. The
+fire of the beat only picks one of the two, so the subtract and the lane
+decode sit ahead of it. The registers hold while no beat fires, because the
+stream position and the first lane change only at a beat or a head load.
 
 B tracking
 ~~~~~~~~~~
@@ -233,9 +243,9 @@ block end of a write sits on ``hw_last``, that the W descriptor head is held
 until its burst ends, and that at most five AW handshakes wait for their
 first W beat.
 
-``pln_dma_chk`` also checks that the registered W beat flags, lanes, rotation
-and ``hw`` lanes match the beat counter and the head descriptor. The same
-file holds two smaller checkers, each bound to its module:
+``pln_dma_chk`` also checks that the registered W beat flags, lanes, lane
+count, rotation and ``hw`` lanes match the beat counter and the head
+descriptor. The same file holds two smaller checkers, each bound to its module:
 
 - ``pln_dma_rd_align_chk`` checks that the return slice holds its head until
   it is taken and that the head's count and rotation match the carry of its
