@@ -11,10 +11,10 @@ set io_max [expr {0.2 * $period}]
 # The neighbours on either side of the ports run on the same clock, and their
 # registers see it after a tree like our own. The early side of every port
 # therefore counts from the clock at one of our registers (the controller
-# state), which follows the tree at both corners (164 ps at BC and 283 ps at WC
-# in the routed small build). Counted from the ideal edge, every input path was
-# padded by the whole tree in hold repair, and a fixed figure fits only one
-# corner. Before the tree is built the pin sees the ideal edge.
+# state), which follows the tree at both corners. Counted from the ideal edge,
+# every input path was padded by the whole tree in hold repair, and a fixed
+# figure fits only one corner. Before the tree is built the pin sees the ideal
+# edge.
 set neighbour_clock [lindex [get_pins u_ctrl/state*/CLK] 0]
 
 # An input changes no sooner than 30 ps after that clock, just below the
@@ -26,7 +26,12 @@ set out_min -20
 # rst_n is synchronous, so it is timed like any other data input.
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $io_max $data_inputs
+# The late side of the inputs counts from the same clock. Counted from the ideal
+# edge, it fell below the early side at WC once the tree reached that register
+# more than 345 ps after the edge, and hold repair after global routing then put
+# thousands of buffers on paths that met hold. The late side of the outputs
+# stays on the ideal edge, which is the stricter of the two.
+set_input_delay -clock clk -max $io_max -reference_pin $neighbour_clock $data_inputs
 set_input_delay -clock clk -min $in_min -reference_pin $neighbour_clock $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $out_min -reference_pin $neighbour_clock [all_outputs]
