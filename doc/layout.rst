@@ -67,15 +67,14 @@ A neighbour of the block runs on the same clock and sees it after a tree
 like our own, so it launches an input and captures an output that much after
 the ideal edge. The constraints therefore count the early side of every
 port from the clock at a state register of ``u_ctrl``, 30 ps after it on the
-inputs and 20 ps of hold on the outputs. The late side counts from the ideal
-edge, with a fifth of the period (375 ps).
+inputs and 20 ps of hold on the outputs. The late side is a fifth of the
+period (375 ps), counted from the same pin on the inputs and from the ideal
+edge on the outputs, which is the stricter choice there.
 
 The early side must not be counted from the ideal edge, because hold repair
 then delays every short input path by about the whole clock tree. A fixed
 figure in its place fits one corner only, since the tree is much slower at
-WC than at BC. If the tree delays the reference pin past the late input
-budget at WC, static timing also takes 375 ps as the early arrival of the
-inputs, which is the safer side for hold.
+WC than at BC.
 
 Floorplan and macros
 --------------------
@@ -268,10 +267,16 @@ commit ``914f801``, which leaves those probes out.
 Hold repair
 ~~~~~~~~~~~
 
-Hold repair on ``a4e7ffb`` added 3,785 buffers to the small build, almost
-all of them after global routing. The repair after global routing also pads
-endpoints that meet hold by a narrow margin. Why the count is this high has
-not been found yet.
+Hold repair on ``a4e7ffb`` added 3,785 buffers to the small build, 3,451 of
+them after global routing, because the late side of the inputs still
+counted from the ideal edge. The clock tree reached the reference register
+more than 345 ps after the edge at WC, so the early side of the inputs
+(30 ps after that pin) lay past the late side (375 ps), and the repair
+after global routing then padded paths that met hold until it reached its
+area limit. With both sides of the inputs counted from the reference pin,
+``make pnr`` on commit ``d22697d`` added 1,297 hold buffers (485 after the
+clock tree, 812 after global routing) and passed every step, with a worst
+setup slack of 381.4 ps at WC and a worst hold slack of 4.7 ps at BC.
 
 Not covered
 -----------

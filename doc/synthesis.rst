@@ -44,12 +44,13 @@ They hold no timing exceptions.
    * - Output load
      - 2 fF
 
-The late side of a port takes a fifth of the period from the ideal edge. The
-early side is counted from the clock at a state register of ``u_ctrl``,
-because the neighbours of the block see the clock after a tree like our own.
-Synthesis has no clock tree, so that pin sees the ideal edge and only the
-late side matters there. ``rst_n`` is synchronous and is timed as a data
-input like any other.
+The late side of a port takes a fifth of the period. The early side of
+every port and the late side of the inputs are counted from the clock at a
+state register of ``u_ctrl``, because the neighbours of the block see the
+clock after a tree like our own, and the late side of the outputs from the
+ideal edge. Synthesis has no clock tree, so that pin sees the ideal edge
+and only the late side matters there. ``rst_n`` is synchronous and is timed
+as a data input like any other.
 
 Timing views
 ------------
