@@ -27,6 +27,7 @@
 `include "test_bind.svh"
 `include "test_bind_stress.svh"
 `include "test_cover_close.svh"
+`include "test_walk.svh"
 
 // TEST SELECTION
 initial begin
@@ -167,6 +168,12 @@ initial begin
     "wrap_large": fork test_wrap_large(); join
     "msix_states": fork test_msix_states(); join
     "admin_fw_abort": fork test_admin_fw_abort(); join
+    "walk_w1_write": fork test_walk_w1_write(); join
+    "walk_w1_read": fork test_walk_w1_read(); join
+    "walk_w2_r3_held": fork test_walk_w2_r3_held(); join
+    "walk_w2_many": fork test_walk_w2_many(); join
+    "walk_w3_list_end": fork test_walk_w3_list_end(); join
+    "walk_w4_meta": fork test_walk_w4_meta(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
