@@ -129,3 +129,67 @@ the plan added the rows marked C.
      - Page reservations are granted in the order they arose. A waiting
        request blocks younger ones until it has all its pages.
      - ``stage_starvation``
+
+Walk engine revision
+--------------------
+
+The plan to replace the sixteen walkers of ``pln_xfer`` by one shared walk
+engine was read the same way before the engine was written. Each finding
+came with a failing case and changed the plan, and each row names the
+top-level test that runs the case. The tests were written from
+doc/interface.rst and the C model, and they must pass on the walkers of the
+first release as well as on the engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - An SGL Write of 512-byte blocks in 64-byte data blocks. Block 0 gets
+       SLVERR and its channel stops while three of the eight pieces of
+       block 1 are cut and read. A stopped channel is never picked again, so
+       block 1 never becomes whole in staging, the command never completes
+       and its pages stay reserved. A guard error of a write and the filler
+       segments after an SGL fault stop the channel in the same way.
+     - high
+     - A stopped channel leaves the pick only once its open block has all
+       its segments. PRP stops at once, an SGL write finishes the block
+       whose reads have started, and a channel whose SGL failed stays in
+       the pick until its filler segments are cut.
+     - ``walk_w1_write``, ``walk_w1_read``
+   * - W2
+     - Channel 1 holds 7 entries in its segment queue, is picked in cycle
+       100 and written back in cycle 103. Its registered request of cycle
+       104 was formed from the old count, so it is picked again and a ninth
+       segment overwrites one that was not read.
+     - high
+     - A channel stays out of the pick until its registered request is
+       formed from the written-back row and queue count, or its queue entry
+       is counted at the pick.
+     - ``walk_w2_r3_held``, ``walk_w2_many``
+   * - W3
+     - A PRP list read of qwords 504 to 511 returns four beats in four
+       cycles. With the rows in a 1R1W file each beat sees the entry count
+       of two beats before, so qword 511 is taken as a chain pointer and
+       data pages are read as lists.
+     - high
+     - The rows are flops, and every field that a list beat touches is
+       updated within the cycle.
+     - ``walk_w3_list_end``
+   * - W4
+     - A Write with separate metadata whose segment holds a 4 KiB data
+       block and then a Keyed Data Block. The ring read of the second
+       descriptor and the metadata cut are in flight together, and the
+       write-back of the cut overwrites the decoded descriptor and its
+       error, so the command fails with the wrong status or on the wrong
+       block.
+     - medium
+     - The decode writes the descriptor and its error into a next-descriptor
+       register of the channel, outside the row. Only the cut takes it, and
+       it charges the error to the block whose bytes need that descriptor.
+     - ``walk_w4_meta``

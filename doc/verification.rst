@@ -703,9 +703,52 @@ Tests
      - plan review case R3, see below
    * - ``perf_sgl_read``, ``perf_sgl_write``
      - ``perf_read`` and ``perf_write`` with SGL1 a data block of 4 KiB
+   * - ``walk_w1_write``, ``walk_w1_read``
+     - walk engine case W1, see below
+   * - ``walk_w2_r3_held``
+     - R3 Reads and Writes (4 KiB blocks in sixteen 256-byte data blocks,
+       512-byte blocks in sixteen 32-byte ones) on two queues, four at a
+       time, while 128 KiB PRP transfers on a third queue hold the block
+       pipe, at 10 to 40 cycles of host latency
+   * - ``walk_w2_many``
+     - 120 SGL Reads and Writes over 8 queues, 16 in flight, in data blocks
+       of 8 to 96 bytes with some of length 0, bit buckets in the reads and
+       2 to 40 descriptors a segment, on 512 and 4,096-byte blocks and
+       separate metadata with both PSDTs
+   * - ``walk_w3_list_end``
+     - PRP lists whose last entries sit in qwords 480 to 511 of a list page,
+       ending at qword 511 or chaining there, Reads and Writes at 0 and 300
+       cycles of host latency with every beat offered at once. A list read
+       of any page that is not a list page fails the test, and at least one
+       list read must cover qwords 504 to 511 in one burst
+   * - ``walk_w4_meta``
+     - walk engine case W4, see below
 
 The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` still
 select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.
+
+``walk_w1_write`` fails block k of an SGL Write of 3 to 8 blocks in data
+blocks of an eighth or a sixteenth of a block, at a piece after the block's
+first one: SLVERR on a data line, a guard error (extended and separate
+Type 1), a bad descriptor type, an SGL that ends inside the block, a segment
+descriptor in mid-segment and SLVERR on the descriptor. Each kind runs at
+three host latencies, alone and beside 128 KiB transfers on another queue.
+The testbench watches ``be_wr`` and requires blocks 0 to k-1, block k with
+``be_wr_err`` and nothing after it (for a descriptor read error block k or
+an earlier block that the failed read also described). At least one failing
+write must have had reads of a later block started. ``walk_w1_read`` runs
+the descriptor faults on Reads. Both end with sixteen 4 KiB-block commands
+on every channel, which need more staging pages than there are and so stall
+if a failed command kept pages. Every command has 100,000 cycles to complete.
+
+``walk_w4_meta`` places a bad descriptor (Keyed, Transport, reserved,
+vendor, a nonzero subtype, a Bit Bucket in a Write, or a segment
+descriptor) right after the data block that ends block k-1, in the same
+segment, with separate metadata at MPTR (PSDT 01b). The status must be SGL
+Descriptor Type Invalid or SGL Segment Descriptor Invalid at block k, which
+the test asserts against the model first, and the error log is read after
+every dozen failures. In one round of seven k is the block count and the
+command must succeed. Writes are watched on ``be_wr`` as in W1.
 
 ``sgl_r3`` streams 4 KiB PRP reads on three queues and puts a 4 KiB read
 described by sixteen 256-byte data blocks in one last segment on the fourth,
