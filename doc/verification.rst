@@ -827,6 +827,12 @@ The later tests were also seen to fail once each, on the small build:
   Flushes (25 backend commands at most instead of 32), ``abort_sgl_meet``
   with the Abort's DW0 inverted in the model, and ``sgl_rst_n`` when its
   page watch started 20 cycles before the reset.
+- ``walk_w4_meta`` failed against a copy of the model that charges every
+  SGL fault one byte earlier, which moves a fault at a block boundary to
+  block k-1. Its check of the model's expectation, the flagged block on
+  ``be_wr``, the media and the error log all reported it.
+  ``walk_w3_list_end`` failed on host bytes against a copy of the model that
+  takes qword 511 as a chain pointer when a single entry is left.
 
 ``error_log_random`` takes the LBA of a Read or Write whose PRP list or SGL
 descriptor read fails as any block from the first one that the failed read
