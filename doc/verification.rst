@@ -714,11 +714,14 @@ Tests
      - 120 SGL Reads and Writes over 8 queues, 16 in flight, in data blocks
        of 8 to 96 bytes with some of length 0, bit buckets in the reads and
        2 to 40 descriptors a segment, on 512 and 4,096-byte blocks and
-       separate metadata with both PSDTs
+       separate metadata with both PSDTs. Every third group of 20 commands
+       runs with slow backend write data and media reads, so staging fills
+       and the walks fill their segment queues
    * - ``walk_w3_list_end``
      - PRP lists whose last entries sit in qwords 480 to 511 of a list page,
        ending at qword 511 or chaining there, Reads and Writes at 0 and 300
-       cycles of host latency with every beat offered at once. A list read
+       cycles of host latency with every beat offered at once, one at a time
+       and then four at a time on four queues. A list read
        of any page that is not a list page fails the test, and at least one
        list read must cover qwords 504 to 511 in one burst
    * - ``walk_w4_meta``
@@ -744,7 +747,8 @@ if a failed command kept pages. Every command has 100,000 cycles to complete.
 ``walk_w4_meta`` places a bad descriptor (Keyed, Transport, reserved,
 vendor, a nonzero subtype, a Bit Bucket in a Write, or a segment
 descriptor) right after the data block that ends block k-1, in the same
-segment, with separate metadata at MPTR (PSDT 01b). The status must be SGL
+segment, with separate metadata at MPTR (PSDT 01b, and PSDT 10b in a
+quarter of the commands). The status must be SGL
 Descriptor Type Invalid or SGL Segment Descriptor Invalid at block k, which
 the test asserts against the model first, and the error log is read after
 every dozen failures. In one round of seven k is the block count and the

@@ -372,7 +372,8 @@ task automatic walk_stop_rounds(bit write, int unsigned rounds);
     else nsid = host_rng.range(1, 3);
     blocks = host_rng.range(3, 8);
     victim_block = host_rng.chance(30) ? 0 : host_rng.range(0, blocks - 1);
-    piece = ns_host_bytes(nsid) / (host_rng.chance(25) ? 16 : 8);
+    // pieces end on block boundaries, so the failing piece lies in block k
+    piece = ns_host_bytes(nsid) / ((ns_host_bytes(nsid) % 16 == 0 && host_rng.chance(25)) ? 16 : 8);
     per_segment = host_rng.chance(50) ? 1000 : host_rng.range(3, 9);
     stream = (round / (3 * kinds.size())) % 2 == 1;
     if (stream) walk_stream_start(4, 1000 * round, 32);
@@ -490,7 +491,9 @@ endtask
 
 // Every channel busy with SGLs of many small data blocks (8 to 96 bytes,
 // some of length 0, bit buckets in reads) on 512 and 4,096-byte blocks and
-// separate metadata, with host latency and backpressure.
+// separate metadata, with host latency and backpressure. Every third group
+// of 20 commands slows the backend's write data and media reads, so staging
+// fills and the walks run ahead of their blocks until the queues are full.
 task automatic test_walk_w2_many();
   int unsigned     keys   [$];
   longint unsigned lba    [4];
@@ -514,6 +517,13 @@ task automatic test_walk_w2_many();
     int unsigned nsid;
     int unsigned blocks;
     int unsigned opcode;
+    if (i % 20 == 0) begin
+      bit slow;
+      slow = (i / 20) % 3 == 2;
+      u_be.wr_ready_percent = slow ? 5 : 80;
+      u_be.latency_min = slow ? 400 : 10;
+      u_be.latency_max = slow ? 1200 : 80;
+    end
     nsid   = host_rng.range(1, 3);
     blocks = (nsid == 2) ? host_rng.range(1, 2) : host_rng.range(1, 6);
     opcode = host_rng.chance(50) ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE;
@@ -535,9 +545,9 @@ endtask
 // qword 511 when more than one entry is left there. Every list page is
 // recorded, and a list read of any other page fails the test.
 bit          walk_list_watch;
-bit          walk_list_page                                           [longint unsigned];
+bit          walk_list_page    [longint unsigned];
 int unsigned walk_list_entries;
-int unsigned walk_list_tails;  // four-beat reads of qwords 504 to 511
+int unsigned walk_list_tails;
 
 always @(posedge clk) begin
   if (walk_list_watch && rst_n && m_axi_arvalid && m_axi_arready &&
@@ -545,6 +555,8 @@ always @(posedge clk) begin
           m_axi_araddr >> 12
       ))
     tb_fail($sformatf("list read of %h, which is not a list page", m_axi_araddr));
+
+  // four-beat reads of qwords 504 to 511
   if (walk_list_watch && rst_n && m_axi_arvalid && m_axi_arready &&
       m_axi_arid[IdW-1-:2] == 2'd2 && m_axi_araddr[11:0] == 12'hFC0 && m_axi_arlen == 8'd3)
     walk_list_tails++;
@@ -617,18 +629,55 @@ function automatic bit walk_prp_size(int unsigned entries, int unsigned block_by
   return 0;
 endfunction
 
+// One list command that ends at or chains at qword 511 of its first list
+// page, on namespace 1 (512-byte blocks) or 2 (4,096-byte blocks).
+longint unsigned walk_list_lba[2];
+
+task automatic walk_list_case(int unsigned slot, bit chain, bit write, int unsigned sqid,
+                              output int unsigned key);
+  int unsigned nsid;
+  int unsigned entries;
+  int unsigned blocks;
+  int unsigned offset;
+  nsid = host_rng.range(1, 2);
+  if (chain) entries = (511 - slot) + host_rng.range(2, 32 - (511 - slot));
+  else entries = 512 - slot;
+  if (!walk_prp_size(entries, ns_data_bytes(nsid), blocks, offset)) begin
+    tb_fail($sformatf("no transfer of %0d PRP entries", entries));
+    key = 0;
+    return;
+  end
+  if (!write) media_fill(nsid, walk_list_lba[nsid-1], blocks);
+  if (verbose)
+    $display(
+        "%0d walk list %s: slot %0d, %0d entries, %0d blocks, offset %0d, latency %0d",
+        cycle,
+        write ? "write" : "read",
+        slot,
+        entries,
+        blocks,
+        offset,
+        u_mem.read_latency_min
+    );
+  walk_prp_command(sqid, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid,
+                   walk_list_lba[nsid-1], blocks, offset, slot, key);
+  if (walk_list_entries != entries)
+    tb_fail($sformatf("a list of %0d entries built for %0d", walk_list_entries, entries));
+  walk_list_lba[nsid-1] += blocks;
+endtask
+
 // Lists whose last entries sit in qwords 504 to 511 of a list page, read in
 // one burst of four beats, ending there or chaining at qword 511, at zero
-// and at 300 cycles of host latency with every R beat offered at once.
+// and at 300 cycles of host latency with every R beat offered at once. Each
+// runs alone, and then four at a time, so that list beats of several
+// channels meet.
 task automatic test_walk_w3_list_end();
-  int unsigned     ends  [$];
-  int unsigned     chains[$];
-  longint unsigned lba   [2];
+  int unsigned ends  [$];
+  int unsigned chains[$];
   sgl_bring_up();
   set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
   set_namespace(2, 1 << 20, 1, 0, 0, 0, 0);
-  create_pair(1, 32);
-  create_pair(2, 32);
+  for (int unsigned q = 1; q <= 4; q++) create_pair(q, 32);
   u_mem.ready_percent = 100;
   u_mem.valid_percent = 100;
   u_be.latency_min = 5;
@@ -638,7 +687,7 @@ task automatic test_walk_w3_list_end();
   walk_list_page.delete();
   walk_list_tails = 0;
   walk_list_watch = 1;
-  foreach (lba[n]) lba[n] = 0;
+  foreach (walk_list_lba[n]) walk_list_lba[n] = 0;
   for (int unsigned latency = 0; latency < 2; latency++) begin
     walk_latency(latency ? 300 : 0, latency ? 300 : 0);
     for (int unsigned chain = 0; chain < 2; chain++) begin
@@ -647,37 +696,26 @@ task automatic test_walk_w3_list_end();
       foreach (slots[s]) begin
         for (int unsigned write = 0; write < 2; write++) begin
           int unsigned key;
-          int unsigned nsid;
-          int unsigned entries;
-          int unsigned blocks;
-          int unsigned offset;
-          nsid = host_rng.range(1, 2);
-          if (chain) entries = (511 - slots[s]) + host_rng.range(2, 32 - (511 - slots[s]));
-          else entries = 512 - slots[s];
-          if (!walk_prp_size(entries, ns_data_bytes(nsid), blocks, offset)) begin
-            tb_fail($sformatf("no transfer of %0d PRP entries", entries));
-            continue;
-          end
-          if (!write) media_fill(nsid, lba[nsid-1], blocks);
-          if (verbose)
-            $display(
-                "%0d walk list %s: slot %0d, %0d entries, %0d blocks, offset %0d, latency %0d",
-                cycle,
-                write ? "write" : "read",
-                slots[s],
-                entries,
-                blocks,
-                offset,
-                u_mem.read_latency_min
-            );
-          walk_prp_command(1 + write, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid,
-                           lba[nsid-1], blocks, offset, slots[s], key);
-          if (walk_list_entries != entries)
-            tb_fail($sformatf("a list of %0d entries built for %0d", walk_list_entries, entries));
-          lba[nsid-1] += blocks;
+          walk_list_case(slots[s], chain, write, 1 + write, key);
           wait_cmd_bounded(key, 200000);
         end
       end
+    end
+
+    // four at a time
+    for (int unsigned group = 0; group < 6; group++) begin
+      int unsigned keys[$];
+      for (int unsigned q = 1; q <= 4; q++) begin
+        int unsigned key;
+        int unsigned slot;
+        bit          chain;
+        chain = host_rng.chance(50);
+        if (chain) slot = chains[host_rng.range(0, chains.size()-1)];
+        else slot = ends[host_rng.range(0, ends.size()-1)];
+        walk_list_case(slot, chain, q % 2 == 0, q, key);
+        keys.push_back(key);
+      end
+      walk_wait_all(keys, 200000);
     end
   end
   wait_idle();
@@ -689,7 +727,8 @@ endtask
 // W4 BAD DESCRIPTOR AFTER A BLOCK BOUNDARY
 // Blocks 0 to k-1 end with a data block whose last byte is the last byte of
 // block k-1, and right after it in the same segment sits a descriptor that
-// block k would need. Metadata is separate with PSDT 01b, so the metadata of
+// block k would need. Metadata is separate, at MPTR (PSDT 01b) and in a
+// quarter of the cases through a descriptor (PSDT 10b), so the metadata of
 // block k-1 is cut right before that descriptor is decoded. With k equal to
 // the block count the descriptor is never needed.
 task automatic walk_meta_case(bit write, int unsigned nsid, longint unsigned slba,
@@ -700,6 +739,7 @@ task automatic walk_meta_case(bit write, int unsigned nsid, longint unsigned slb
   int unsigned     bad_kind;
   int unsigned     want;
   int unsigned     left;
+  int unsigned     psdt;
   longint unsigned mptr;
   bytes = ns_data_bytes(nsid);
   sgl_plan_clear();
@@ -746,9 +786,10 @@ task automatic walk_meta_case(bit write, int unsigned nsid, longint unsigned slb
   end
   void'(sgl_build());
   media_fill(nsid, slba, blocks);
-  mptr = sgl_meta(PsdtSglBuffer, blocks * ns_ms[nsid-1]);
-  sgl_submit(sqid, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid, slba, blocks,
-             PsdtSglBuffer, key, mptr);
+  psdt = host_rng.chance(25) ? PsdtSglDesc : PsdtSglBuffer;
+  mptr = sgl_meta(psdt, blocks * ns_ms[nsid-1]);
+  sgl_submit(sqid, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid, slba, blocks, psdt,
+             key, mptr);
   walk_note(key, nsid, slba, blocks);
   if (verbose)
     $display(
