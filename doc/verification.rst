@@ -721,9 +721,9 @@ Tests
      - PRP lists whose last entries sit in qwords 480 to 511 of a list page,
        ending at qword 511 or chaining there, Reads and Writes at 0 and 300
        cycles of host latency with every beat offered at once, one at a time
-       and then four at a time on four queues. A list read
-       of any page that is not a list page fails the test, and at least one
-       list read must cover qwords 504 to 511 in one burst
+       and then four at a time on four queues. A list read of any page that
+       is not a list page fails the test, and at least one list read must
+       cover qwords 504 to 511 in one burst
    * - ``walk_w4_meta``
      - walk engine case W4, see below
 
@@ -748,11 +748,11 @@ if a failed command kept pages. Every command has 100,000 cycles to complete.
 vendor, a nonzero subtype, a Bit Bucket in a Write, or a segment
 descriptor) right after the data block that ends block k-1, in the same
 segment, with separate metadata at MPTR (PSDT 01b, and PSDT 10b in a
-quarter of the commands). The status must be SGL
-Descriptor Type Invalid or SGL Segment Descriptor Invalid at block k, which
-the test asserts against the model first, and the error log is read after
-every dozen failures. In one round of seven k is the block count and the
-command must succeed. Writes are watched on ``be_wr`` as in W1.
+quarter of the commands). The status must be SGL Descriptor Type Invalid or
+SGL Segment Descriptor Invalid at block k, which the test asserts against
+the model first, and the error log is read after every dozen failures. In
+one round of seven k is the block count and the command must succeed.
+Writes are watched on ``be_wr`` as in W1.
 
 ``sgl_r3`` streams 4 KiB PRP reads on three queues and puts a 4 KiB read
 described by sixteen 256-byte data blocks in one last segment on the fourth,
