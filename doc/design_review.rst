@@ -171,7 +171,7 @@ first release as well as on the engine.
      - A channel stays out of the pick until its registered request is
        formed from the written-back row and queue count, or its queue entry
        is counted at the pick.
-     - ``walk_w2_r3_held``, ``walk_w2_many``
+     - ``walk_w2_r3_held``, ``walk_w2_many``, ``walk_w2_reload``
    * - W3
      - A PRP list read of qwords 504 to 511 returns four beats in four
        cycles. With the rows in a 1R1W file each beat sees the entry count

@@ -717,6 +717,11 @@ Tests
        separate metadata with both PSDTs. Every third group of 20 commands
        runs with slow backend write data and media reads, so staging fills
        and the walks fill their segment queues
+   * - ``walk_w2_reload``
+     - 600 Reads and Writes of one or two 512-byte blocks over 4 queues, 16
+       in flight, at 0 to 2 cycles of host latency, PRP and SGL with and
+       without separate metadata, a fifth of them with a bad SGL1 or first
+       descriptor, so channels are released and loaded again quickly
    * - ``walk_w3_list_end``
      - PRP lists whose last entries sit in qwords 480 to 511 of a list page,
        ending at qword 511 or chaining there, Reads and Writes at 0 and 300

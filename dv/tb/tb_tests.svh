@@ -172,6 +172,7 @@ initial begin
     "walk_w1_read": fork test_walk_w1_read(); join
     "walk_w2_r3_held": fork test_walk_w2_r3_held(); join
     "walk_w2_many": fork test_walk_w2_many(); join
+    "walk_w2_reload": fork test_walk_w2_reload(); join
     "walk_w3_list_end": fork test_walk_w3_list_end(); join
     "walk_w4_meta": fork test_walk_w4_meta(); join
     default: tb_fail($sformatf("no test named %s", test_name));

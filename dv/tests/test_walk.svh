@@ -540,6 +540,70 @@ task automatic test_walk_w2_many();
   wait_idle();
 endtask
 
+// Short commands at nearly zero host latency, a third of them failing at
+// their first descriptor, so channels are released and loaded again while
+// the walk of their last command may still be in the pipeline. A stale
+// write-back on a reloaded channel shows as wrong data or a wrong status.
+task automatic test_walk_w2_reload();
+  int unsigned     keys   [$];
+  longint unsigned lba    [2];
+  int unsigned     queues;
+  int unsigned     count;
+  sgl_bring_up();
+  set_namespace(1, 1 << 16, 0, 0, 0, 0, 0);
+  set_namespace(2, 1 << 16, 0, 16, 0, 0, 0);
+  queues = (NumIoq < 4) ? NumIoq : 4;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 32);
+  u_mem.ready_percent = 100;
+  u_mem.valid_percent = 100;
+  walk_latency(0, 2);
+  u_be.latency_min = 2;
+  u_be.latency_max = 10;
+  u_be.ready_percent = 100;
+  u_be.wr_ready_percent = 100;
+  foreach (lba[n]) lba[n] = 0;
+  count = plusarg_int("commands", 600);
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned key;
+    int unsigned nsid;
+    int unsigned blocks;
+    int unsigned opcode;
+    int unsigned pick;
+    int unsigned psdt;
+    int unsigned bad;
+    longint unsigned mptr;
+    nsid   = host_rng.range(1, 2);
+    blocks = host_rng.range(1, 2);
+    opcode = host_rng.chance(50) ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE;
+    pick   = host_rng.range(0, 99);
+    media_fill(nsid, lba[nsid-1], blocks);
+    if (pick < 25) begin
+      // PRP
+      io_command(1 + i % queues, opcode, nsid, lba[nsid-1], blocks, key);
+    end else begin
+      if (pick < 55) sgl_plan_single(blocks * 512);
+      else walk_plan_small(blocks * 512, host_rng.range(64, 512), 1, 0, host_rng.range(1, 4));
+      void'(sgl_build());
+      // a bad SGL1 or a bad first descriptor
+      if (pick >= 80) begin
+        bad = walk_bad_type(opcode == pln_pkg::OPC_NVM_WRITE);
+        if (sgl_counts.size() == 0 || host_rng.chance(50)) sgl_first[127:120] = bad;
+        else
+          sgl_write_desc(sgl_piece_addr[0], sgl_desc(sgl_pieces[0].addr, sgl_pieces[0].len, bad));
+      end
+      psdt = host_rng.chance(50) ? PsdtSglBuffer : PsdtSglDesc;
+      mptr = needs_mptr(nsid, 0) ? sgl_meta(psdt, blocks * ns_ms[nsid-1]) : 0;
+      sgl_submit(1 + i % queues, opcode, nsid, lba[nsid-1], blocks, psdt, key, mptr);
+    end
+    keys.push_back(key);
+    lba[nsid-1] += blocks;
+    while (outstanding >= 2 * pln_pkg::NumChan) @(posedge clk);
+  end
+  walk_wait_all(keys, 200000);
+  wait_idle();
+  err_check_log("after the short commands");
+endtask
+
 // W3 LIST PAGE ENDS
 // A PRP list that starts at qword slot of its page. The list chains at
 // qword 511 when more than one entry is left there. Every list page is
