@@ -831,9 +831,61 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - the unit testbenches of ``pln_xfer``: PRP commands, SGL commands and
        the share of host reads among channels, seeds 1 and 2 (transfer engine
        notes)
+   * - ``walk_w1_write``, ``walk_w1_read``
+     - walk engine case W1, see below
+   * - ``walk_w2_r3_held``
+     - R3 Reads and Writes (4 KiB blocks in sixteen 256-byte data blocks,
+       512-byte blocks in sixteen 32-byte ones) on two queues, four at a
+       time, while 128 KiB PRP transfers on a third queue hold the block
+       pipe, at 10 to 40 cycles of host latency
+   * - ``walk_w2_many``
+     - 120 SGL Reads and Writes over 8 queues, 16 in flight, in data blocks
+       of 8 to 96 bytes with some of length 0, bit buckets in the reads and
+       2 to 40 descriptors a segment, on 512 and 4,096-byte blocks and
+       separate metadata with both PSDTs. Every third group of 20 commands
+       runs with slow backend write data and media reads, so staging fills
+       and the walks fill their segment queues
+   * - ``walk_w2_reload``
+     - 600 Reads and Writes of one or two 512-byte blocks over 4 queues, 16
+       in flight, at 0 to 2 cycles of host latency, PRP and SGL with and
+       without separate metadata, a fifth of them with a bad SGL1 or first
+       descriptor, so channels are released and loaded again quickly
+   * - ``walk_w3_list_end``
+     - PRP lists whose last entries sit in qwords 480 to 511 of a list page,
+       ending at qword 511 or chaining there, Reads and Writes at 0 and 300
+       cycles of host latency with every beat offered at once, one at a time
+       and then four at a time on four queues. A list read of any page that
+       is not a list page fails the test, and at least one list read must
+       cover qwords 504 to 511 in one burst
+   * - ``walk_w4_meta``
+     - walk engine case W4, see below
 
 The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` also
 select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.
+
+``walk_w1_write`` fails block k of an SGL Write of 3 to 8 blocks in data
+blocks of an eighth or a sixteenth of a block, at a piece after the block's
+first one: SLVERR on a data line, a guard error (extended and separate
+Type 1), a bad descriptor type, an SGL that ends inside the block, a segment
+descriptor in mid-segment and SLVERR on the descriptor. Each kind runs at
+three host latencies, alone and beside 128 KiB transfers on another queue.
+The testbench watches ``be_wr`` and requires blocks 0 to k-1, block k with
+``be_wr_err`` and nothing after it (for a descriptor read error block k or
+an earlier block that the failed read also described). At least one failing
+write must have had reads of a later block started. ``walk_w1_read`` runs
+the descriptor faults on Reads. Both end with sixteen 4 KiB-block commands
+on every channel, which need more staging pages than there are and so stall
+if a failed command kept pages. Every command has 100,000 cycles to complete.
+
+``walk_w4_meta`` places a bad descriptor (Keyed, Transport, reserved,
+vendor, a nonzero subtype, a Bit Bucket in a Write, or a segment
+descriptor) right after the data block that ends block k-1, in the same
+segment, with separate metadata at MPTR (PSDT 01b, and PSDT 10b in a
+quarter of the commands). The status must be SGL Descriptor Type Invalid or
+SGL Segment Descriptor Invalid at block k, which the test asserts against
+the model first, and the error log is read after every dozen failures. In
+one round of seven k is the block count and the command must succeed.
+Writes are watched on ``be_wr`` as in W1.
 
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -852,6 +904,14 @@ the order they were requested. A 4,104-byte block then waits at most for the
 112 staging pages of 16 beats ahead of it and for its own 257 beats, which
 the backend takes at 0.25 beats a cycle. We allow twice that for each of the
 two blocks, plus 4,000 cycles for the fetch, the host reads and the status.
+
+The walk tests were each run against a copy of the model with one fault.
+``walk_w4_meta`` failed when the model charged every SGL fault one byte
+earlier, which moves a fault at a block boundary to block k-1, and its
+check of the model's expectation, the flagged block on ``be_wr``, the media
+and the error log all reported it. ``walk_w3_list_end`` failed on host
+bytes when the model took qword 511 as a chain pointer with a single entry
+left.
 
 ``error_log_random`` takes the LBA of a Read or Write whose PRP list or SGL
 descriptor read fails as any block from the first one that the failed read
