@@ -86,6 +86,23 @@ module pln_ctx_chk
   a_cpl_known :
   assert property (cpl_valid |-> !$isunknown(cpl_req));
 
+  // A completion names a context that is handed out and has no completion
+  // sent since it was handed out, as the proof of pln_cpl assumes.
+  logic [NumCtx-1:0] cpl_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      cpl_sent <= '0;
+    end else begin
+      if (cpl_valid && cpl_ready && 32'(cpl_req.ctx) < NumCtx) cpl_sent[cpl_req.ctx] <= 1'b1;
+      if (rel_fire) cpl_sent[rel_ctx] <= 1'b0;
+    end
+  end
+
+  a_cpl_free :
+  assert property (cpl_valid |-> 32'(cpl_req.ctx) < NumCtx && taken[cpl_req.ctx] &&
+      !cpl_sent[cpl_req.ctx]);
+
 endmodule
 
 bind pln_ctx pln_ctx_chk #(

@@ -45,7 +45,9 @@ module pln_dma_chk
     input logic [  CtxW-1:0] xwr_ctx,
     input logic [ ChanW-1:0] xwr_chan,
     input logic              cwr_valid,
+    input logic              cwr_ready,
     input logic [ AddrW-1:0] cwr_addr,
+    input logic              cdone_valid,
     input logic              hw_valid,
     input logic              hw_last,
     // INTERNALS
@@ -193,6 +195,17 @@ module pln_dma_chk
   a_cwr_align :
   assert property (cwr_valid |-> cwr_addr[3:0] == '0);
 
+  // One cdone per CQE write taken, never ahead of it.
+  logic [3:0] cwr_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) cwr_open <= '0;
+    else cwr_open <= cwr_open + 4'(cwr_valid && cwr_ready) - 4'(cdone_valid);
+  end
+
+  a_cdone_open :
+  assert property (cdone_valid |-> cwr_open != '0);
+
   // A channel carries one context at a time; B responses are matched by it.
   a_xwr_one_ctx :
   assert property (xwr_valid && xwr_ready && xwr_chan_busy |-> xwr_chan_ctx == xwr_ctx);
@@ -298,7 +311,9 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .xwr_ctx      (dma_if.xwr_ctx),
     .xwr_chan     (dma_if.xwr_chan),
     .cwr_valid    (dma_if.cwr_valid),
+    .cwr_ready    (dma_if.cwr_ready),
     .cwr_addr     (dma_if.cwr_addr),
+    .cdone_valid  (dma_if.cdone_valid),
     .hw_valid     (dma_if.hw_valid),
     .hw_last      (dma_if.hw_last),
     .trk_s1_valid (u_rd_track.s1_valid),
