@@ -9,10 +9,10 @@ safety: mode bmc
 order: mode prove
 fields: mode prove
 reach: mode cover
-safety: depth 18
+safety: depth 19
 order: depth 1
 fields: depth 1
-reach: depth 16
+reach: depth 17
 
 [engines]
 safety: abc bmc3
@@ -21,8 +21,8 @@ fields: smtbmc yices
 reach: smtbmc yices
 
 [script]
-safety: read_slang --top fv_cpl pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
-reach: read_slang --top fv_cpl pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+safety: read_slang --top fv_cpl -GPart=3 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+reach: read_slang --top fv_cpl -GPart=3 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
 order: read_slang --top fv_cpl -GPart=1 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
 fields: read_slang --top fv_cpl -GPart=2 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
 prep -top fv_cpl

@@ -6,7 +6,7 @@ module fv_cpl
     parameter int unsigned NumIoCtx  = 4,
     parameter int unsigned NumAdmCtx = 2,
     parameter int unsigned CqSize    = 4,  // entries of every CQ
-    parameter int unsigned Part      = 0   // 1: order and ownership only, 2: fields given those
+    parameter int unsigned Part      = 0   // 1: order, 2: fields given the order, 3: bounded
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -30,7 +30,8 @@ module fv_cpl
 );
 
   // A proof of the fields alone assumes the order and ownership rules, which
-  // hold without them and are proved on their own.
+  // hold without them and are proved on their own. The bounded proof leaves
+  // out the alignment with the unit, which only the induction needs.
   `define FV_CTRL(e) if (Part == 2) assume (e); else assert (e)
   `define FV_DATA(e) if (Part != 1) assert (e)
 
@@ -372,7 +373,7 @@ module fv_cpl
   end
 
   always_comb begin
-    if (live && Part == 0) begin
+    if (live && (Part == 0 || Part == 3)) begin
       for (int unsigned s = 0; s < 4; s++) assert (src_wait[s] <= 3'd3);
     end
   end
@@ -521,7 +522,7 @@ module fv_cpl
 
   // OPEN REQUESTS
   always_comb begin
-    if (follow) begin
+    if (follow && Part != 3) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
         `FV_CTRL(SeqW'(cq_open[q]) == taken_k[q] && 32'(cq_open[q]) <= NumCtx);
         `FV_CTRL(appended_k[q] <= taken_k[q]);
@@ -549,7 +550,7 @@ module fv_cpl
 
   // INTAKE AND APPEND
   always_comb begin
-    if (follow) begin
+    if (follow && Part != 3) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
         `FV_CTRL(
             SeqW'(taken_k[q] - appended_k[q]) ==
@@ -586,7 +587,7 @@ module fv_cpl
 
   // LISTS
   always_comb begin
-    if (follow) begin
+    if (follow && Part != 3) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
         `FV_CTRL(u_dut.nonempty[q] == (appended_k[q] != popped_k[q]));
         if (appended_k[q] != popped_k[q]) begin
@@ -676,7 +677,7 @@ module fv_cpl
   end
 
   always_comb begin
-    if (follow) begin
+    if (follow && Part != 3) begin
       `FV_CTRL(32'(pop_open) <= NumCtx);
       `FV_CTRL(
           32'(u_dut.pop_valid) + 32'(u_dut.post_valid) + 32'(u_dut.wait_count) +
@@ -771,7 +772,7 @@ module fv_cpl
   end
 
   always_comb begin
-    if (clean) begin
+    if (clean && Part != 3) begin
       `FV_CTRL(
           u_dut.u_write_fifo.wr_ptr == 3'(u_dut.u_write_fifo.rd_ptr + u_dut.u_write_fifo.count));
       `FV_CTRL(u_dut.u_done_fifo.wr_ptr == 3'(u_dut.u_done_fifo.rd_ptr + u_dut.u_done_fifo.count));
