@@ -25,7 +25,4 @@ rtl/chk/pln_stage_chk.sv
 rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_bind_chk.sv
-rtl/chk/pln_xfer_prp_chk.sv
 rtl/chk/pln_xfer_mbox_chk.sv
-rtl/chk/pln_xfer_sgl_chk.sv
-rtl/chk/pln_xfer_sgl_fetch_chk.sv

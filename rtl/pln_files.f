@@ -53,9 +53,8 @@ rtl/ctx/pln_ctx_state.sv
 rtl/ctx/pln_ctx.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
-rtl/xfer/pln_xfer_prp.sv
-rtl/xfer/pln_xfer_sgl_fetch.sv
-rtl/xfer/pln_xfer_sgl.sv
+rtl/xfer/pln_xfer_walk_list.sv
+rtl/xfer/pln_xfer_walk.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/xfer/pln_xfer.sv
 rtl/dma/pln_dma_rd_issue.sv

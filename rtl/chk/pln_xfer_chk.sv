@@ -50,9 +50,6 @@ module pln_xfer_chk
     input logic                                 xev_valid,
     input logic                                 xev_ready,
     input ctx_ev_t                              xev,
-    input logic    [  NumChan-1:0]              ring_wr,
-    input logic    [  NumChan-1:0]              ring_rd_gnt,
-    input logic    [  NumChan-1:0]              ring_rd_req,
     input logic    [  NumChan-1:0][SegCntW-1:0] seg_count,
     input logic    [  NumChan-1:0][SegCntW-1:0] seg_stored,
     input logic    [  NumChan-1:0]              seg_fetch,
@@ -148,13 +145,7 @@ module pln_xfer_chk
   a_jobs_wrap :
   assert property (job_valid |-> jobs_out != '1);
 
-  // SHARED RING AND SEGMENT QUEUES
-  a_ring_one_writer :
-  assert property ($onehot0(ring_wr));
-  a_ring_writer_chan :
-  assert property (ring_wr != '0 |-> lrsp_valid && ring_wr[lrsp_chan]);
-  a_ring_one_reader :
-  assert property ($onehot0(ring_rd_gnt) && ((ring_rd_gnt & ~ring_rd_req) == '0));
+  // SHARED SEGMENT QUEUES
   a_seg_one_writer :
   assert property ($onehot0(emit_ready));
 
@@ -237,9 +228,6 @@ bind pln_xfer pln_xfer_chk #(
     .xev_valid   (ctx_if.xev_valid),
     .xev_ready   (ctx_if.xev_ready),
     .xev         (ctx_if.xev),
-    .ring_wr     (ring_wr),
-    .ring_rd_gnt (ring_rd_gnt),
-    .ring_rd_req (ring_rd_req),
     .seg_count   (seg_count),
     .seg_stored  (seg_stored),
     .seg_fetch   (seg_fetch),

@@ -29,9 +29,8 @@ rtl/if/pln_xfer_if.sv
 rtl/xfer/pln_xfer.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
-rtl/xfer/pln_xfer_prp.sv
-rtl/xfer/pln_xfer_sgl_fetch.sv
-rtl/xfer/pln_xfer_sgl.sv
+rtl/xfer/pln_xfer_walk_list.sv
+rtl/xfer/pln_xfer_walk.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/chk/pln_fifo_chk.sv
 rtl/chk/pln_fifo_ram_chk.sv
@@ -42,6 +41,3 @@ rtl/chk/pln_skid_chk.sv
 rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_bind_chk.sv
-rtl/chk/pln_xfer_prp_chk.sv
-rtl/chk/pln_xfer_sgl_chk.sv
-rtl/chk/pln_xfer_sgl_fetch_chk.sv

@@ -540,11 +540,11 @@ module tb_xfer_sgl;
       if (c == 48) l.push_back(desc(TKeyed, 0, 0));
       sgl_cmd(c, c[0], 0, nb, chain(l, 1 + $urandom % 6), 1, 0, skips[c-45]);
       skip_now = 17'(skips[c-45]);
-      force u_dut.g_chan[0].u_sgl.start_skip = skip_now;
+      force u_dut.u_walk.ld_skip = skip_now;
       go(c);
       wait (ev_seen[c]);
       repeat (20) @(posedge clk);
-      release u_dut.g_chan[0].u_sgl.start_skip;
+      release u_dut.u_walk.ld_skip;
       check_cmd(c);
     end
     check_idle();
