@@ -68,30 +68,28 @@ module pln_xfer_walk
   // only. The metadata page and offset are also loaded from the MPTR
   // descriptor before the metadata part can start.
   typedef struct packed {
-    logic                active;
-    logic                failed;
-    logic                in_meta;      // the block's metadata part is cut
-    logic                open;         // the block has a segment queued
-    logic                fill;         // filler segments complete a failed block
-    logic                d_valid;
-    logic                d_bucket;
-    logic                last_bucket;
-    logic [BlkW-1:0]     blk_left;     // blocks after the current one
-    logic [LenW-1:0]     rem;          // data bytes of the block still to cut
-    logic [SkipW-1:0]    skip;
-    logic [PageNumW-1:0] d_page;
-    logic [11:0]         d_off;
-    logic [31:0]         d_len;        // bytes left of the descriptor or PRP page
-    logic [LenW-1:0]     m_rem;
-    logic [LenW-1:0]     fill_rem;
-    logic [AddrW-1:0]    last_addr;
-    logic [LenW-1:0]     last_len;
+    logic             active;
+    logic             failed;
+    logic             in_meta;   // the block's metadata part is cut
+    logic             open;      // the block has a segment queued
+    logic             fill;      // filler segments complete a failed block
+    logic             d_valid;
+    logic [BlkW-1:0]  blk_left;  // blocks after the current one
+    logic [LenW-1:0]  rem;       // data bytes of the block still to cut
+    logic [SkipW-1:0] skip;
+    logic [LenW-1:0]  m_rem;
+    logic [LenW-1:0]  fill_rem;
+    logic [LenW-1:0]  last_len;  // bytes of the last data segment
   } row_t;
 
   row_t [NumChan-1:0]               row;
   logic [NumChan-1:0]               sgl;
   logic [NumChan-1:0]               write;
-  logic [NumChan-1:0][    BlkW-1:0] nblk;
+  logic [NumChan-1:0][    BlkW-1:0] blk_left;
+  logic [NumChan-1:0]               d_bucket;
+  logic [NumChan-1:0][PageNumW-1:0] d_page;
+  logic [NumChan-1:0][        11:0] d_off;
+  logic [NumChan-1:0][        31:0] d_len;  // bytes left of the descriptor or PRP page
   logic [NumChan-1:0][    LenW-1:0] prp_bytes;
   logic [NumChan-1:0][         6:0] meta_bytes;
   logic [NumChan-1:0][PageNumW-1:0] m_page;
@@ -139,6 +137,7 @@ module pln_xfer_walk
       stop[c] = sgl[c] ? sgl_stop[c] : list_stop[c];
       run[c] = row[c].active && !row[c].failed;
       need_desc[c] = !row[c].d_valid && !row[c].in_meta && !row[c].fill;
+      blk_left[c] = row[c].blk_left;
     end
   end
 
@@ -157,7 +156,7 @@ module pln_xfer_walk
       .ld_meta_bytes(ld_meta_bytes),
       .sgl          (sgl),
       .write        (write),
-      .nblk         (nblk),
+      .blk_left     (blk_left),
       .meta_bytes   (meta_bytes),
       .stop         (stop),
       .run          (run),
@@ -252,7 +251,8 @@ module pln_xfer_walk
 
   // STATE READ
   // The descriptor to cut is chosen here: the current one, or the next one
-  // once the current one is used up.
+  // once the current one is used up. Filler segments take their address from
+  // the current descriptor as well.
   row_t                   c_row;
   logic                   c_sgl;
   logic    [    LenW-1:0] c_prp_bytes;
@@ -277,22 +277,26 @@ module pln_xfer_walk
     else cut_valid <= rd_valid && !kill[rd_chan] && !stop[rd_chan];
   end
 
+  logic use_nd;
+
+  assign use_nd = !row[rd_chan].d_valid && !row[rd_chan].fill;
+
   always_ff @(posedge clk) begin
     cut_chan <= rd_chan;
     c_row <= row[rd_chan];
     c_sgl <= sgl[rd_chan];
     c_prp_bytes <= prp_bytes[rd_chan];
     c_meta_bytes <= meta_bytes[rd_chan];
-    c_use_nd <= !row[rd_chan].d_valid;
+    c_use_nd <= use_nd;
     c_desc_ok     <= row[rd_chan].d_valid ||
         (nd_valid[rd_chan] && !nd_seg[rd_chan] && !nd_err[rd_chan]);
     c_nd_err <= !row[rd_chan].d_valid && nd_valid[rd_chan] && nd_err[rd_chan];
     c_end <= !row[rd_chan].d_valid && !nd_valid[rd_chan] && list_end[rd_chan];
     c_nd_status <= nd_status[rd_chan];
-    c_dpage <= row[rd_chan].d_valid ? row[rd_chan].d_page : nd_addr[rd_chan][AddrW-1:12];
-    c_doff <= row[rd_chan].d_valid ? row[rd_chan].d_off : nd_addr[rd_chan][11:0];
-    c_dlen <= row[rd_chan].d_valid ? row[rd_chan].d_len : nd_len[rd_chan];
-    c_dbucket <= row[rd_chan].d_valid ? row[rd_chan].d_bucket : nd_bucket[rd_chan];
+    c_dpage <= use_nd ? nd_addr[rd_chan][AddrW-1:12] : d_page[rd_chan];
+    c_doff <= use_nd ? nd_addr[rd_chan][11:0] : d_off[rd_chan];
+    c_dlen <= use_nd ? nd_len[rd_chan] : d_len[rd_chan];
+    c_dbucket <= use_nd ? nd_bucket[rd_chan] : d_bucket[rd_chan];
     c_meta_ready <= meta_ready[rd_chan];
     c_meta_fail <= meta_fail[rd_chan];
     c_meta_status <= meta_status[rd_chan];
@@ -376,10 +380,10 @@ module pln_xfer_walk
     if (c_row.fill) begin
       k_fill = 1'b1;
       k_emit = 1'b1;
-      k_addr = c_row.last_addr;
+      k_addr = {c_dpage, c_doff} - AddrW'(c_row.last_len);
       k_cut  = fill_cut;
       k_last = fill_end;
-      k_drop = c_row.last_bucket;
+      k_drop = c_dbucket;
     end else if (c_row.in_meta) begin
       k_addr = {c_mpage, c_moff};
       k_cut  = m_cut;
@@ -486,19 +490,13 @@ module pln_xfer_walk
   always_comb begin
     w_next = w_row;
     if (w_data) begin
-      w_next.d_page   = w_page_end ? w_page_inc : w_addr[AddrW-1:12];
-      w_next.d_off    = w_page_end ? '0 : w_addr[11:0] + w_cut[11:0];
-      w_next.d_len    = w_dlen - 32'(w_cut);
-      w_next.d_valid  = !w_desc_end;
-      w_next.d_bucket = w_drop;
+      w_next.d_valid = !w_desc_end;
       if (w_skip) begin
         w_next.skip = w_row.skip - SkipW'(w_cut);
       end else begin
         w_next.rem = w_part_end ? w_prp_bytes : w_row.rem - w_cut;
         if (w_part_end && w_meta_on) w_next.in_meta = 1'b1;
-        w_next.last_addr   = w_addr;
-        w_next.last_len    = w_cut;
-        w_next.last_bucket = w_drop;
+        w_next.last_len = w_cut;
       end
     end
     if (w_meta) begin
@@ -572,31 +570,31 @@ module pln_xfer_walk
     // reset.
     always_ff @(posedge clk) begin
       if (load[c]) begin
-        row[c].d_bucket    <= 1'b0;
-        row[c].last_bucket <= 1'b0;
-        row[c].rem         <= ld_prp_bytes;
-        row[c].d_page      <= ld_prp1[AddrW-1:12];
-        row[c].d_off       <= {ld_prp1[11:2], 2'b00};
-        row[c].d_len       <= 32'(PageBytes - LenW'({ld_prp1[11:2], 2'b00}));
-        row[c].m_rem       <= LenW'(ld_meta_bytes);
-        row[c].fill_rem    <= '0;
-        row[c].last_addr   <= '0;
-        row[c].last_len    <= '0;
-        write[c]           <= ld_write;
-        nblk[c]            <= ld_nblk;
-        prp_bytes[c]       <= ld_prp_bytes;
-        meta_bytes[c]      <= ld_meta_bytes;
+        d_bucket[c]     <= 1'b0;
+        row[c].rem      <= ld_prp_bytes;
+        d_page[c]       <= ld_prp1[AddrW-1:12];
+        d_off[c]        <= {ld_prp1[11:2], 2'b00};
+        d_len[c]        <= 32'(PageBytes - LenW'({ld_prp1[11:2], 2'b00}));
+        row[c].m_rem    <= LenW'(ld_meta_bytes);
+        row[c].fill_rem <= '0;
+        row[c].last_len <= '0;
+        write[c]        <= ld_write;
+        prp_bytes[c]    <= ld_prp_bytes;
+        meta_bytes[c]   <= ld_meta_bytes;
       end else if (wb_here) begin
-        row[c].d_bucket    <= w_next.d_bucket;
-        row[c].last_bucket <= w_next.last_bucket;
-        row[c].rem         <= w_next.rem;
-        row[c].d_page      <= w_next.d_page;
-        row[c].d_off       <= w_next.d_off;
-        row[c].d_len       <= w_next.d_len;
-        row[c].m_rem       <= w_next.m_rem;
-        row[c].fill_rem    <= w_next.fill_rem;
-        row[c].last_addr   <= w_next.last_addr;
-        row[c].last_len    <= w_next.last_len;
+        row[c].rem      <= w_next.rem;
+        row[c].m_rem    <= w_next.m_rem;
+        row[c].fill_rem <= w_next.fill_rem;
+        row[c].last_len <= w_next.last_len;
+      end
+
+      // The descriptor is left at the end of the last data segment, where
+      // the filler finds it.
+      if (wb_here && w_data && !load[c]) begin
+        d_bucket[c] <= w_drop;
+        d_page[c]   <= w_page_end ? w_page_inc : w_addr[AddrW-1:12];
+        d_off[c]    <= w_page_end ? '0 : w_addr[11:0] + w_cut[11:0];
+        d_len[c]    <= w_dlen - 32'(w_cut);
       end
 
       // PRP aligns MPTR to dwords, SGL keeps every bit.

@@ -23,7 +23,7 @@ module pln_xfer_walk_list
     // GENERATOR ROWS
     input logic [NumChan-1:0] sgl,
     input logic [NumChan-1:0] write,
-    input logic [NumChan-1:0][BlkW-1:0] nblk,
+    input logic [NumChan-1:0][BlkW-1:0] blk_left,  // blocks after the current one
     input logic [NumChan-1:0][6:0] meta_bytes,
     input logic [NumChan-1:0] stop,
     input logic [NumChan-1:0] run,  // active and not failed
@@ -108,7 +108,6 @@ module pln_xfer_walk_list
   logic [NumChan-1:0][7:0] pl_beat;
   logic [NumChan-1:0] pl_q;  // the PRP list starts in a high qword
   logic [NumChan-1:0][LeftW-1:0] pl_left;
-  logic [NumChan-1:0][EntW-1:0] pl_next;  // PRP entries past the chain pointer
   logic [NumChan-1:0] lr_valid;
   logic [NumChan-1:0][7:0] lr_beat;
   logic [NumChan-1:0][2:0] lr_beats;
@@ -235,17 +234,18 @@ module pln_xfer_walk_list
   // PLAN STAGE
   // A PRP list page is measured once. Its entries end at qword
   // {pl_beat, pl_q} + pl_left, or at the page end, where the last qword is
-  // then a chain pointer.
+  // then a chain pointer. The beats of a page without a chain are counted
+  // from its entries alone, so no add follows the sum in the cycle.
   logic [   EntW:0] calc_sum;
   logic             calc_chain;
-  logic [      8:0] calc_end;
+  logic [   EntW:0] calc_half;
+  logic             plan_reach;  // the read ends the run
   logic [      2:0] plan_beats;
   logic             plan_do;  // a read is planned
   logic             plan_step;  // the page steps
   logic             plan_calc;
   logic             plan_seg;  // a segment pointer is taken
   logic             plan_go;
-  logic [LeftW-1:0] plan_left_next;
   logic [      8:0] plan_beat_sum;
   // A segment is read from its beat address, in beats of 16 bytes.
   // verilator lint_off UNUSEDSIGNAL
@@ -256,7 +256,10 @@ module pln_xfer_walk_list
   assign calc_sum = (EntW + 1)'({pl_beat[plan_chan], pl_q[plan_chan]}) +
       (EntW + 1)'(pl_left[plan_chan]);
   assign calc_chain = (calc_sum > (EntW + 1)'(512));
-  assign calc_end = calc_chain ? 9'd256 : 9'(calc_sum[9:1] + 9'(calc_sum[0]));
+  assign calc_half = ((EntW + 1)'(pl_left[plan_chan][EntW-1:0]) + (EntW + 1)'(pl_q[plan_chan]) +
+                      1'b1) >> 1;
+  assign plan_reach = (pl_left[plan_chan][LeftW-1:3] == '0) &&
+      (pl_left[plan_chan][2:0] == plan_beats);
   assign plan_beats = p_beats[plan_chan];
   assign plan_calc = plan_valid && (pl_state[plan_chan] == PL_CALC);
   assign plan_step = plan_valid && sgl[plan_chan] && (pl_state[plan_chan] == PL_RUN) &&
@@ -264,7 +267,6 @@ module pln_xfer_walk_list
   assign plan_do = plan_valid && (pl_state[plan_chan] == PL_RUN) && !plan_step && plan_go;
   assign plan_seg = plan_valid && (pl_state[plan_chan] == PL_IDLE) && plan_go;
   assign plan_go = !stop[plan_chan] && (sgl[plan_chan] ? run[plan_chan] : !lerr[plan_chan]);
-  assign plan_left_next = pl_left[plan_chan] - LeftW'(plan_beats);
   assign plan_beat_sum = {1'b0, pl_beat[plan_chan]} + 9'(plan_beats);
   assign seg_ptr = nd_addr[plan_chan];
   assign seg_ptr_len = nd_len[plan_chan];
@@ -350,7 +352,7 @@ module pln_xfer_walk_list
 
   // MS is a multiple of 4, so its low two bits are not used.
   assign chk_total = {
-    22'((BlkW + 1)'(nblk[chk_chan]) + 1'b1) * 22'(meta_bytes[chk_chan][6:2]), 2'b00
+    22'((BlkW + 1)'(blk_left[chk_chan]) + 1'b1) * 22'(meta_bytes[chk_chan][6:2]), 2'b00
   };
 
   // RING READS
@@ -515,7 +517,6 @@ module pln_xfer_walk_list
         pl_chain[c] <= 1'b0;
         pl_q[c]     <= 1'b0;
         pl_left[c]  <= '0;
-        pl_next[c]  <= '0;
         lr_valid[c] <= 1'b0;
         lr_beats[c] <= '0;
       end else if (load[c]) begin
@@ -533,24 +534,24 @@ module pln_xfer_walk_list
           pl_left[c]  <= LeftW'(ld_mptr[3]) + 1'b1;
         end
       end else begin
-        // A chain pointer restarts the plan on its list page.
+        // A chain pointer restarts the plan on its list page, with the
+        // entries that the returns have not sorted yet.
         if (ret_here && !sgl[c] && !lrsp_err && hi_chain) begin
           pl_state[c] <= PL_CALC;
           pl_q[c]     <= chain_addr[3];
-          pl_left[c]  <= LeftW'(pl_next[c]);
+          pl_left[c]  <= LeftW'(r_left_next);
         end
         if (plan_here && plan_calc) begin
           pl_state[c] <= PL_RUN;
           pl_chain[c] <= calc_chain;
-          pl_left[c]  <= LeftW'(calc_end - {1'b0, pl_beat[c]});
-          pl_next[c]  <= EntW'(calc_sum - (EntW + 1)'(511));
+          pl_left[c]  <= calc_chain ? LeftW'(9'd256 - {1'b0, pl_beat[c]}) : LeftW'(calc_half);
         end
         if (plan_here && plan_step) pl_inc[c] <= 1'b0;
         if (plan_here && plan_do) begin
           lr_valid[c] <= 1'b1;
           lr_beats[c] <= plan_beats;
-          pl_left[c]  <= plan_left_next;
-          if (plan_left_next == '0) begin
+          pl_left[c]  <= pl_left[c] - LeftW'(plan_beats);
+          if (plan_reach) begin
             pl_state[c] <= (!sgl[c] && pl_chain[c]) ? PL_WAIT : PL_IDLE;
             pl_md[c]    <= 1'b0;
           end else if (plan_beat_sum[8]) begin
