@@ -88,6 +88,7 @@ module pln_xfer
   logic     [RingAddrW-1:0]                ring_rd_addr;
   logic     [    DataW-1:0]                ring_rd_data;
   logic                                    ring_wr_en;
+  logic     [    DataW-1:0]                ring_wr_data;
   logic     [RingAddrW-1:0]                ring_wr_addr;
   logic     [          1:0]                ring_wr_sel;
   logic                                    wq_valid;
@@ -351,6 +352,7 @@ module pln_xfer
       .ring_rd_addr (ring_rd_addr),
       .ring_rd_data (ring_rd_data),
       .ring_wr_en   (ring_wr_en),
+      .ring_wr_data (ring_wr_data),
       .ring_wr_addr (ring_wr_addr),
       .ring_wr_sel  (ring_wr_sel),
       .seg_count    (seg_count),
@@ -458,7 +460,7 @@ module pln_xfer
       .wr_en  (ring_wr_en),
       .wr_addr(ring_wr_addr),
       .wr_mask({{(DataW / 2) {ring_wr_sel[1]}}, {(DataW / 2) {ring_wr_sel[0]}}}),
-      .wr_data(dma_if.lrsp_data)
+      .wr_data(ring_wr_data)
   );
 
   // JOBS IN THE PIPE

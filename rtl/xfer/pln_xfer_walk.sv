@@ -50,6 +50,7 @@ module pln_xfer_walk
     output logic [ChanW+RowW-1:0] ring_rd_addr,
     input logic [DataW-1:0] ring_rd_data,
     output logic ring_wr_en,
+    output logic [DataW-1:0] ring_wr_data,
     output logic [ChanW+RowW-1:0] ring_wr_addr,
     output logic [1:0] ring_wr_sel,
     // SEGMENT QUEUES
@@ -62,6 +63,7 @@ module pln_xfer_walk
 
   localparam int unsigned PageNumW = AddrW - 12;
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
+  localparam logic [1:0] PsdtPrp = 2'b00;
 
   // WALK ROW
   // Every field below is written by the load, the clear and the write stage
@@ -165,15 +167,16 @@ module pln_xfer_walk
       .lrd_take     (lrd_take),
       .lrd_addr     (lrd_addr),
       .lrd_bytes    (lrd_bytes),
-      .lrsp_valid   (lrsp_valid),
-      .lrsp_chan    (lrsp_chan),
-      .lrsp_data    (lrsp_data),
-      .lrsp_err     (lrsp_err),
+      .rsp_valid    (lrsp_valid),
+      .rsp_chan     (lrsp_chan),
+      .rsp_data     (lrsp_data),
+      .rsp_err      (lrsp_err),
       .quiet        (list_quiet),
       .ring_rd_en   (ring_rd_en),
       .ring_rd_addr (ring_rd_addr),
       .ring_rd_data (ring_rd_data),
       .ring_wr_en   (ring_wr_en),
+      .ring_wr_data (ring_wr_data),
       .ring_wr_addr (ring_wr_addr),
       .ring_wr_sel  (ring_wr_sel),
       .nd_valid     (nd_valid),
@@ -253,7 +256,13 @@ module pln_xfer_walk
   // The descriptor to cut is chosen here: the current one, or the next one
   // once the current one is used up. Filler segments take their address from
   // the current descriptor as well.
-  row_t                   c_row;
+  logic                   c_fill;
+  logic                   c_in_meta;
+  logic    [   SkipW-1:0] c_skip;
+  logic    [    LenW-1:0] c_rem;
+  logic    [    LenW-1:0] c_m_rem;
+  logic    [    LenW-1:0] c_fill_rem;
+  logic    [    LenW-1:0] c_last_len;
   logic                   c_sgl;
   logic    [    LenW-1:0] c_prp_bytes;
   logic    [         6:0] c_meta_bytes;
@@ -283,7 +292,13 @@ module pln_xfer_walk
 
   always_ff @(posedge clk) begin
     cut_chan <= rd_chan;
-    c_row <= row[rd_chan];
+    c_fill <= row[rd_chan].fill;
+    c_in_meta <= row[rd_chan].in_meta;
+    c_skip <= row[rd_chan].skip;
+    c_rem <= row[rd_chan].rem;
+    c_m_rem <= row[rd_chan].m_rem;
+    c_fill_rem <= row[rd_chan].fill_rem;
+    c_last_len <= row[rd_chan].last_len;
     c_sgl <= sgl[rd_chan];
     c_prp_bytes <= prp_bytes[rd_chan];
     c_meta_bytes <= meta_bytes[rd_chan];
@@ -329,9 +344,8 @@ module pln_xfer_walk
   logic            fill_end;
   logic [LenW-1:0] fill_cut;
 
-  assign skipping = (c_row.skip != '0);
-  assign need = skipping ? ((c_row.skip[SkipW-1:12] != '0) ? PageBytes : LenW'(c_row.skip[11:0])) :
-      c_row.rem;
+  assign skipping = (c_skip != '0);
+  assign need = skipping ? ((c_skip[SkipW-1:12] != '0) ? PageBytes : LenW'(c_skip[11:0])) : c_rem;
   assign room = PageBytes - LenW'(c_doff);
   assign len_small = (c_dlen[31:LenW] == '0);
   assign len_low = c_dlen[LenW-1:0];
@@ -347,12 +361,12 @@ module pln_xfer_walk
   assign d_cut = part_end ? need : (page_end ? room : len_low);
 
   assign m_room = PageBytes - LenW'(c_moff);
-  assign m_end = (c_row.m_rem <= m_room);
-  assign m_page_end = !m_end || (c_row.m_rem == m_room);
-  assign m_cut = m_end ? c_row.m_rem : m_room;
+  assign m_end = (c_m_rem <= m_room);
+  assign m_page_end = !m_end || (c_m_rem == m_room);
+  assign m_cut = m_end ? c_m_rem : m_room;
 
-  assign fill_end = (c_row.fill_rem <= c_row.last_len);
-  assign fill_cut = fill_end ? c_row.fill_rem : c_row.last_len;
+  assign fill_end = (c_fill_rem <= c_last_len);
+  assign fill_cut = fill_end ? c_fill_rem : c_last_len;
 
   // STEP KINDS
   logic                k_fill;
@@ -377,14 +391,14 @@ module pln_xfer_walk
     k_cut    = d_cut;
     k_last   = part_end && (c_meta_bytes == '0);
     k_drop   = c_dbucket;
-    if (c_row.fill) begin
+    if (c_fill) begin
       k_fill = 1'b1;
       k_emit = 1'b1;
-      k_addr = {c_dpage, c_doff} - AddrW'(c_row.last_len);
+      k_addr = {c_dpage, c_doff} - AddrW'(c_last_len);
       k_cut  = fill_cut;
       k_last = fill_end;
       k_drop = c_dbucket;
-    end else if (c_row.in_meta) begin
+    end else if (c_in_meta) begin
       k_addr = {c_mpage, c_moff};
       k_cut  = m_cut;
       k_last = m_end;
@@ -408,7 +422,6 @@ module pln_xfer_walk
   end
 
   // WRITE STAGE REGISTERS
-  row_t                w_row;
   logic                w_sgl;
   logic    [ LenW-1:0] w_prp_bytes;
   logic                w_meta_on;
@@ -443,7 +456,6 @@ module pln_xfer_walk
 
   always_ff @(posedge clk) begin
     wb_chan      <= cut_chan;
-    w_row        <= c_row;
     w_sgl        <= c_sgl;
     w_prp_bytes  <= c_prp_bytes;
     w_meta_on    <= (c_meta_bytes != '0);
@@ -465,7 +477,7 @@ module pln_xfer_walk
     w_m_end      <= m_end;
     w_m_page_end <= m_page_end;
     w_dlen       <= c_dlen;
-    w_fill_start <= c_row.in_meta ? c_row.m_rem : c_row.rem + LenW'(c_meta_bytes);
+    w_fill_start <= c_in_meta ? c_m_rem : c_rem + LenW'(c_meta_bytes);
   end
 
   // SEGMENT QUEUE WRITE
@@ -474,6 +486,12 @@ module pln_xfer_walk
   assign wq_data  = {w_drop, w_addr, w_cut, w_last};
 
   // WRITE-BACK
+  // The channel is in no other stage, so its row still holds what the cut
+  // read and is taken from there.
+  row_t w_old;
+
+  assign w_old = row[wb_chan];
+
   row_t                w_next;
   logic [PageNumW-1:0] w_page_inc;
   logic [PageNumW-1:0] w_mpage_next;
@@ -483,28 +501,28 @@ module pln_xfer_walk
 
   assign w_page_inc = w_addr[AddrW-1:12] + 1'b1;
   assign w_blk_end = w_emit && w_last;
-  assign w_open_pulse = w_sgl ? (w_emit && !w_row.open) : w_blk_end;
+  assign w_open_pulse = w_sgl ? (w_emit && !w_old.open) : w_blk_end;
   assign w_mpage_next = w_m_page_end ? w_page_inc : w_addr[AddrW-1:12];
   assign w_moff_next = w_m_end ? w_addr[11:0] + w_cut[11:0] : '0;
 
   always_comb begin
-    w_next = w_row;
+    w_next = w_old;
     if (w_data) begin
       w_next.d_valid = !w_desc_end;
       if (w_skip) begin
-        w_next.skip = w_row.skip - SkipW'(w_cut);
+        w_next.skip = w_old.skip - SkipW'(w_cut);
       end else begin
-        w_next.rem = w_part_end ? w_prp_bytes : w_row.rem - w_cut;
+        w_next.rem = w_part_end ? w_prp_bytes : w_old.rem - w_cut;
         if (w_part_end && w_meta_on) w_next.in_meta = 1'b1;
         w_next.last_len = w_cut;
       end
     end
     if (w_meta) begin
-      w_next.m_rem   = w_m_end ? LenW'(meta_bytes[wb_chan]) : w_row.m_rem - w_cut;
+      w_next.m_rem   = w_m_end ? LenW'(meta_bytes[wb_chan]) : w_old.m_rem - w_cut;
       w_next.in_meta = !w_m_end;
     end
     if (w_fill) begin
-      w_next.fill_rem = w_row.fill_rem - w_cut;
+      w_next.fill_rem = w_old.fill_rem - w_cut;
       if (w_last) begin
         w_next.fill   = 1'b0;
         w_next.active = 1'b0;
@@ -512,12 +530,12 @@ module pln_xfer_walk
     end
     if (w_emit) w_next.open = !w_last;
     if (w_blk_end && !w_fill) begin
-      w_next.blk_left = w_row.blk_left - 1'b1;
-      if (w_row.blk_left == '0) w_next.active = 1'b0;
+      w_next.blk_left = w_old.blk_left - 1'b1;
+      if (w_old.blk_left == '0) w_next.active = 1'b0;
     end
     if (w_fail) begin
       w_next.failed = 1'b1;
-      if (w_sgl && w_row.open) begin
+      if (w_sgl && w_old.open) begin
         w_next.fill     = 1'b1;
         w_next.fill_rem = w_fill_start;
       end else begin
@@ -550,10 +568,10 @@ module pln_xfer_walk
         row[c].in_meta  <= 1'b0;
         row[c].open     <= 1'b0;
         row[c].fill     <= 1'b0;
-        row[c].d_valid  <= (ld_psdt == 2'b00);
+        row[c].d_valid  <= (ld_psdt == PsdtPrp);
         row[c].blk_left <= ld_nblk;
         row[c].skip     <= ld_skip;
-        sgl[c]          <= (ld_psdt != 2'b00);
+        sgl[c]          <= (ld_psdt != PsdtPrp);
       end else if (wb_here) begin
         row[c].active   <= w_next.active;
         row[c].failed   <= w_next.failed;
@@ -600,7 +618,7 @@ module pln_xfer_walk
       // PRP aligns MPTR to dwords, SGL keeps every bit.
       if (load[c]) begin
         m_page[c] <= ld_mptr[AddrW-1:12];
-        m_off[c]  <= (ld_psdt == 2'b00) ? {ld_mptr[11:2], 2'b00} : ld_mptr[11:0];
+        m_off[c]  <= (ld_psdt == PsdtPrp) ? {ld_mptr[11:2], 2'b00} : ld_mptr[11:0];
       end else if (md_load && (md_chan == ChanW'(c))) begin
         m_page[c] <= md_addr[AddrW-1:12];
         m_off[c]  <= md_addr[11:0];
@@ -635,7 +653,7 @@ module pln_xfer_walk
       fail_partial <= 1'b0;
       fail_status  <= ST_SUCCESS;
     end else if (wb_valid && w_fail) begin
-      fail_partial <= w_sgl && w_row.open;
+      fail_partial <= w_sgl && w_old.open;
       fail_status  <= w_status;
     end
   end

@@ -33,16 +33,17 @@ module pln_xfer_walk_list
     input logic [NumChan-1:0] lrd_take,
     output logic [NumChan-1:0][AddrW-1:0] lrd_addr,
     output logic [NumChan-1:0][LenW-1:0] lrd_bytes,
-    input logic [NumChan-1:0] lrsp_valid,
-    input logic [ChanW-1:0] lrsp_chan,
-    input logic [DataW-1:0] lrsp_data,
-    input logic lrsp_err,
+    input logic [NumChan-1:0] rsp_valid,
+    input logic [ChanW-1:0] rsp_chan,
+    input logic [DataW-1:0] rsp_data,
+    input logic rsp_err,
     output logic [NumChan-1:0] quiet,  // no list read pending or outstanding
     // RING
     output logic ring_rd_en,
     output logic [ChanW+RowW-1:0] ring_rd_addr,
     input logic [DataW-1:0] ring_rd_data,
     output logic ring_wr_en,
+    output logic [DataW-1:0] ring_wr_data,
     output logic [ChanW+RowW-1:0] ring_wr_addr,
     output logic [1:0] ring_wr_sel,  // qwords written
     // NEXT DESCRIPTOR
@@ -70,6 +71,15 @@ module pln_xfer_walk_list
   localparam int unsigned LeftW = 29;  // beats of one SGL segment, odd start included
   localparam int unsigned DescW = 28;  // descriptors of one segment
 
+  localparam int unsigned QwordW = 64;
+  localparam int unsigned BeatsPage = 256;
+  localparam int unsigned QwordsPage = 512;
+  localparam int unsigned MaxBeats = 4;  // beats of one list read
+  localparam logic [7:0] LastBeat = 8'(BeatsPage - 1);
+  localparam logic [31:0] PageBytes = 32'd4096;
+  localparam logic [1:0] PsdtPrp = 2'b00;
+  localparam logic [1:0] PsdtMetaDesc = 2'b10;
+
   localparam logic [3:0] TypeData = 4'h0;
   localparam logic [3:0] TypeBucket = 4'h1;
   localparam logic [3:0] TypeSegment = 4'h2;
@@ -82,6 +92,15 @@ module pln_xfer_walk_list
     FAIL_SEG,
     FAIL_META_LEN
   } fail_e;
+
+  // SGL descriptor
+  typedef struct packed {
+    logic [3:0]       kind;
+    logic [3:0]       sub;
+    logic [23:0]      rsvd;
+    logic [31:0]      len;
+    logic [AddrW-1:0] addr;
+  } desc_t;
 
   typedef enum logic [1:0] {
     PL_IDLE,
@@ -139,7 +158,7 @@ module pln_xfer_walk_list
   logic [NumChan-1:0] seg_first;  // the next row gives only the high qword
   logic [NumChan-1:0] seg_last;
   logic [NumChan-1:0] done;
-  logic [NumChan-1:0][63:0] held;
+  logic [NumChan-1:0][QwordW-1:0] held;
   logic [NumChan-1:0] held_err;
   fail_e [NumChan-1:0] nd_code;
 
@@ -152,18 +171,20 @@ module pln_xfer_walk_list
   logic [NumChan-1:0] head_entry;
   logic [NumChan-1:0] head_skip;
   logic [NumChan-1:0] ring_req;
+  logic [NumChan-1:0] seg_one;  // one descriptor of the segment is left
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
       free_rows[c] = (RowW + 1)'(RingRows) - rows_used[c];
       head_full[c] = q_full[c][rd_q[c]];
+      seg_one[c] = (seg_left[c] == DescW'(1));
       head_entry[c] = q_tag[c][rd_q[c]];
       head_skip[c] = !sgl[c] && head_full[c] && !head_entry[c] && !dec_busy[c];
 
       // Reads are cut at four beats, at the page end, at the run end and at
       // the free ring rows.
-      p_beats[c] = 3'd4;
-      if (pl_beat[c] > 8'd252) p_beats[c] = 3'd0 - pl_beat[c][2:0];
+      p_beats[c] = 3'(MaxBeats);
+      if (pl_beat[c] > 8'(BeatsPage - MaxBeats)) p_beats[c] = 3'd0 - pl_beat[c][2:0];
       if (pl_left[c] < LeftW'(p_beats[c])) p_beats[c] = pl_left[c][2:0];
       if (!pl_md[c] && ((RowW + 1)'(p_beats[c]) > free_rows[c])) p_beats[c] = free_rows[c][2:0];
 
@@ -255,7 +276,7 @@ module pln_xfer_walk_list
 
   assign calc_sum = (EntW + 1)'({pl_beat[plan_chan], pl_q[plan_chan]}) +
       (EntW + 1)'(pl_left[plan_chan]);
-  assign calc_chain = (calc_sum > (EntW + 1)'(512));
+  assign calc_chain = (calc_sum > (EntW + 1)'(QwordsPage));
   assign calc_half = ((EntW + 1)'(pl_left[plan_chan][EntW-1:0]) + (EntW + 1)'(pl_q[plan_chan]) +
                       1'b1) >> 1;
   assign plan_reach = (pl_left[plan_chan][LeftW-1:3] == '0) &&
@@ -276,26 +297,47 @@ module pln_xfer_walk_list
   // that the previous beat left, so four beats of one list may follow each
   // other. The high qword at offset 4088 is the next list pointer whenever
   // more than one entry is still to come.
-  logic [ChanW-1:0] rc;
-  logic             r_valid;
-  logic [ EntW-1:0] rl;
-  logic             lo_entry;
-  logic             hi_entry;
-  logic             hi_chain;
-  logic [ EntW-1:0] r_left_next;
-  logic             r_md;
-  logic             r_md_first;
-  logic             r_md_last;
+  logic  [  ChanW-1:0] rc;
+  logic                r_valid;
+  logic  [   EntW-1:0] rl;
+  logic                lo_entry;
+  logic                hi_entry;
+  logic                hi_chain;
+  logic  [   EntW-1:0] r_left_next;
+  logic                r_md;
+  logic                r_md_first;
+  logic                r_md_last;
+  // verilator lint_off UNUSEDSIGNAL
+  desc_t               md_desc;
+  // verilator lint_on UNUSEDSIGNAL
   // The chain pointer is qword aligned.
   // verilator lint_off UNUSEDSIGNAL
-  logic [AddrW-1:0] chain_addr;
+  logic  [  AddrW-1:0] chain_addr;
   // verilator lint_on UNUSEDSIGNAL
+
+  // The beat is registered at the input, because its channel comes straight
+  // from the return FIFO of pln_dma and selects the counts of the row.
+  logic  [NumChan-1:0] lrsp_valid;
+  logic  [  ChanW-1:0] lrsp_chan;
+  logic  [  DataW-1:0] lrsp_data;
+  logic                lrsp_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lrsp_valid <= '0;
+    else lrsp_valid <= rsp_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    lrsp_chan <= rsp_chan;
+    lrsp_data <= rsp_data;
+    lrsp_err  <= rsp_err;
+  end
 
   assign rc = lrsp_chan;
   assign r_valid = (lrsp_valid != '0);
   assign rl = r_left[rc];
   assign lo_entry = !r_skip_low[rc] && (rl != '0);
-  assign hi_chain = (r_beat[rc] == 8'hFF) && (lo_entry ? (rl > EntW'(2)) : (rl > EntW'(1)));
+  assign hi_chain = (r_beat[rc] == LastBeat) && (lo_entry ? (rl > EntW'(2)) : (rl > EntW'(1)));
   assign hi_entry = !hi_chain && (lo_entry ? (rl > EntW'(1)) : (rl != '0));
   assign chain_addr = lrsp_data[DataW-1:64];
   assign r_md = sgl[rc] && (md_left[rc] != '0);
@@ -309,14 +351,20 @@ module pln_xfer_walk_list
   end
 
   assign ring_wr_en = rst_n && r_valid && (sgl[rc] ? !r_md : !lrsp_err);
+  assign ring_wr_data = lrsp_data;
   assign ring_wr_addr = {rc, wr_row[rc]};
   assign ring_wr_sel = sgl[rc] ? 2'b11 : {hi_entry, lo_entry};
 
   // The address of the MPTR descriptor goes to the generator row, which
   // does not use it before the check below.
+  // A descriptor in two beats has its address in the high qword of the
+  // first and its length and type in the low qword of the second, so both
+  // beats are read with their qwords swapped.
+  assign md_desc = md_two[rc] ? desc_t'({lrsp_data[QwordW-1:0], lrsp_data[DataW-1:QwordW]}) :
+      desc_t'(lrsp_data);
   assign md_load = r_valid && r_md && (r_md_first || !md_two[rc]);
   assign md_chan = rc;
-  assign md_addr = r_md_first ? lrsp_data[127:64] : lrsp_data[63:0];
+  assign md_addr = md_desc.addr;
 
   // METADATA DESCRIPTOR CHECK
   // The length is compared with blocks x MS a cycle after its beat, against
@@ -338,15 +386,9 @@ module pln_xfer_walk_list
     if (r_valid && r_md && r_md_last) begin
       chk_chan <= rc;
       chk_err  <= lrsp_err || md_err[rc];
-      if (md_two[rc]) begin
-        chk_len  <= lrsp_data[31:0];
-        chk_type <= lrsp_data[63:60];
-        chk_sub  <= lrsp_data[59:56];
-      end else begin
-        chk_len  <= lrsp_data[95:64];
-        chk_type <= lrsp_data[127:124];
-        chk_sub  <= lrsp_data[123:120];
-      end
+      chk_len  <= md_desc.len;
+      chk_type <= md_desc.kind;
+      chk_sub  <= md_desc.sub;
     end
   end
 
@@ -422,7 +464,7 @@ module pln_xfer_walk_list
       dq_load   <= 1'b0;
     end else begin
       gnt_valid <= (ring_gnt != '0) && !clear[ring_chan];
-      lq_valid  <= load_slot && ((ld_psdt != 2'b00) || (ld_entries == EntW'(1)));
+      lq_valid  <= load_slot && ((ld_psdt != PsdtPrp) || (ld_entries == EntW'(1)));
       dq_valid  <= (gnt_valid && !clear[gnt_chan]) || (lq_valid && !clear[lq_chan]);
       dq_load   <= !gnt_valid && lq_valid;
     end
@@ -450,7 +492,7 @@ module pln_xfer_walk_list
   logic              dec_hold;  // the row only fills the held qword
   // Reserved bytes 12 to 14 of a descriptor are not checked.
   // verilator lint_off UNUSEDSIGNAL
-  logic  [DataW-1:0] raw;
+  desc_t             raw;
   // verilator lint_on UNUSEDSIGNAL
   logic              raw_err;
   logic  [      3:0] raw_type;
@@ -467,16 +509,16 @@ module pln_xfer_walk_list
   assign dc = dq_chan;
   assign dec_sgl = sgl[dc];
   assign dec_hold = !dq_load && seg_odd[dc] && seg_first[dc];
-  assign raw = (!dq_load && seg_odd[dc]) ? {dq_data[63:0], held[dc]} : dq_data;
+  assign raw = (!dq_load && seg_odd[dc]) ? {dq_data[QwordW-1:0], held[dc]} : dq_data;
   assign raw_err = dq_err || (!dq_load && seg_odd[dc] && held_err[dc]);
-  assign raw_type = raw[127:124];
-  assign raw_len = raw[95:64];
-  assign raw_addr = raw[63:0];
-  assign raw_sub_bad = (raw[123:120] != 4'h0);
+  assign raw_type = raw.kind;
+  assign raw_len = raw.len;
+  assign raw_addr = raw.addr;
+  assign raw_sub_bad = (raw.sub != 4'h0);
   assign raw_data = (raw_type == TypeData) || ((raw_type == TypeBucket) && !write[dc]);
   assign raw_seg = (raw_type == TypeSegment) || (raw_type == TypeLast);
   assign raw_seg_ok = (raw_len != '0) && (raw_len[3:0] == 4'h0) &&
-      (dq_load || ((seg_left[dc] == DescW'(1)) && !seg_last[dc]));
+      (dq_load || (seg_one[dc] && !seg_last[dc]));
   assign prp_page_addr = dq_load ? {dq_data[2*AddrW-1:AddrW+12], 12'h000} :
       (dq_qsel ? {dq_data[DataW-1:64+12], 12'h000} : {dq_data[63:12], 12'h000});
 
@@ -520,16 +562,16 @@ module pln_xfer_walk_list
         lr_valid[c] <= 1'b0;
         lr_beats[c] <= '0;
       end else if (load[c]) begin
-        pl_md[c]    <= (ld_psdt == 2'b10) && (ld_meta_bytes != '0);
+        pl_md[c]    <= (ld_psdt == PsdtMetaDesc) && (ld_meta_bytes != '0);
         pl_inc[c]   <= 1'b0;
         pl_chain[c] <= 1'b0;
         lr_valid[c] <= 1'b0;
-        if (ld_psdt == 2'b00) begin
+        if (ld_psdt == PsdtPrp) begin
           pl_state[c] <= (ld_entries > EntW'(1)) ? PL_CALC : PL_IDLE;
           pl_q[c]     <= ld_prp2[3];
           pl_left[c]  <= LeftW'(ld_entries);
         end else begin
-          pl_state[c] <= ((ld_psdt == 2'b10) && (ld_meta_bytes != '0)) ? PL_RUN : PL_IDLE;
+          pl_state[c] <= ((ld_psdt == PsdtMetaDesc) && (ld_meta_bytes != '0)) ? PL_RUN : PL_IDLE;
           pl_q[c]     <= 1'b0;
           pl_left[c]  <= LeftW'(ld_mptr[3]) + 1'b1;
         end
@@ -544,7 +586,7 @@ module pln_xfer_walk_list
         if (plan_here && plan_calc) begin
           pl_state[c] <= PL_RUN;
           pl_chain[c] <= calc_chain;
-          pl_left[c]  <= calc_chain ? LeftW'(9'd256 - {1'b0, pl_beat[c]}) : LeftW'(calc_half);
+          pl_left[c] <= calc_chain ? LeftW'(9'(BeatsPage) - {1'b0, pl_beat[c]}) : LeftW'(calc_half);
         end
         if (plan_here && plan_step) pl_inc[c] <= 1'b0;
         if (plan_here && plan_do) begin
@@ -570,8 +612,8 @@ module pln_xfer_walk_list
     // have no reset.
     always_ff @(posedge clk) begin
       if (load[c]) begin
-        pl_page[c] <= (ld_psdt == 2'b00) ? ld_prp2[AddrW-1:12] : ld_mptr[AddrW-1:12];
-        pl_beat[c] <= (ld_psdt == 2'b00) ? ld_prp2[11:4] : ld_mptr[11:4];
+        pl_page[c] <= (ld_psdt == PsdtPrp) ? ld_prp2[AddrW-1:12] : ld_mptr[AddrW-1:12];
+        pl_beat[c] <= (ld_psdt == PsdtPrp) ? ld_prp2[11:4] : ld_mptr[11:4];
       end else begin
         if (ret_here && !sgl[c] && !lrsp_err && hi_chain) begin
           pl_page[c] <= chain_addr[AddrW-1:12];
@@ -624,7 +666,7 @@ module pln_xfer_walk_list
         m_fail[c]     <= 1'b0;
         m_code[c]     <= FAIL_XFER;
       end else if (load[c]) begin
-        prp_list[c] <= (ld_psdt == 2'b00) && (ld_entries > EntW'(1));
+        prp_list[c] <= (ld_psdt == PsdtPrp) && (ld_entries > EntW'(1));
         r_beat[c] <= ld_prp2[11:4];
         r_left[c] <= ld_entries;
         r_skip_low[c] <= ld_prp2[3];
@@ -634,8 +676,8 @@ module pln_xfer_walk_list
         q_tag[c] <= '0;
         rd_q[c] <= '0;
         dec_busy[c] <= 1'b0;
-        md_mode[c] <= (ld_psdt == 2'b10) && (ld_meta_bytes != '0);
-        md_left[c] <= ((ld_psdt == 2'b10) && (ld_meta_bytes != '0)) ? 2'(ld_mptr[3]) + 2'd1 : 2'd0;
+        md_mode[c] <= (ld_psdt == PsdtMetaDesc) && (ld_meta_bytes != '0);
+        md_left[c] <= ((ld_psdt == PsdtMetaDesc) && (ld_meta_bytes != '0)) ? 2'(ld_mptr[3]) + 2'd1 : 2'd0;
         md_two[c] <= ld_mptr[3];
         md_err[c] <= 1'b0;
         m_ready[c] <= 1'b0;
@@ -738,7 +780,7 @@ module pln_xfer_walk_list
             nd_valid[c] <= 1'b1;
           end else if (raw_data) begin
             nd_valid[c] <= (raw_len != '0);
-            done[c]     <= dq_load || (seg_left[c] == DescW'(1));
+            done[c]     <= dq_load || seg_one[c];
           end else begin
             nd_valid[c]  <= 1'b1;
             seg_left[c]  <= raw_len[31:4];
@@ -755,12 +797,12 @@ module pln_xfer_walk_list
     always_ff @(posedge clk) begin
       if (dec_here && !dec_sgl) begin
         nd_addr[c] <= prp_page_addr;
-        nd_len[c]  <= 32'd4096;
+        nd_len[c]  <= PageBytes;
       end else if (dec_here && !dec_hold) begin
         nd_addr[c] <= raw_addr;
         nd_len[c]  <= raw_len;
       end
-      if (dec_here && dec_sgl && !dq_load) held[c] <= dq_data[127:64];
+      if (dec_here && dec_sgl && !dq_load) held[c] <= dq_data[DataW-1:QwordW];
     end
   end
 
