@@ -54,6 +54,7 @@ rtl/ctx/pln_ctx.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_walk_list.sv
+rtl/xfer/pln_xfer_walk_desc.sv
 rtl/xfer/pln_xfer_walk.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/xfer/pln_xfer.sv

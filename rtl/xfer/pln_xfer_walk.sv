@@ -62,6 +62,7 @@ module pln_xfer_walk
 );
 
   localparam int unsigned PageNumW = AddrW - 12;
+  localparam int unsigned RingQw = 2 * RingRows;
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
   localparam logic [1:0] PsdtPrp = 2'b00;
 
@@ -115,24 +116,31 @@ module pln_xfer_walk
   assign kill = row_clear | release_chan;
 
   // LIST SIDE
-  logic    [NumChan-1:0]            stop;
-  logic    [NumChan-1:0]            run;
-  logic    [NumChan-1:0]            need_desc;
-  logic    [NumChan-1:0]            nd_valid;
-  logic    [NumChan-1:0]            nd_seg;
-  logic    [NumChan-1:0]            nd_bucket;
-  logic    [NumChan-1:0]            nd_err;
-  status_t [NumChan-1:0]            nd_status;
-  logic    [NumChan-1:0][AddrW-1:0] nd_addr;
-  logic    [NumChan-1:0][     31:0] nd_len;
-  logic    [NumChan-1:0]            list_end;
-  logic    [NumChan-1:0]            nd_take;
-  logic                             md_load;
-  logic    [  ChanW-1:0]            md_chan;
-  logic    [  AddrW-1:0]            md_addr;
-  logic    [NumChan-1:0]            meta_ready;
-  logic    [NumChan-1:0]            meta_fail;
-  status_t [NumChan-1:0]            meta_status;
+  logic    [NumChan-1:0]             stop;
+  logic    [NumChan-1:0]             run;
+  logic    [NumChan-1:0]             need_desc;
+  logic    [NumChan-1:0]             nd_valid;
+  logic    [NumChan-1:0]             nd_seg;
+  logic    [NumChan-1:0]             nd_bucket;
+  logic    [NumChan-1:0]             nd_err;
+  status_t [NumChan-1:0]             nd_status;
+  logic    [NumChan-1:0][ AddrW-1:0] nd_addr;
+  logic    [NumChan-1:0][      31:0] nd_len;
+  logic    [NumChan-1:0]             list_end;
+  logic    [NumChan-1:0]             nd_take;
+  logic    [NumChan-1:0]             seg_take;
+  logic    [NumChan-1:0][RingQw-1:0] q_full;
+  logic    [NumChan-1:0][RingQw-1:0] q_tag;
+  logic    [NumChan-1:0][RingQw-1:0] q_used;
+  logic    [NumChan-1:0]             row_free;
+  logic    [NumChan-1:0]             prp_list;
+  logic    [NumChan-1:0]             list_lost;
+  logic                              md_load;
+  logic    [  ChanW-1:0]             md_chan;
+  logic    [  AddrW-1:0]             md_addr;
+  logic    [NumChan-1:0]             meta_ready;
+  logic    [NumChan-1:0]             meta_fail;
+  status_t [NumChan-1:0]             meta_status;
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
@@ -150,19 +158,16 @@ module pln_xfer_walk
       .rst_n        (rst_n),
       .clear        (row_clear),
       .load         (load),
-      .ld_prp1      (ld_prp1),
       .ld_prp2      (ld_prp2),
       .ld_mptr      (ld_mptr),
       .ld_psdt      (ld_psdt),
       .ld_entries   (ld_entries),
       .ld_meta_bytes(ld_meta_bytes),
       .sgl          (sgl),
-      .write        (write),
       .blk_left     (blk_left),
       .meta_bytes   (meta_bytes),
       .stop         (stop),
       .run          (run),
-      .need_desc    (need_desc),
       .lrd_req      (lrd_req),
       .lrd_take     (lrd_take),
       .lrd_addr     (lrd_addr),
@@ -172,28 +177,65 @@ module pln_xfer_walk
       .rsp_data     (lrsp_data),
       .rsp_err      (lrsp_err),
       .quiet        (list_quiet),
-      .ring_rd_en   (ring_rd_en),
-      .ring_rd_addr (ring_rd_addr),
-      .ring_rd_data (ring_rd_data),
       .ring_wr_en   (ring_wr_en),
       .ring_wr_data (ring_wr_data),
       .ring_wr_addr (ring_wr_addr),
       .ring_wr_sel  (ring_wr_sel),
+      .q_full       (q_full),
+      .q_tag        (q_tag),
+      .q_used       (q_used),
+      .row_free     (row_free),
+      .prp_list     (prp_list),
+      .list_lost    (list_lost),
       .nd_valid     (nd_valid),
       .nd_seg       (nd_seg),
-      .nd_bucket    (nd_bucket),
       .nd_err       (nd_err),
-      .nd_status    (nd_status),
       .nd_addr      (nd_addr),
       .nd_len       (nd_len),
-      .list_end     (list_end),
-      .nd_take      (nd_take),
+      .seg_take     (seg_take),
       .md_load      (md_load),
       .md_chan      (md_chan),
       .md_addr      (md_addr),
       .meta_ready   (meta_ready),
       .meta_fail    (meta_fail),
       .meta_status  (meta_status)
+  );
+
+  pln_xfer_walk_desc #(
+      .RingRows(RingRows)
+  ) u_desc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (row_clear),
+      .load        (load),
+      .ld_prp1     (ld_prp1),
+      .ld_prp2     (ld_prp2),
+      .ld_psdt     (ld_psdt),
+      .ld_entries  (ld_entries),
+      .sgl         (sgl),
+      .write       (write),
+      .stop        (stop),
+      .run         (run),
+      .need_desc   (need_desc),
+      .prp_list    (prp_list),
+      .list_lost   (list_lost),
+      .q_full      (q_full),
+      .q_tag       (q_tag),
+      .q_used      (q_used),
+      .row_free    (row_free),
+      .ring_rd_en  (ring_rd_en),
+      .ring_rd_addr(ring_rd_addr),
+      .ring_rd_data(ring_rd_data),
+      .nd_valid    (nd_valid),
+      .nd_seg      (nd_seg),
+      .nd_bucket   (nd_bucket),
+      .nd_err      (nd_err),
+      .nd_status   (nd_status),
+      .nd_addr     (nd_addr),
+      .nd_len      (nd_len),
+      .list_end    (list_end),
+      .nd_take     (nd_take),
+      .seg_take    (seg_take)
   );
 
   // CUT REQUESTS

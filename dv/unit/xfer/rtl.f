@@ -30,6 +30,7 @@ rtl/xfer/pln_xfer.sv
 rtl/xfer/pln_xfer_bind.sv
 rtl/xfer/pln_xfer_chan.sv
 rtl/xfer/pln_xfer_walk_list.sv
+rtl/xfer/pln_xfer_walk_desc.sv
 rtl/xfer/pln_xfer_walk.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/chk/pln_fifo_chk.sv
