@@ -145,6 +145,7 @@ module pln_xfer_walk_list
   // PER CHANNEL REQUESTS
   logic [NumChan-1:0][RowW:0] free_rows;
   logic [NumChan-1:0][2:0] p_beats;
+  logic [NumChan-1:0][2:0] p_beats_q;
   logic [NumChan-1:0] plan_want;
   logic [NumChan-1:0] plan_req;
 
@@ -205,6 +206,12 @@ module pln_xfer_walk_list
     end
   end
 
+  // The read size is registered with the requests. A row that frees in
+  // between only makes the planned read shorter than it could be.
+  always_ff @(posedge clk) begin
+    p_beats_q <= p_beats;
+  end
+
   pln_rr_arb #(
       .Num(NumChan)
   ) u_plan_arb (
@@ -219,9 +226,11 @@ module pln_xfer_walk_list
 
   // PLAN STAGE
   // A PRP list page is measured once. Its entries end at qword
-  // {pl_beat, pl_q} + pl_left, or at the page end, where the last qword is
-  // then a chain pointer. The beats of a page without a chain are counted
-  // from its entries alone, so no add follows the sum in the cycle.
+  // {pl_beat, pl_q} + r_left, or at the page end, where the last qword is
+  // then a chain pointer. No beat of the channel is on its way then, so the
+  // return count r_left holds the entries from this page on. The beats of a
+  // page without a chain are counted from its entries alone, so no add
+  // follows the sum in the cycle.
   logic [   EntW:0] calc_sum;
   logic             calc_chain;
   logic [   EntW:0] calc_half;
@@ -240,13 +249,12 @@ module pln_xfer_walk_list
   // verilator lint_on UNUSEDSIGNAL
 
   assign calc_sum = (EntW + 1)'({pl_beat[plan_chan], pl_q[plan_chan]}) +
-      (EntW + 1)'(pl_left[plan_chan]);
+      (EntW + 1)'(r_left[plan_chan]);
   assign calc_chain = (calc_sum > (EntW + 1)'(QwordsPage));
-  assign calc_half = ((EntW + 1)'(pl_left[plan_chan][EntW-1:0]) + (EntW + 1)'(pl_q[plan_chan]) +
-                      1'b1) >> 1;
+  assign calc_half = ((EntW + 1)'(r_left[plan_chan]) + (EntW + 1)'(pl_q[plan_chan]) + 1'b1) >> 1;
   assign plan_reach = (pl_left[plan_chan][LeftW-1:3] == '0) &&
       (pl_left[plan_chan][2:0] == plan_beats);
-  assign plan_beats = p_beats[plan_chan];
+  assign plan_beats = p_beats_q[plan_chan];
   assign plan_calc = plan_valid && (pl_state[plan_chan] == PL_CALC);
   assign plan_step = plan_valid && sgl[plan_chan] && (pl_state[plan_chan] == PL_RUN) &&
       pl_inc[plan_chan];
@@ -399,12 +407,10 @@ module pln_xfer_walk_list
           pl_left[c]  <= LeftW'(ld_mptr[3]) + 1'b1;
         end
       end else begin
-        // A chain pointer restarts the plan on its list page, with the
-        // entries that the returns have not sorted yet.
+        // A chain pointer restarts the plan on its list page.
         if (ret_here && !sgl[c] && !lrsp_err && hi_chain) begin
           pl_state[c] <= PL_CALC;
           pl_q[c]     <= chain_addr[3];
-          pl_left[c]  <= LeftW'(r_left_next);
         end
         if (plan_here && plan_calc) begin
           pl_state[c] <= PL_RUN;
