@@ -83,7 +83,7 @@ module pln_xfer_walk_desc
   logic  [NumChan-1:0][   QwW-1:0] rd_q;
   logic  [NumChan-1:0]             dec_busy;  // a ring read is on its way to the decode
   logic  [NumChan-1:0][ DescW-1:0] seg_left;  // descriptors of the segment not yet decoded
-  logic  [NumChan-1:0]             seg_one;  // one descriptor of the segment is left
+  logic  [NumChan-1:0]             seg_one;  // seg_left is one, kept off the decode path
   logic  [NumChan-1:0]             seg_odd;
   logic  [NumChan-1:0]             seg_first;  // the next row gives only the high qword
   logic  [NumChan-1:0]             seg_last;
@@ -100,10 +100,9 @@ module pln_xfer_walk_desc
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
-      head_full[c] = q_full[c][rd_q[c]];
+      head_full[c]  = q_full[c][rd_q[c]];
       head_entry[c] = q_tag[c][rd_q[c]];
-      head_skip[c] = !sgl[c] && head_full[c] && !head_entry[c] && !dec_busy[c];
-      seg_one[c] = (seg_left[c] == DescW'(1));
+      head_skip[c]  = !sgl[c] && head_full[c] && !head_entry[c] && !dec_busy[c];
       if (sgl[c]) begin
         ring_req[c] = need_desc[c] && !nd_valid[c] && !dec_busy[c] && !done[c] &&
             (seg_left[c] != '0) && q_full[c][{rd_q[c][QwW-1:1], 1'b0}] && !stop[c] && run[c];
@@ -278,6 +277,7 @@ module pln_xfer_walk_desc
     always_ff @(posedge clk) begin
       if (!rst_n || clear[c] || load[c]) begin
         seg_left[c]  <= '0;
+        seg_one[c]   <= 1'b0;
         seg_odd[c]   <= 1'b0;
         seg_first[c] <= 1'b0;
         seg_last[c]  <= 1'b0;
@@ -302,6 +302,7 @@ module pln_xfer_walk_desc
           if (!dq_load) begin
             held_err[c] <= dq_err;
             seg_left[c] <= seg_left[c] - 1'b1;
+            seg_one[c]  <= (seg_left[c] == DescW'(2));
           end
           nd_seg[c]    <= raw_seg;
           nd_bucket[c] <= (raw.kind == TypeBucket);
@@ -315,6 +316,7 @@ module pln_xfer_walk_desc
           end else begin
             nd_valid[c]  <= 1'b1;
             seg_left[c]  <= raw.len[31:4];
+            seg_one[c]   <= (raw.len[31:4] == DescW'(1));
             seg_odd[c]   <= raw.addr[3];
             seg_first[c] <= raw.addr[3];
             seg_last[c]  <= (raw.kind == TypeLast);

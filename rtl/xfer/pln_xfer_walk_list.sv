@@ -231,21 +231,22 @@ module pln_xfer_walk_list
   // return count r_left holds the entries from this page on. The beats of a
   // page without a chain are counted from its entries alone, so no add
   // follows the sum in the cycle.
-  logic [   EntW:0] calc_sum;
-  logic             calc_chain;
-  logic [   EntW:0] calc_half;
-  logic             plan_reach;  // the read ends the run
-  logic [      2:0] plan_beats;
-  logic             plan_do;  // a read is planned
-  logic             plan_step;  // the page steps
-  logic             plan_calc;
-  logic             plan_seg;  // a segment pointer is taken
-  logic             plan_go;
-  logic [      8:0] plan_beat_sum;
+  logic [      EntW:0] calc_sum;
+  logic                calc_chain;
+  logic [      EntW:0] calc_half;
+  logic                plan_reach;  // the read ends the run
+  logic [         2:0] plan_beats;
+  logic                plan_do;  // a read is planned
+  logic                plan_step;  // the page steps
+  logic                plan_calc;
+  logic                plan_seg;  // a segment pointer is taken
+  logic                plan_go;
+  logic [PageNumW-1:0] plan_page_inc;
+  logic [         8:0] plan_beat_sum;
   // A segment is read from its beat address, in beats of 16 bytes.
   // verilator lint_off UNUSEDSIGNAL
-  logic [AddrW-1:0] seg_ptr;
-  logic [     31:0] seg_ptr_len;
+  logic [   AddrW-1:0] seg_ptr;
+  logic [        31:0] seg_ptr_len;
   // verilator lint_on UNUSEDSIGNAL
 
   assign calc_sum = (EntW + 1)'({pl_beat[plan_chan], pl_q[plan_chan]}) +
@@ -262,6 +263,7 @@ module pln_xfer_walk_list
   assign plan_seg = plan_valid && (pl_state[plan_chan] == PL_IDLE) && plan_go;
   assign plan_go = !stop[plan_chan] && (sgl[plan_chan] ? run[plan_chan] : !lerr[plan_chan]);
   assign plan_beat_sum = {1'b0, pl_beat[plan_chan]} + 9'(plan_beats);
+  assign plan_page_inc = pl_page[plan_chan] + 1'b1;
   assign seg_ptr = nd_addr[plan_chan];
   assign seg_ptr_len = nd_len[plan_chan];
 
@@ -340,8 +342,10 @@ module pln_xfer_walk_list
   assign md_addr = md_desc.addr;
 
   // METADATA DESCRIPTOR CHECK
-  // The length is compared with blocks x MS a cycle after its beat, against
-  // the rows of that channel.
+  // The product blocks x MS is formed a cycle after the beat with the length
+  // and compared in the next, against the rows of that channel. No block of
+  // the channel can end before the check, because every block ends in its
+  // metadata part, so blk_left still holds the loaded count.
   logic             chk_valid;
   logic [ChanW-1:0] chk_chan;
   logic [     31:0] chk_len;
@@ -349,10 +353,21 @@ module pln_xfer_walk_list
   logic [      3:0] chk_sub;
   logic             chk_err;
   logic [     23:0] chk_total;
+  logic             cmp_valid;
+  logic [ChanW-1:0] cmp_chan;
+  logic [     31:0] cmp_len;
+  logic [     23:0] cmp_total;
+  logic             cmp_bad_type;
+  logic             cmp_err;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) chk_valid <= 1'b0;
-    else chk_valid <= r_valid && r_md && r_md_last && !clear[rc];
+    if (!rst_n) begin
+      chk_valid <= 1'b0;
+      cmp_valid <= 1'b0;
+    end else begin
+      chk_valid <= r_valid && r_md && r_md_last && !clear[rc];
+      cmp_valid <= chk_valid && !clear[chk_chan];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -363,6 +378,11 @@ module pln_xfer_walk_list
       chk_type <= md_desc.kind;
       chk_sub  <= md_desc.sub;
     end
+    cmp_chan     <= chk_chan;
+    cmp_len      <= chk_len;
+    cmp_total    <= chk_total;
+    cmp_bad_type <= (chk_type != TypeData) || (chk_sub != 4'h0);
+    cmp_err      <= chk_err;
   end
 
   // MS is a multiple of 4, so its low two bits are not used.
@@ -448,7 +468,7 @@ module pln_xfer_walk_list
           pl_page[c] <= chain_addr[AddrW-1:12];
           pl_beat[c] <= chain_addr[11:4];
         end
-        if (plan_here && plan_step) pl_page[c] <= pl_page[c] + 1'b1;
+        if (plan_here && plan_step) pl_page[c] <= plan_page_inc;
         if (plan_here && plan_do) begin
           lr_beat[c] <= pl_beat[c];
           pl_beat[c] <= plan_beat_sum[7:0];
@@ -541,14 +561,14 @@ module pln_xfer_walk_list
           end
         end
 
-        if (chk_valid && (chk_chan == ChanW'(c))) begin
-          if (chk_err) begin
+        if (cmp_valid && (cmp_chan == ChanW'(c))) begin
+          if (cmp_err) begin
             m_fail[c] <= 1'b1;
             m_code[c] <= FAIL_XFER;
-          end else if ((chk_type != TypeData) || (chk_sub != 4'h0)) begin
+          end else if (cmp_bad_type) begin
             m_fail[c] <= 1'b1;
             m_code[c] <= FAIL_TYPE;
-          end else if (chk_len < 32'(chk_total)) begin
+          end else if (cmp_len < 32'(cmp_total)) begin
             m_fail[c] <= 1'b1;
             m_code[c] <= FAIL_META_LEN;
           end else begin
