@@ -464,28 +464,29 @@ module pln_xfer_walk
   end
 
   // WRITE STAGE REGISTERS
-  logic                w_sgl;
-  logic    [ LenW-1:0] w_prp_bytes;
-  logic                w_meta_on;
-  logic                w_fill;
-  logic                w_meta;
-  logic                w_data;
-  logic                w_fail;
-  status_t             w_status;
-  logic                w_emit;
-  logic    [AddrW-1:0] w_addr;
-  logic    [ LenW-1:0] w_cut;
-  logic                w_last;
-  logic                w_drop;
-  logic                w_skip;
-  logic                w_use_nd;
-  logic                w_part_end;
-  logic                w_page_end;
-  logic                w_desc_end;
-  logic                w_m_end;
-  logic                w_m_page_end;
-  logic    [     31:0] w_dlen;
-  logic    [ LenW-1:0] w_fill_start;  // bytes of the block left at a failure
+  logic                   w_sgl;
+  logic    [    LenW-1:0] w_prp_bytes;
+  logic                   w_meta_on;
+  logic                   w_fill;
+  logic                   w_meta;
+  logic                   w_data;
+  logic                   w_fail;
+  status_t                w_status;
+  logic                   w_emit;
+  logic    [   AddrW-1:0] w_addr;
+  logic    [PageNumW-1:0] w_page_inc;  // formed beside the cut, off the write-back path
+  logic    [    LenW-1:0] w_cut;
+  logic                   w_last;
+  logic                   w_drop;
+  logic                   w_skip;
+  logic                   w_use_nd;
+  logic                   w_part_end;
+  logic                   w_page_end;
+  logic                   w_desc_end;
+  logic                   w_m_end;
+  logic                   w_m_page_end;
+  logic    [        31:0] w_dlen;
+  logic    [    LenW-1:0] w_fill_start;  // bytes of the block left at a failure
 
   assign emit = {NumChan{cut_valid && k_emit}} & (NumChan'(1) << cut_chan) & ~kill & ~stop;
 
@@ -508,6 +509,7 @@ module pln_xfer_walk
     w_status     <= k_status;
     w_emit       <= k_emit;
     w_addr       <= k_addr;
+    w_page_inc   <= (c_in_meta ? c_mpage : c_dpage) + 1'b1;
     w_cut        <= k_cut;
     w_last       <= k_last;
     w_drop       <= k_drop;
@@ -535,13 +537,11 @@ module pln_xfer_walk
   assign w_old = row[wb_chan];
 
   row_t                w_next;
-  logic [PageNumW-1:0] w_page_inc;
   logic [PageNumW-1:0] w_mpage_next;
   logic [        11:0] w_moff_next;
   logic                w_blk_end;
   logic                w_open_pulse;
 
-  assign w_page_inc = w_addr[AddrW-1:12] + 1'b1;
   assign w_blk_end = w_emit && w_last;
   assign w_open_pulse = w_sgl ? (w_emit && !w_old.open) : w_blk_end;
   assign w_mpage_next = w_m_page_end ? w_page_inc : w_addr[AddrW-1:12];
