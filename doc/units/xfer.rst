@@ -2,11 +2,11 @@ Transfer engine: wait queue, DMA channels and block scheduler
 =============================================================
 
 ``pln_xfer`` moves the data of every I/O Read, Write and Compare. Dispatched
-contexts wait in order until one of eight DMA channels is free. A bound channel
-walks the command's PRP entries or SGL descriptors into host segments, reserves staging a block at
-a time, starts the host reads (write direction) or backend credits (read
-direction), and hands each block that is whole in staging to the block pipe as
-a job. When every block has been through the pipe and every host write has
+contexts wait in order until one of eight DMA channels is free. A shared walk
+engine cuts the PRP entries or SGL descriptors of every bound channel into host
+segments. The channel reserves staging a block at a time, starts the host reads
+(write direction) or backend credits (read direction), and hands each block
+that is whole in staging to the block pipe as a job. When every block has been through the pipe and every host write has
 completed, the channel reports the data part to ``pln_ctx`` and is free again.
 
 .. list-table::
@@ -17,19 +17,21 @@ completed, the channel reports the data part to ``pln_ctx`` and is free again.
      - Role
    * - ``pln_xfer``
      - ``rtl/xfer/pln_xfer.sv``
-     - channel array, shared PRP ring and segment queues, init and idle
+     - channel array, shared list ring and segment queues, init and idle
    * - ``pln_xfer_bind``
      - ``rtl/xfer/pln_xfer_bind.sv``
      - wait queue, entry read, derived command fields
-   * - ``pln_xfer_prp``
-     - ``rtl/xfer/pln_xfer_prp.sv``
-     - PRP walker of one channel: list prefetch and segment generation
-   * - ``pln_xfer_sgl``
-     - ``rtl/xfer/pln_xfer_sgl.sv``
-     - SGL walker of one channel: descriptor checks and segment generation
-   * - ``pln_xfer_sgl_fetch``
-     - ``rtl/xfer/pln_xfer_sgl_fetch.sv``
-     - reads of the MPTR descriptor and of segments into the ring
+   * - ``pln_xfer_walk``
+     - ``rtl/xfer/pln_xfer_walk.sv``
+     - walk engine: generator rows of every channel and the segment pipeline
+   * - ``pln_xfer_walk_list``
+     - ``rtl/xfer/pln_xfer_walk_list.sv``
+     - list rows, list read planner, list returns into the ring, MPTR
+       descriptor check
+   * - ``pln_xfer_walk_desc``
+     - ``rtl/xfer/pln_xfer_walk_desc.sv``
+     - ring reads, descriptor decode and the next descriptor of every
+       channel
    * - ``pln_xfer_chan``
      - ``rtl/xfer/pln_xfer_chan.sv``
      - block counters, error state and completion of one channel
@@ -160,20 +162,17 @@ by each set bit of the metadata bytes, the bytes of one block, the offset and
 an all-ones word. A carry-save tree reduces these nine terms to two words in
 the entry stage, and the field stage adds them.
 
-Each channel holds both walkers. PSDT selects one of them at the load, and
-the other stays cleared, so the channel's list reads, ring accesses and
-segments are taken from the selected walker by a multiplexer per channel.
-The walker is loaded a cycle after the channel, from registered copies of
-the load fields, because its load select reaches several hundred flops and
-must start from a register. For the same reason the walker is cleared a
-cycle after the channel's release. The released channel
-has already stopped its walker, and a channel bound again in the cycle after
-its release loads its walker after the clear.
+The walk engine loads the channel's row from the binder's load stage in the
+cycle of ``load``. PSDT chooses between the PRP and the SGL meaning of the
+row's fields. A release clears the row a cycle later, from a register,
+because the release comes from the event pick and the clear reaches every
+flop of the row. A channel bound again right after its release is loaded
+well after the clear, because its bind takes five cycles.
 The binder compares the SQID (CDW2 of the stored entry) and the CID of the
 command it binds with the armed aborts of ``pln_err``, from registers in the
 field stage, which is the cycle before the load. A match pulses ``xfer_hit``
 and loads the channel with ``ld_abort``. Such a channel reserves no block,
-keeps its walker stopped, sends a cancel for the descriptor and reports its
+requests no walk step, sends a cancel for the descriptor and reports its
 data part with Command Abort Requested once the cancel is taken. pln_ctx then
 completes the command after the backend's status.
 
@@ -213,29 +212,6 @@ up to 64 commands in flight (32 in the small build). Data and statuses are
 checked against the C model. The test also counts the cycles in which a
 command waits at the head of the wait queue while a channel is not busy,
 which is the time that binding costs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``perf_short``, seed 142
-     - One bind at a time (``65246d1``)
-     - Pipelined binder (``5f1844a``)
-   * - large build, bytes a cycle
-     - 15.13 (94.5% of 16)
-     - 15.13 (94.6%)
-   * - small build, bytes a cycle
-     - 15.12 (94.5%)
-     - 15.11 (94.5%)
-   * - large build, cycles with a command waiting and a channel not busy
-     - 7,207 (9.0 a command)
-     - 4,760 (6.0 a command)
-   * - small build, same count
-     - 7,206 (9.0 a command)
-     - 4,765 (6.0 a command)
-
-Both designs stay at the pipe rate, so short commands gain no throughput
-here. The pipeline cuts the time a free channel waits for its next command
-by a third, and it keeps up with any mix that the pipe can carry.
 
 Binder stress
 ~~~~~~~~~~~~~
@@ -281,129 +257,251 @@ cancel, with no tag left live.
      - eight rounds drawn from all of the above and plain traffic
      - as above
 
-Each test ran on both builds with seeds 201, 202 and 203 and with its
-listed seed, against the binder with the request queue (``16bdba5``).
+The tests also print how many channel loads came one or two cycles after
+the previous load. Because the block pipe frees a channel at most once per
+block time, such close binds stay rare, and we do not check them.
+
+Walk engine
+-----------
+
+One walk engine cuts the PRP entries and SGL descriptors of all eight
+channels into host segments. Each channel keeps only its walk state, as a
+row of flops, and every piece of logic that works on that state is there
+once. The engine has three parts:
+
+- ``pln_xfer_walk`` holds the generator rows and the segment pipeline, which
+  cuts one segment a cycle over all channels and writes it to the channel's
+  segment queue;
+- ``pln_xfer_walk_list`` holds the list rows, the list read planner, the
+  sorting of returned list beats into the ring and the check of the MPTR
+  descriptor;
+- ``pln_xfer_walk_desc`` reads the ring, decodes descriptors and PRP
+  entries, and keeps the next-descriptor register of each channel.
+
+A segment is an address, a byte count, an end-of-block flag and a drop flag
+for Bit Bucket bytes. PRP and SGL share the cut, because a PRP entry is
+treated as a descriptor that runs from its offset to the end of its page.
+The SGL-only logic is the descriptor decode, the Bit Bucket drop and the
+MPTR descriptor.
+
+Segment pipeline
+~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Runs
-     - Result
-   * - ``bind_stress_reset``
+   * - Stage
+     - Cycle
+     - Work
+   * - request
+     - t - 1
+     - ``cut_req`` is registered for every channel that is active, not
+       stopped, not in the pipeline, has room in its segment queue and can
+       take a step: a filler segment, a metadata segment (or its failure), a
+       data or skip step on its current or next descriptor, or a failure
+   * - pick (P)
+     - t
+     - round robin over ``cut_req``
+   * - read (R)
+     - t + 1
+     - the row, the next descriptor and the metadata state of the picked
+       channel are registered; the descriptor to cut is the current one, or
+       the next one once the current one is used up
+   * - cut (C)
+     - t + 2
+     - the step is cut at the block part (or the skip), the page end and the
+       descriptor end, or as a metadata, filler or failure step; a segment
+       moves into the write stage and is counted in the queue (``emit``)
+   * - write (W)
+     - t + 3
+     - the segment is written to the queue RAM, the row is written back, a
+       used next descriptor is taken, and the pulses to the channel are
+       registered
+   * - request
+     - t + 4
+     - the channel's request is formed again from the written-back row and
+       the queue count
+
+A channel can therefore cut a segment every fifth cycle, and the engine one
+a cycle. A 4 KiB block needs one to three segments. Sixteen 256-byte data
+blocks in one 4 KiB block need a descriptor decode before each cut, about
+nine cycles, which is still well within the 256 cycles that the pipe needs
+for the block.
+
+The data step is cut at the smallest of the bytes left in the block part,
+the bytes to the page end and the bytes left in the descriptor. The
+compares work on the registers of the cut stage, and the subtracts and page
+steps of the write-back are made in the write stage. The metadata part of a block with a separate buffer is cut at its
+page ends in the same way, and the page number steps in the write stage.
+
+Walk rows
+~~~~~~~~~
+
+Apart from the load and the clear, every field of a row is written by one
+stage only. The command fields are written by the load only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Bits a channel
+     - Written by
+   * - ``sgl``, ``write``, ``prp_bytes``, ``meta_bytes``, ``prp_list``,
+       ``md_mode``, ``md_two``
+     - 25
+     - load
+   * - ``active``, ``failed``, ``in_meta``, ``open``, ``fill``, ``d_valid``,
+       ``blk_left``, ``skip``, ``rem``, ``m_rem``, ``fill_rem``, ``last_len``
+     - 104
+     - write stage
+   * - current descriptor ``d_page``, ``d_off``, ``d_len``, ``d_bucket``
+     - 97
+     - write stage (data and skip steps)
+   * - metadata pointer ``m_page``, ``m_off``
+     - 64
+     - write stage (metadata steps); with PSDT 10b also the address beat of
+       the MPTR descriptor, which returns before the metadata part may start
+   * - list plan ``pl_state``, ``pl_md``, ``pl_inc``, ``pl_chain``,
+       ``pl_page``, ``pl_beat``, ``pl_q``, ``pl_left``, ``lr_valid``,
+       ``lr_beat``, ``lr_beats``
+     - 107
+     - plan stage; the scheduler's take clears ``lr_valid``; a PRP chain
+       pointer restarts a plan that waits for it
+   * - list returns ``r_beat``, ``r_left``, ``r_skip_low``, ``lerr``,
+       ``wr_row``, ``md_left``, ``md_err``, and the setting of ``q_full``
+       and ``q_tag``
+     - 68
+     - return stage
+   * - ring reads ``rd_q``, ``dec_busy``, and the clearing of ``q_full``
+     - 5
+     - ring grant and decode stage
+   * - decode state ``seg_left``, ``seg_one``, ``seg_odd``, ``seg_first``,
+       ``seg_last``, ``done``, ``held``, ``held_err``
+     - 98
+     - decode stage
+   * - MPTR descriptor check ``m_ready``, ``m_fail``, ``m_code``
+     - 4
+     - check stage
+   * - counts ``rows_used``, ``outstanding``
      - 8
-     - all pass
-   * - ``bind_stress_abort``
-     - 8
-     - all pass
-   * - ``bind_stress_mbox``
-     - 8
-     - all pass
-   * - ``bind_stress_delete``
-     - 8
-     - all pass
-   * - ``bind_stress_mix``
-     - 8
-     - all pass
+     - plan stage and ring reads; scheduler take and return stage
 
-The tests also print how many channel loads came one or two cycles after
-the previous load. Because the block pipe frees a channel at most once per
-block time, such close binds stay rare, and we do not check them. In these
-runs we saw one load a cycle after another once (``bind_stress_mix``) and at
-most seven loads two cycles apart in a run. The Abort and Delete tests, where
-held channels free one at a time, saw none.
+The next descriptor of a channel (``nd_valid``, ``nd_seg``, ``nd_err`` with
+its failure code, ``nd_bucket``, ``nd_addr`` and ``nd_len``) is kept apart
+from the row. Only the decode stage sets it, and only while it is empty.
+Only the write stage takes a data descriptor or an error from it, and only
+the planner takes a segment pointer from it.
 
-PRP walker
-----------
+Hazards
+~~~~~~~
 
-Each channel has its own walker. The segment generator cuts the host byte
-stream of each block at 4 KiB page boundaries and queues the segments (address,
-bytes, end of block) in the channel's eight-entry segment queue. The metadata
-of a separate buffer is cut the same way. PRP1 and MPTR are used with their low
-two address bits cleared, and list entries with their page offset cleared.
+- A channel is kept out of ``cut_req`` from its pick until its write stage
+  has ended (``in_pipe``). It is never in two stages, and every request is
+  formed from a written-back row, so no stage forwards to another.
+- A segment is counted in ``seg_count`` as it enters the write stage, and a
+  request needs ``seg_count`` below eight. The count that a request sees
+  already holds the channel's last segment, so a queue never overflows.
+- A release is registered into ``row_clear`` (with ``init``), which keeps the
+  event pick off the row flops. The release and ``row_clear`` both drop the
+  channel's entry at every stage boundary, and ``row_clear`` wins over a
+  write-back in the same cycle, so a write-back never lands on a row that
+  was cleared or loaded after its pick. A load always follows the clear.
+- An entry whose channel is stopped is dropped at the read and cut stage
+  boundaries, so a stopped channel queues nothing more. The step is taken
+  again if the stop falls.
+- List beats are registered at the engine's input, because their channel
+  comes straight from the return FIFO of ``pln_dma``. Each beat is sorted
+  with the counts of its row and the row is written in the same cycle, so
+  four beats of one list read in four cycles each see the count that the
+  previous beat left.
+- The planner's pick works on registered requests and registered read
+  sizes. A channel is kept out of them from its pick until its plan is
+  written. A ring row that frees in between only makes the read shorter than
+  it could be.
+- A load takes the decode slot two cycles later for SGL1 (or PRP2 when it is
+  the second page), so no ring read is granted in a load cycle.
+- A ring read is granted to a channel only while its next descriptor is
+  empty and no read of the channel is on its way to the decode
+  (``dec_busy``), so the decode never overwrites a descriptor.
 
-List entries are prefetched into the channel's ring of eight 128-bit rows (two
-entries a row). A list read covers up to four beats (64 bytes), starts at the
-list address rounded down to 16 bytes and never crosses the end of a list
-page. Ring rows are taken when the read is planned, so returned beats are
-always accepted (``lrsp_ready`` is tied high). Each returned beat is sorted
-qword by qword:
+Lists and descriptors
+~~~~~~~~~~~~~~~~~~~~~
 
-- the low qword of the first beat after a start or a chain is skipped when the
-  list address is odd in qwords;
-- a qword at offset 4088 is the next list pointer when more than one entry is
-  still to come, and the walker resumes the prefetch there once it returns;
-- qwords past the last entry are skipped;
-- every other qword is an entry and is written to the ring.
+PRP1 is loaded as the current descriptor, with its low two address bits
+cleared, and MPTR as the metadata pointer, also dword aligned. When the
+command has two pages, PRP2 is decoded as the next descriptor through the
+load's decode slot. With more pages PRP2 points to a list, which the
+planner reads into the channel's ring:
 
-Prefetching stops at the end of a list page until its pointer qword returns,
-so a list page costs one host latency. A walker issues no list read and
-queues no new segment once its channel has stopped after a data error.
+- a list page is measured once: its entries end at the list offset plus the
+  entry count, or at the page end, where the last qword is then the next
+  list pointer;
+- a read covers up to four beats (64 bytes), starts at the list address
+  rounded down to 16 bytes, never crosses the end of a list page, and takes
+  its ring rows when it is planned, so every returned beat has a row
+  (``lrsp_ready`` is tied high);
+- returned beats are sorted qword by qword: the low qword of the first beat
+  after a start or a chain is skipped when the list address is odd in
+  qwords, a qword at offset 4088 is the next list pointer when more than one
+  entry is still to come, qwords past the last entry are skipped, and every
+  other qword is an entry;
+- the planner waits at the end of a list page until its pointer returns, so
+  a list page costs one host latency, and then measures the next page with
+  the entries that the returns have not yet sorted.
 
-The entry count that steers the sorting is compared only against the
-constants 0, 1 and 2, and both possible decrements are formed beside the
-compares, so the sorting and the count update fit one cycle.
+The ring is read for a PRP channel whenever its next descriptor is empty
+and the head qword is an entry, so the next page is normally decoded before
+the cut needs it. A beat with ``lrsp_err`` loses both its qwords, and no
+later list read is planned.
 
-SGL walker
-----------
+SGL1 is decoded in the load's decode slot. A data descriptor there is the
+channel's only descriptor. A Segment or Last Segment descriptor becomes the
+next descriptor, and the planner takes it and reads the segment into the
+ring in reads of up to four beats that stop at the page end and at the end
+of the segment. With PSDT 10b and a separate metadata buffer, the planner
+reads the MPTR descriptor first (one or two beats, which do not use the
+ring). Its type and length are checked against (NLB + 1) x metadata bytes
+over the two cycles after the beat with the length, the product in the
+first and the compare in the second.
 
-The SGL walker cuts the host byte stream of each block at 4 KiB pages and at
-the ends of data blocks, in the same segment format as the PRP walker plus a
-drop flag for Bit Bucket bytes. It keeps one current data descriptor (page
-number, page offset and a 32-bit length kept as 13 low and 19 high bits) and
-forms the next cut from compares that all work on flops. The segment leaves
-in that cycle and the counts take off the cut in the next, so the generator
-offers a segment every second cycle at most. The segment queue takes one
-every third cycle (see `Shared storage`_), the rate at which the channel's
-head register is refilled. A borrow into the high length bits or a page
-step holds the generator for one or two more cycles.
+An SGL channel reads the ring only when it needs the next descriptor for
+data bytes, so no descriptor past the data is decoded. The decode checks the
+type and the subtype, places Segment descriptors (last in a segment that is
+not a last segment, length a nonzero multiple of 16) and drops zero-length
+data descriptors. A Bit Bucket is valid in a read only, and its segments
+carry the drop flag. A segment that starts on an odd qword places each
+descriptor across two rows, so the decode holds the high qword of every row
+of the channel and joins it to the low qword of the next.
 
-- SGL1 is decoded the cycle after the load, like a descriptor read from a
-  one-entry segment that is not a last segment. Its type and length checks
-  are made as it is loaded, and the decode chooses between their results and
-  those of the ring data. Choosing the descriptor ahead of the checks failed
-  timing in the large build.
-- A Segment or Last Segment descriptor loads the prefetch planner with the
-  next segment. The planner reads its beats into the channel's ring rows in
-  16-byte aligned reads of up to four beats that stop at the page end and the
-  segment end. Ring rows are taken when a read is planned, as for PRP.
-- Beats are stored as they arrive. A segment that starts on an odd qword
-  places each descriptor across two beats, so the walker holds the high
-  qword of every row it reads and joins it to the low qword of the next.
-- The ring is read only when the generator needs the next descriptor for
-  data bytes. The read data passes a register in ``pln_xfer`` before the
-  decode, so the first segment of a descriptor can leave three cycles after
-  its ring read is granted.
-- With PSDT 10b and a separate metadata buffer, the MPTR descriptor is the
-  first read after the load (one or two beats, which do not use the ring).
-  Its type and length are checked against (NLB + 1) x metadata bytes, whose
-  product is formed in a cycle of its own after the load.
-- ``start_skip`` passes over that many bytes of the buffer before block 0,
-  in steps of at most a page that emit no segment.
-- A segment read is planned in one cycle and counted in the next. The
-  segment's beat count is kept as a low part of 0 to 64 and a high part in
-  units of 64 beats, which takes a borrow in a cycle of its own.
-- The descriptor, address and filler registers are written before they are
-  read and have no reset, so the reset and the channel clear stay off their
-  load selects. Their control flags are reset.
+``ld_skip``, the start skip of a mailbox job, is passed over in skip steps
+that are cut like data steps and queue no segment.
 
-A logical block can need any number of SGL pieces, more than the eight-entry
-segment queue holds. An SGL block is therefore reserved once its first
-segment is queued (``seg_open``), while a PRP block still waits for its last
-one. A write block issues its reads and a read block waits for its host
-writes segment by segment as the walker delivers them.
+Stops and failures
+~~~~~~~~~~~~~~~~~~
 
-Errors are charged when the generator needs the bytes, so the failing block
-is the one being cut. When that block has no segment queued yet, the failure
-is handled like a lost PRP list page. When it already has segments, the
-walker completes the block with filler segments at the address and length of
-its last segment, so that staging and the pipe see a whole block. The channel
-then flags a write block and stops reservations after it, and a read block is
-delivered and followed by the backend cancel.
+The engine works on ``list_stop`` for a PRP channel and on ``sgl_stop`` for
+an SGL channel. A stopped channel requests no step and no list read:
 
-After a data error of a write the SGL walker keeps delivering segments while
-a block is partway through its reads, because that block may have been
-reserved before its last segment was known. The PRP walker stops at once.
+- a PRP channel stops at once after a data error, because a PRP block is
+  reserved only once all its segments are queued;
+- an SGL write keeps cutting after a data error while a block is partway
+  through its reads, because that block was reserved at its first segment
+  and must become whole in staging;
+- a channel whose SGL has failed after the first segment of its block stays
+  in the pick until the filler segments of that block are cut.
+
+A failure is charged when the cut needs the bytes: a descriptor error held
+in the next descriptor, a lost PRP list page, the end of the SGL (Data SGL
+Length Invalid), or a failed MPTR descriptor when the metadata part starts.
+The failing block is therefore the one being cut. When it has no segment
+queued, the channel fails like a lost PRP list page. When it has, the engine
+completes the block with filler segments of at most the last data segment's
+length at that segment's address, and the channel is told with
+``list_partial``. The current descriptor is left at the end of the last data
+segment, so the filler address is formed from it and ``last_len``.
+``list_fail`` pulses in the cycle after the write stage, and
+``list_status`` and ``list_partial`` are shared registers that are valid
+with the pulse, because one channel fails in a cycle at most.
 
 Shared storage
 --------------
@@ -419,32 +517,24 @@ file macros. The pointers and counts stay in flops per channel.
      - Rows x bits
      - Write port
      - Read port
-   * - PRP and SGL ring
+   * - list ring
      - 64 x 128
-     - list beats (one channel a cycle), a mask per qword
-     - round robin over walkers that needed a row in the cycle before and
-       still need it, data a cycle later
-   * - Segment queues
+     - registered list beats (one channel a cycle), a mask per qword
+     - round robin over channels that needed a row in the cycle before and
+       still need it, none in a load cycle, data a cycle later
+   * - segment queues
      - 64 x 79
-     - round robin over generators that had a segment and room in the cycle
-       before and still have them, written a cycle later from a register
+     - the engine's write stage
      - round robin over channels whose head register is empty
 
-A walker reads the ring once per memory page, so waiting for the read port
-costs nothing measurable. Both this read port and the write port of the
-segment queues are picked from the requests of the cycle before, because
-the walkers' request logic is too late for the pick and the address or
-write data select in one cycle. A walker that offers a segment in two
-cycles in a row can be taken in the second, so an SGL walker, which rests a
-cycle after each segment, gets the write port every third cycle at most.
-A ring read therefore waits at least a cycle for its grant, once per page
-or descriptor row. Each channel shows its oldest segment from a head
-register, which the scheduler and the write issue stage read directly. The
-head is refilled only once it is empty, so one channel can give a segment
-every third cycle. A segment carries at least one dword and usually a whole
-page, and a 4 KiB block needs one to three of them. Segments still queued when
-a channel finishes after a failure are counted by the queue, not by the head,
-so the channel waits for all of them to be popped.
+A channel reads the ring once per PRP page or SGL descriptor row, so waiting
+for the read port costs little. Each channel shows its oldest segment from
+a head register, which the scheduler and the write issue stage read
+directly. The head is refilled only once it is empty, so one channel can give
+a segment every third cycle. A segment carries at least one dword and
+usually a whole page. Segments still queued when a channel finishes after a
+failure are counted by the queue, not by the head, so the channel waits for
+all of them to be popped.
 
 Block flow
 ----------
@@ -455,7 +545,7 @@ rules between them are:
 
 - a PRP block is reserved only after all its segments are queued, so it never
   lacks host addresses once it holds staging. An SGL block is reserved after
-  its first segment (see `SGL walker`_);
+  its first segment (see `Stops and failures`_);
 - a channel has one reservation request pending at most, and at most 2
   (4 KiB format) or 8 (512-byte format) blocks reserved and not yet sent as
   jobs;
@@ -488,7 +578,7 @@ Completion
 A channel is done when no more blocks will be reserved, every reserved block
 has been sent as a job (plus the no-data frame after a list error of a write),
 every job has its result, every host write has its ``wdone``, a pending cancel
-has gone out and no list beat is outstanding. Segments left in the walker
+has gone out and no list beat is outstanding. Segments left in the queue
 after a failure are popped first. The channel then sends
 ``ctx_if.xev`` (``CTX_EV_XFER``, the first failing block's status or success,
 and that block or zero) and is free once the event is taken.
@@ -534,7 +624,7 @@ its event.
      - as for a list read error, with the SGL status
    * - SGL error after the block's first segment
      - the block being cut
-     - the walker fills the block; a write sends it with ``flag`` = 1 and
+     - the engine fills the block; a write sends it with ``flag`` = 1 and
        nothing after it, a read delivers it and then cancels
    * - ``pi_if.res`` failure (write)
      - ``res.blk``
@@ -557,10 +647,10 @@ through ``ctx_if.xrd`` as for I/O, and loads a free channel with one block:
 - ``nblk`` 0, PRP stream bytes equal to the job length, no metadata,
   ``PI_OP_NONE`` and no staging pages;
 - the PRP entry count from the buffer length in place of the block count;
-- ``ld_skip``, the byte offset in the buffer, which the walker passes over
-  page by page before its first segment (``start_skip``). The skipped pages
-  use list entries like any other, so a skip across a chained list page
-  needs no special case;
+- ``ld_skip``, the byte offset in the buffer, which the engine passes over
+  in skip steps of at most a page before the first segment. The skipped
+  pages use list entries like any other, so a skip across a chained list
+  page needs no special case;
 - ``ld_mbox``, which marks the channel for the rest of the job.
 
 A mailbox channel requests no reservation. Its block counts as granted once
@@ -598,7 +688,7 @@ ready. ``init_req`` clears what is left afterwards.
 - The binder starts no new bind. Binds already in its stages finish and may
   load channels, which then stay quiet.
 - Channels request no reservation, data read, credit, cancel or job, and the
-  walkers issue no list read and emit no segment. The write issue stage sends
+  engine issues no list read and cuts no segment for them. The write issue stage sends
   no ``xwr``.
 - Requests already in a register slice or in the reservation queue stay
   presented until they are taken or cleared by ``init_req``. ``pln_dma`` takes
@@ -627,7 +717,7 @@ Rules for verification
 - The job of the first block reported with ``blk_err`` has ``flag`` = 1, and
   so does every ``nodata`` job. No other job of a write is flagged.
 - A list beat with ``lrsp_err`` loses both its qwords. Entries in later beats
-  are not used, because the walker stops at the first missing page.
+  are not used, because the engine stops at the first missing page.
 - Blocks reserved after a write failure whose host reads never started are
   sent as ``discard`` jobs once every earlier block has its job. Staging frees
   their pages without reading them and moves the channel's write cursor past
@@ -644,11 +734,17 @@ Rules for verification
   backend becomes valid. The bound checker asserts it, and it allows the
   requests held in slices to fall one cycle after the registered
   ``init_req``.
-- With 4 KiB blocks, eight blocks a command, 32 commands over eight channels
-  and 300 cycles of host and backend latency, the unit testbench reaches 15.9
-  bytes a cycle against a block pipe of 16 bytes a cycle.
-- A walker raises a list failure only while its channel is busy, and the
-  bound checker asserts it. ``chan_list_err`` fails the first PRP list page
+- The engine raises a list failure only while its channel is busy, and the
+  bound checker asserts it.
+- A channel is in one stage of the segment pipeline at most and is picked
+  at most every fifth cycle. Its segment queue never holds more than eight
+  segments, which ``pln_xfer_chk`` asserts.
+- A descriptor error is charged to the block whose bytes need that
+  descriptor, even when the decode saw it while an earlier block was still
+  being cut.
+- Four list beats of one channel in four cycles are sorted one after another,
+  so the last entry of a list page is told from a chain pointer by the count
+  of the beats before it. ``chan_list_err`` fails the first PRP list page
   of a Read and of a Write on channels that were used before.
 - The segment read port grants round robin. While a channel waits for it,
   no other channel is granted twice, which the bound checker asserts too.
@@ -682,7 +778,7 @@ block in odd and even segments, zero lengths, chained segments, PSDT 01b and
 10b metadata (with the MPTR descriptor across a page), each descriptor error,
 a lost beat inside and beyond the used part of a segment, an SGL longer than
 the transfer, Bit Buckets in reads, random chains, and a start skip forced on
-channel 0.
+the engine's load input (``u_walk.ld_skip``) while channel 0 alone is loaded.
 
 ``dv/unit/xfer_fair/tb_xfer_fair.sv`` checks the share of host reads. Eight
 writes and eight reads of 24 blocks of 512 bytes with separate metadata run

@@ -30,7 +30,7 @@ module pln_xfer_chan_chk
 );
 
   // MODEL
-  // Blocks that the walker has opened for reservation.
+  // Blocks that the walk engine has opened for reservation.
   logic [CntW-1:0] open_cnt;
 
   always_ff @(posedge clk) begin

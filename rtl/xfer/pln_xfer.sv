@@ -245,7 +245,6 @@ module pln_xfer
     assign seg_clr[c]      = init || release_chan[c];
     assign release_chan[c] = xev_take[c];
 
-
     pln_xfer_chan #(
         .Index(c)
     ) u_chan (

@@ -30,14 +30,14 @@ module pln_xfer_chan
     output logic     [     CtxW-1:0] ctx,
     output logic                     write,
     output logic     [BlkPagesW-1:0] pages,
-    // WALKER
+    // WALK ENGINE
     input  logic                     seg_open,       // a block may be reserved
     input  logic                     seg_blk,
     input  logic                     list_fail,
     input  status_t                  list_status,    // with list_fail
     input  logic                     list_partial,   // with list_fail: the block is completed
     input  logic                     list_quiet,
-    input  logic                     seg_left,       // the walker still holds segments
+    input  logic                     seg_left,       // the segment queue still holds segments
     output logic                     seg_flush,
     output logic                     list_stop,
     output logic                     sgl_stop,
@@ -152,7 +152,7 @@ module pln_xfer_chan
   // when it returns, and init_req clears the rest.
   assign list_stop = data_stop || aborted || !busy || halt;
   // An SGL block is reserved before all its segments are known, so after a
-  // write failure the SGL walker still delivers the segments of the block
+  // write failure the walk engine still delivers the segments of the block
   // whose reads are under way.
   assign sgl_stop = (data_stop && !partial) || aborted || !busy || halt;
 
