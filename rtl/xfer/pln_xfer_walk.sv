@@ -298,13 +298,7 @@ module pln_xfer_walk
   // The descriptor to cut is chosen here: the current one, or the next one
   // once the current one is used up. Filler segments take their address from
   // the current descriptor as well.
-  logic                   c_fill;
-  logic                   c_in_meta;
-  logic    [   SkipW-1:0] c_skip;
-  logic    [    LenW-1:0] c_rem;
-  logic    [    LenW-1:0] c_m_rem;
-  logic    [    LenW-1:0] c_fill_rem;
-  logic    [    LenW-1:0] c_last_len;
+  row_t                   c_row;
   logic                   c_sgl;
   logic    [    LenW-1:0] c_prp_bytes;
   logic    [         6:0] c_meta_bytes;
@@ -328,19 +322,17 @@ module pln_xfer_walk
     else cut_valid <= rd_valid && !kill[rd_chan] && !stop[rd_chan];
   end
 
-  logic use_nd;
+  logic             use_nd;
+  logic [AddrW-1:0] fill_addr;
 
+  // The current descriptor stays at the end of the last data segment once
+  // the block fails, so the filler address is that end less the segment.
   assign use_nd = !row[rd_chan].d_valid && !row[rd_chan].fill;
+  assign fill_addr = {d_page[rd_chan], d_off[rd_chan]} - AddrW'(row[rd_chan].last_len);
 
   always_ff @(posedge clk) begin
     cut_chan <= rd_chan;
-    c_fill <= row[rd_chan].fill;
-    c_in_meta <= row[rd_chan].in_meta;
-    c_skip <= row[rd_chan].skip;
-    c_rem <= row[rd_chan].rem;
-    c_m_rem <= row[rd_chan].m_rem;
-    c_fill_rem <= row[rd_chan].fill_rem;
-    c_last_len <= row[rd_chan].last_len;
+    c_row <= row[rd_chan];
     c_sgl <= sgl[rd_chan];
     c_prp_bytes <= prp_bytes[rd_chan];
     c_meta_bytes <= meta_bytes[rd_chan];
@@ -350,8 +342,8 @@ module pln_xfer_walk
     c_nd_err <= !row[rd_chan].d_valid && nd_valid[rd_chan] && nd_err[rd_chan];
     c_end <= !row[rd_chan].d_valid && !nd_valid[rd_chan] && list_end[rd_chan];
     c_nd_status <= nd_status[rd_chan];
-    c_dpage <= use_nd ? nd_addr[rd_chan][AddrW-1:12] : d_page[rd_chan];
-    c_doff <= use_nd ? nd_addr[rd_chan][11:0] : d_off[rd_chan];
+    {c_dpage, c_doff} <= row[rd_chan].fill ? fill_addr : use_nd ? nd_addr[rd_chan] :
+        {d_page[rd_chan], d_off[rd_chan]};
     c_dlen <= use_nd ? nd_len[rd_chan] : d_len[rd_chan];
     c_dbucket <= use_nd ? nd_bucket[rd_chan] : d_bucket[rd_chan];
     c_meta_ready <= meta_ready[rd_chan];
@@ -386,8 +378,8 @@ module pln_xfer_walk
   logic            fill_end;
   logic [LenW-1:0] fill_cut;
 
-  assign skipping = (c_skip != '0);
-  assign need = skipping ? ((c_skip[SkipW-1:12] != '0) ? PageBytes : LenW'(c_skip[11:0])) : c_rem;
+  assign skipping = (c_row.skip != '0);
+  assign need = skipping ? ((c_row.skip[SkipW-1:12] != '0) ? PageBytes : LenW'(c_row.skip[11:0])) : c_row.rem;
   assign room = PageBytes - LenW'(c_doff);
   assign len_small = (c_dlen[31:LenW] == '0);
   assign len_low = c_dlen[LenW-1:0];
@@ -403,12 +395,12 @@ module pln_xfer_walk
   assign d_cut = part_end ? need : (page_end ? room : len_low);
 
   assign m_room = PageBytes - LenW'(c_moff);
-  assign m_end = (c_m_rem <= m_room);
-  assign m_page_end = !m_end || (c_m_rem == m_room);
-  assign m_cut = m_end ? c_m_rem : m_room;
+  assign m_end = (c_row.m_rem <= m_room);
+  assign m_page_end = !m_end || (c_row.m_rem == m_room);
+  assign m_cut = m_end ? c_row.m_rem : m_room;
 
-  assign fill_end = (c_fill_rem <= c_last_len);
-  assign fill_cut = fill_end ? c_fill_rem : c_last_len;
+  assign fill_end = (c_row.fill_rem <= c_row.last_len);
+  assign fill_cut = fill_end ? c_row.fill_rem : c_row.last_len;
 
   // STEP KINDS
   logic                k_fill;
@@ -433,14 +425,14 @@ module pln_xfer_walk
     k_cut    = d_cut;
     k_last   = part_end && (c_meta_bytes == '0);
     k_drop   = c_dbucket;
-    if (c_fill) begin
+    if (c_row.fill) begin
       k_fill = 1'b1;
       k_emit = 1'b1;
-      k_addr = {c_dpage, c_doff} - AddrW'(c_last_len);
+      k_addr = {c_dpage, c_doff};
       k_cut  = fill_cut;
       k_last = fill_end;
       k_drop = c_dbucket;
-    end else if (c_in_meta) begin
+    end else if (c_row.in_meta) begin
       k_addr = {c_mpage, c_moff};
       k_cut  = m_cut;
       k_last = m_end;
@@ -464,6 +456,7 @@ module pln_xfer_walk
   end
 
   // WRITE STAGE REGISTERS
+  row_t                   w_old;  // the row as the cut read it
   logic                   w_sgl;
   logic    [    LenW-1:0] w_prp_bytes;
   logic                   w_meta_on;
@@ -509,7 +502,8 @@ module pln_xfer_walk
     w_status     <= k_status;
     w_emit       <= k_emit;
     w_addr       <= k_addr;
-    w_page_inc   <= (c_in_meta ? c_mpage : c_dpage) + 1'b1;
+    w_old        <= c_row;
+    w_page_inc   <= (c_row.in_meta ? c_mpage : c_dpage) + 1'b1;
     w_cut        <= k_cut;
     w_last       <= k_last;
     w_drop       <= k_drop;
@@ -521,7 +515,7 @@ module pln_xfer_walk
     w_m_end      <= m_end;
     w_m_page_end <= m_page_end;
     w_dlen       <= c_dlen;
-    w_fill_start <= c_in_meta ? c_m_rem : c_rem + LenW'(c_meta_bytes);
+    w_fill_start <= c_row.in_meta ? c_row.m_rem : c_row.rem + LenW'(c_meta_bytes);
   end
 
   // SEGMENT QUEUE WRITE
@@ -530,11 +524,6 @@ module pln_xfer_walk
   assign wq_data  = {w_drop, w_addr, w_cut, w_last};
 
   // WRITE-BACK
-  // The channel is in no other stage, so its row still holds what the cut
-  // read and is taken from there.
-  row_t w_old;
-
-  assign w_old = row[wb_chan];
 
   row_t                w_next;
   logic [PageNumW-1:0] w_mpage_next;

@@ -342,10 +342,11 @@ module pln_xfer_walk_list
   assign md_addr = md_desc.addr;
 
   // METADATA DESCRIPTOR CHECK
-  // The product blocks x MS is formed a cycle after the beat with the length
-  // and compared in the next, against the rows of that channel. No block of
-  // the channel can end before the check, because every block ends in its
-  // metadata part, so blk_left still holds the loaded count.
+  // The block count and MS of the channel are registered with the beat that
+  // holds the length, their product is formed in the next cycle and compared
+  // in the one after. No block of the channel can end before the check,
+  // because every block ends in its metadata part, so blk_left still holds
+  // the loaded count.
   logic             chk_valid;
   logic [ChanW-1:0] chk_chan;
   logic [     31:0] chk_len;
@@ -353,6 +354,8 @@ module pln_xfer_walk_list
   logic [      3:0] chk_sub;
   logic             chk_err;
   logic [     23:0] chk_total;
+  logic [   BlkW:0] chk_blocks;
+  logic [      6:2] chk_ms;  // MS is a multiple of 4
   logic             cmp_valid;
   logic [ChanW-1:0] cmp_chan;
   logic [     31:0] cmp_len;
@@ -373,10 +376,12 @@ module pln_xfer_walk_list
   always_ff @(posedge clk) begin
     if (r_valid && r_md && r_md_last) begin
       chk_chan <= rc;
-      chk_err  <= lrsp_err || md_err[rc];
-      chk_len  <= md_desc.len;
+      chk_err <= lrsp_err || md_err[rc];
+      chk_len <= md_desc.len;
       chk_type <= md_desc.kind;
-      chk_sub  <= md_desc.sub;
+      chk_sub <= md_desc.sub;
+      chk_blocks <= (BlkW + 1)'(blk_left[rc]) + 1'b1;
+      chk_ms <= meta_bytes[rc][6:2];
     end
     cmp_chan     <= chk_chan;
     cmp_len      <= chk_len;
@@ -385,10 +390,7 @@ module pln_xfer_walk_list
     cmp_err      <= chk_err;
   end
 
-  // MS is a multiple of 4, so its low two bits are not used.
-  assign chk_total = {
-    22'((BlkW + 1)'(blk_left[chk_chan]) + 1'b1) * 22'(meta_bytes[chk_chan][6:2]), 2'b00
-  };
+  assign chk_total = {22'(chk_blocks) * 22'(chk_ms), 2'b00};
 
   // ROWS
   for (genvar c = 0; c < NumChan; c++) begin : g_row
