@@ -234,38 +234,24 @@ module pln_xfer_walk_list
   logic [      EntW:0] calc_sum;
   logic                calc_chain;
   logic [      EntW:0] calc_half;
-  logic                plan_reach;  // the read ends the run
-  logic [         2:0] plan_beats;
   logic                plan_do;  // a read is planned
   logic                plan_step;  // the page steps
   logic                plan_calc;
   logic                plan_seg;  // a segment pointer is taken
   logic                plan_go;
   logic [PageNumW-1:0] plan_page_inc;
-  logic [         8:0] plan_beat_sum;
-  // A segment is read from its beat address, in beats of 16 bytes.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [   AddrW-1:0] seg_ptr;
-  logic [        31:0] seg_ptr_len;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign calc_sum = (EntW + 1)'({pl_beat[plan_chan], pl_q[plan_chan]}) +
       (EntW + 1)'(r_left[plan_chan]);
   assign calc_chain = (calc_sum > (EntW + 1)'(QwordsPage));
   assign calc_half = ((EntW + 1)'(r_left[plan_chan]) + (EntW + 1)'(pl_q[plan_chan]) + 1'b1) >> 1;
-  assign plan_reach = (pl_left[plan_chan][LeftW-1:3] == '0) &&
-      (pl_left[plan_chan][2:0] == plan_beats);
-  assign plan_beats = p_beats_q[plan_chan];
   assign plan_calc = plan_valid && (pl_state[plan_chan] == PL_CALC);
   assign plan_step = plan_valid && sgl[plan_chan] && (pl_state[plan_chan] == PL_RUN) &&
       pl_inc[plan_chan];
   assign plan_do = plan_valid && (pl_state[plan_chan] == PL_RUN) && !plan_step && plan_go;
   assign plan_seg = plan_valid && (pl_state[plan_chan] == PL_IDLE) && plan_go;
   assign plan_go = !stop[plan_chan] && (sgl[plan_chan] ? run[plan_chan] : !lerr[plan_chan]);
-  assign plan_beat_sum = {1'b0, pl_beat[plan_chan]} + 9'(plan_beats);
   assign plan_page_inc = pl_page[plan_chan] + 1'b1;
-  assign seg_ptr = nd_addr[plan_chan];
-  assign seg_ptr_len = nd_len[plan_chan];
 
   // RETURN STAGE
   // Beats arrive for one channel a cycle and each is sorted with the counts
@@ -274,11 +260,13 @@ module pln_xfer_walk_list
   // more than one entry is still to come.
   logic  [  ChanW-1:0] rc;
   logic                r_valid;
-  logic  [   EntW-1:0] rl;
+  logic  [NumChan-1:0] left_zero;
+  logic  [NumChan-1:0] left_one;
+  logic  [NumChan-1:0] left_two;
+  logic  [NumChan-1:0] beat_last;
   logic                lo_entry;
   logic                hi_entry;
   logic                hi_chain;
-  logic  [   EntW-1:0] r_left_next;
   logic                r_md;
   logic                r_md_first;
   logic                r_md_last;
@@ -310,20 +298,26 @@ module pln_xfer_walk_list
 
   assign rc = lrsp_chan;
   assign r_valid = (lrsp_valid != '0);
-  assign rl = r_left[rc];
-  assign lo_entry = !r_skip_low[rc] && (rl != '0);
-  assign hi_chain = (r_beat[rc] == LastBeat) && (lo_entry ? (rl > EntW'(2)) : (rl > EntW'(1)));
-  assign hi_entry = !hi_chain && (lo_entry ? (rl > EntW'(1)) : (rl != '0));
+  // The count of every channel is compared with 0, 1 and 2 on its own flops,
+  // and the beat's channel selects only the results.
+  always_comb begin
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      left_zero[c] = (r_left[c] == '0);
+      left_one[c]  = (r_left[c] == EntW'(1));
+      left_two[c]  = (r_left[c] == EntW'(2));
+      beat_last[c] = (r_beat[c] == LastBeat);
+    end
+  end
+
+  assign lo_entry = !r_skip_low[rc] && !left_zero[rc];
+  assign hi_chain = beat_last[rc] &&
+      (lo_entry ? !(left_one[rc] || left_two[rc]) : !(left_zero[rc] || left_one[rc]));
+  assign hi_entry = !hi_chain && (lo_entry ? !left_one[rc] : !left_zero[rc]);
   assign chain_addr = lrsp_data[DataW-1:64];
   assign r_md = sgl[rc] && (md_left[rc] != '0);
   assign r_md_first = md_two[rc] && (md_left[rc] == 2'd2);
   assign r_md_last = (md_left[rc] == 2'd1);
 
-  always_comb begin
-    r_left_next = rl;
-    if (lo_entry && hi_entry) r_left_next = rl - EntW'(2);
-    else if (lo_entry || hi_entry) r_left_next = rl - EntW'(1);
-  end
 
   assign ring_wr_en = rst_n && r_valid && (sgl[rc] ? !r_md : !lrsp_err);
   assign ring_wr_data = lrsp_data;
@@ -343,54 +337,75 @@ module pln_xfer_walk_list
 
   // METADATA DESCRIPTOR CHECK
   // The block count and MS of the channel are registered with the beat that
-  // holds the length, their product is formed in the next cycle and compared
-  // in the one after. No block of the channel can end before the check,
-  // because every block ends in its metadata part, so blk_left still holds
-  // the loaded count.
-  logic             chk_valid;
-  logic [ChanW-1:0] chk_chan;
-  logic [     31:0] chk_len;
-  logic [      3:0] chk_type;
-  logic [      3:0] chk_sub;
-  logic             chk_err;
-  logic [     23:0] chk_total;
-  logic [   BlkW:0] chk_blocks;
-  logic [      6:2] chk_ms;  // MS is a multiple of 4
-  logic             cmp_valid;
-  logic [ChanW-1:0] cmp_chan;
-  logic [     31:0] cmp_len;
-  logic [     23:0] cmp_total;
-  logic             cmp_bad_type;
-  logic             cmp_err;
+  // holds the length. Blocks x MS is then formed in two steps, two partial
+  // products and their sum, and compared in the cycle after. No block of the
+  // channel can end before the check, because every block ends in its
+  // metadata part, so blk_left still holds the loaded count.
+  localparam int unsigned ProdW = BlkW + 3;
+  localparam int unsigned TotalW = BlkW + 8;
+
+  logic              chk_valid;
+  logic [ ChanW-1:0] chk_chan;
+  logic [      31:0] chk_len;
+  logic [       3:0] chk_type;
+  logic [       3:0] chk_sub;
+  logic              chk_err;
+  logic [    BlkW:0] chk_blocks;
+  logic [       6:2] chk_ms;  // MS is a multiple of 4
+  logic              part_valid;
+  logic [ ChanW-1:0] part_chan;
+  logic [      31:0] part_len;
+  logic              part_bad_type;
+  logic              part_err;
+  logic [ ProdW-1:0] part_low;  // blocks x MS[3:2]
+  logic [ ProdW-1:0] part_high;  // blocks x MS[5:4]
+  logic [    BlkW:0] part_top;  // blocks when MS[6] is set
+  logic              cmp_valid;
+  logic [ ChanW-1:0] cmp_chan;
+  logic [      31:0] cmp_len;
+  logic [TotalW-1:0] cmp_total;
+  logic              cmp_bad_type;
+  logic              cmp_err;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chk_valid <= 1'b0;
-      cmp_valid <= 1'b0;
+      chk_valid  <= 1'b0;
+      part_valid <= 1'b0;
+      cmp_valid  <= 1'b0;
     end else begin
-      chk_valid <= r_valid && r_md && r_md_last && !clear[rc];
-      cmp_valid <= chk_valid && !clear[chk_chan];
+      chk_valid  <= r_valid && r_md && r_md_last && !clear[rc];
+      part_valid <= chk_valid && !clear[chk_chan];
+      cmp_valid  <= part_valid && !clear[part_chan];
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_valid && r_md && r_md_last) begin
-      chk_chan <= rc;
-      chk_err <= lrsp_err || md_err[rc];
-      chk_len <= md_desc.len;
-      chk_type <= md_desc.kind;
-      chk_sub <= md_desc.sub;
+      chk_chan   <= rc;
+      chk_err    <= lrsp_err || md_err[rc];
+      chk_len    <= md_desc.len;
+      chk_type   <= md_desc.kind;
+      chk_sub    <= md_desc.sub;
       chk_blocks <= (BlkW + 1)'(blk_left[rc]) + 1'b1;
-      chk_ms <= meta_bytes[rc][6:2];
+      chk_ms     <= meta_bytes[rc][6:2];
     end
-    cmp_chan     <= chk_chan;
-    cmp_len      <= chk_len;
-    cmp_total    <= chk_total;
-    cmp_bad_type <= (chk_type != TypeData) || (chk_sub != 4'h0);
-    cmp_err      <= chk_err;
+    part_chan <= chk_chan;
+    part_len <= chk_len;
+    part_bad_type <= (chk_type != TypeData) || (chk_sub != 4'h0);
+    part_err <= chk_err;
+    part_low <= ProdW'(chk_blocks) * ProdW'(chk_ms[3:2]);
+    part_high <= ProdW'(chk_blocks) * ProdW'(chk_ms[5:4]);
+    part_top <= chk_ms[6] ? chk_blocks : '0;
+    cmp_chan <= part_chan;
+    cmp_len <= part_len;
+    cmp_bad_type <= part_bad_type;
+    cmp_err <= part_err;
+    cmp_total <= {
+      (TotalW - 2)'(part_low) + (TotalW - 2)'({part_high, 2'b00}) +
+          (TotalW - 2)'({part_top, 4'b0000}),
+      2'b00
+    };
   end
-
-  assign chk_total = {22'(chk_blocks) * 22'(chk_ms), 2'b00};
 
   // ROWS
   for (genvar c = 0; c < NumChan; c++) begin : g_row
@@ -402,6 +417,18 @@ module pln_xfer_walk_list
     assign ret_here = lrsp_valid[c];
     assign take_here = lrd_req[c] && lrd_take[c];
     assign seg_take[c] = plan_here && plan_seg;
+
+    // The plan values are formed from the channel's own flops, and the plan
+    // stage only selects them.
+    logic [LeftW-1:0] left_less;
+    logic             reach;  // the read ends the run
+    logic [      8:0] beat_sum;
+    logic [LeftW-1:0] seg_beats;
+
+    assign left_less = pl_left[c] - LeftW'(p_beats_q[c]);
+    assign reach = (pl_left[c][LeftW-1:3] == '0) && (pl_left[c][2:0] == p_beats_q[c]);
+    assign beat_sum = {1'b0, pl_beat[c]} + 9'(p_beats_q[c]);
+    assign seg_beats = LeftW'(nd_len[c][31:4]) + LeftW'(nd_addr[c][3]);
 
     // planner
     always_ff @(posedge clk) begin
@@ -442,18 +469,18 @@ module pln_xfer_walk_list
         if (plan_here && plan_step) pl_inc[c] <= 1'b0;
         if (plan_here && plan_do) begin
           lr_valid[c] <= 1'b1;
-          lr_beats[c] <= plan_beats;
-          pl_left[c]  <= pl_left[c] - LeftW'(plan_beats);
-          if (plan_reach) begin
+          lr_beats[c] <= p_beats_q[c];
+          pl_left[c]  <= left_less;
+          if (reach) begin
             pl_state[c] <= (!sgl[c] && pl_chain[c]) ? PL_WAIT : PL_IDLE;
             pl_md[c]    <= 1'b0;
-          end else if (plan_beat_sum[8]) begin
+          end else if (beat_sum[8]) begin
             pl_inc[c] <= 1'b1;
           end
         end
         if (plan_here && plan_seg) begin
           pl_state[c] <= PL_RUN;
-          pl_left[c]  <= LeftW'(seg_ptr_len[31:4]) + LeftW'(seg_ptr[3]);
+          pl_left[c]  <= seg_beats;
         end
         if (take_here) lr_valid[c] <= 1'b0;
       end
@@ -473,11 +500,11 @@ module pln_xfer_walk_list
         if (plan_here && plan_step) pl_page[c] <= plan_page_inc;
         if (plan_here && plan_do) begin
           lr_beat[c] <= pl_beat[c];
-          pl_beat[c] <= plan_beat_sum[7:0];
+          pl_beat[c] <= beat_sum[7:0];
         end
         if (plan_here && plan_seg) begin
-          pl_page[c] <= seg_ptr[AddrW-1:12];
-          pl_beat[c] <= seg_ptr[11:4];
+          pl_page[c] <= nd_addr[c][AddrW-1:12];
+          pl_beat[c] <= nd_addr[c][11:4];
         end
       end
     end
@@ -489,7 +516,7 @@ module pln_xfer_walk_list
         outstanding[c] <= '0;
       end else begin
         rows_used[c] <= rows_used[c] +
-            ((plan_here && plan_do && !pl_md[c]) ? (RowW + 1)'(plan_beats) : '0) -
+            ((plan_here && plan_do && !pl_md[c]) ? (RowW + 1)'(p_beats_q[c]) : '0) -
             (RowW + 1)'(row_free[c]);
         outstanding[c] <= outstanding[c] + (take_here ? (RowW + 1)'(lr_beats[c]) : '0) -
             (RowW + 1)'(ret_here);
@@ -551,7 +578,8 @@ module pln_xfer_walk_list
               q_full[c][{wr_row[c], 1'b1}] <= 1'b1;
               q_tag[c][{wr_row[c], 1'b0}]  <= lo_entry;
               q_tag[c][{wr_row[c], 1'b1}]  <= hi_entry;
-              r_left[c]                    <= r_left_next;
+              if (lo_entry && hi_entry) r_left[c] <= r_left[c] - EntW'(2);
+              else if (lo_entry || hi_entry) r_left[c] <= r_left[c] - EntW'(1);
             end
             if (!sgl[c] && !lrsp_err && hi_chain) begin
               r_beat[c]     <= chain_addr[11:4];
