@@ -413,11 +413,14 @@ Hazards
   comes straight from the return FIFO of ``pln_dma``. Each beat is sorted
   with the counts of its row and the row is written in the same cycle, so
   four beats of one list read in four cycles each see the count that the
-  previous beat left.
+  previous beat left. The entry count of every channel is compared with 0,
+  1 and 2 on its own flops, and its decrements are formed there too, so the
+  beat's channel selects only results.
 - The planner's pick works on registered requests and registered read
   sizes. A channel is kept out of them from its pick until its plan is
   written. A ring row that frees in between only makes the read shorter than
-  it could be.
+  it could be. The next counts of a plan are formed from each channel's own
+  flops, and the plan stage only selects them.
 - A load takes the decode slot two cycles later for SGL1 (or PRP2 when it is
   the second page), so no ring read is granted in a load cycle.
 - A ring read is granted to a channel only while its next descriptor is
@@ -461,8 +464,9 @@ ring in reads of up to four beats that stop at the page end and at the end
 of the segment. With PSDT 10b and a separate metadata buffer, the planner
 reads the MPTR descriptor first (one or two beats, which do not use the
 ring). Its type and length are checked against (NLB + 1) x metadata bytes
-over the two cycles after the beat with the length, the product in the
-first and the compare in the second.
+over the three cycles after the beat with the length: the block count and
+metadata bytes of the channel are registered with the beat, two partial
+products and then their sum are formed, and the compare is made last.
 
 An SGL channel reads the ring only when it needs the next descriptor for
 data bytes, so no descriptor past the data is decoded. The decode checks the

@@ -264,9 +264,9 @@ module pln_xfer_walk_list
   logic  [NumChan-1:0] left_one;
   logic  [NumChan-1:0] left_two;
   logic  [NumChan-1:0] beat_last;
-  logic                lo_entry;
-  logic                hi_entry;
-  logic                hi_chain;
+  logic  [NumChan-1:0] lo_entry;
+  logic  [NumChan-1:0] hi_entry;
+  logic  [NumChan-1:0] hi_chain;
   logic                r_md;
   logic                r_md_first;
   logic                r_md_last;
@@ -298,21 +298,20 @@ module pln_xfer_walk_list
 
   assign rc = lrsp_chan;
   assign r_valid = (lrsp_valid != '0);
-  // The count of every channel is compared with 0, 1 and 2 on its own flops,
-  // and the beat's channel selects only the results.
+  // Every channel sorts a beat with its own flops, so the beat's channel
+  // selects only the ring write mask and no count.
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
       left_zero[c] = (r_left[c] == '0);
-      left_one[c]  = (r_left[c] == EntW'(1));
-      left_two[c]  = (r_left[c] == EntW'(2));
+      left_one[c] = (r_left[c] == EntW'(1));
+      left_two[c] = (r_left[c] == EntW'(2));
       beat_last[c] = (r_beat[c] == LastBeat);
+      lo_entry[c] = !r_skip_low[c] && !left_zero[c];
+      hi_chain[c] = beat_last[c] &&
+          (lo_entry[c] ? !(left_one[c] || left_two[c]) : !(left_zero[c] || left_one[c]));
+      hi_entry[c] = !hi_chain[c] && (lo_entry[c] ? !left_one[c] : !left_zero[c]);
     end
   end
-
-  assign lo_entry = !r_skip_low[rc] && !left_zero[rc];
-  assign hi_chain = beat_last[rc] &&
-      (lo_entry ? !(left_one[rc] || left_two[rc]) : !(left_zero[rc] || left_one[rc]));
-  assign hi_entry = !hi_chain && (lo_entry ? !left_one[rc] : !left_zero[rc]);
   assign chain_addr = lrsp_data[DataW-1:64];
   assign r_md = sgl[rc] && (md_left[rc] != '0);
   assign r_md_first = md_two[rc] && (md_left[rc] == 2'd2);
@@ -322,7 +321,7 @@ module pln_xfer_walk_list
   assign ring_wr_en = rst_n && r_valid && (sgl[rc] ? !r_md : !lrsp_err);
   assign ring_wr_data = lrsp_data;
   assign ring_wr_addr = {rc, wr_row[rc]};
-  assign ring_wr_sel = sgl[rc] ? 2'b11 : {hi_entry, lo_entry};
+  assign ring_wr_sel = sgl[rc] ? 2'b11 : {hi_entry[rc], lo_entry[rc]};
 
   // The address of the MPTR descriptor goes to the generator row, which
   // does not use it before the check below.
@@ -457,7 +456,7 @@ module pln_xfer_walk_list
         end
       end else begin
         // A chain pointer restarts the plan on its list page.
-        if (ret_here && !sgl[c] && !lrsp_err && hi_chain) begin
+        if (ret_here && !sgl[c] && !lrsp_err && hi_chain[c]) begin
           pl_state[c] <= PL_CALC;
           pl_q[c]     <= chain_addr[3];
         end
@@ -493,7 +492,7 @@ module pln_xfer_walk_list
         pl_page[c] <= (ld_psdt == PsdtPrp) ? ld_prp2[AddrW-1:12] : ld_mptr[AddrW-1:12];
         pl_beat[c] <= (ld_psdt == PsdtPrp) ? ld_prp2[11:4] : ld_mptr[11:4];
       end else begin
-        if (ret_here && !sgl[c] && !lrsp_err && hi_chain) begin
+        if (ret_here && !sgl[c] && !lrsp_err && hi_chain[c]) begin
           pl_page[c] <= chain_addr[AddrW-1:12];
           pl_beat[c] <= chain_addr[11:4];
         end
@@ -576,12 +575,12 @@ module pln_xfer_walk_list
             end else begin
               q_full[c][{wr_row[c], 1'b0}] <= 1'b1;
               q_full[c][{wr_row[c], 1'b1}] <= 1'b1;
-              q_tag[c][{wr_row[c], 1'b0}]  <= lo_entry;
-              q_tag[c][{wr_row[c], 1'b1}]  <= hi_entry;
-              if (lo_entry && hi_entry) r_left[c] <= r_left[c] - EntW'(2);
-              else if (lo_entry || hi_entry) r_left[c] <= r_left[c] - EntW'(1);
+              q_tag[c][{wr_row[c], 1'b0}]  <= lo_entry[c];
+              q_tag[c][{wr_row[c], 1'b1}]  <= hi_entry[c];
+              if (lo_entry[c] && hi_entry[c]) r_left[c] <= r_left[c] - EntW'(2);
+              else if (lo_entry[c] || hi_entry[c]) r_left[c] <= r_left[c] - EntW'(1);
             end
-            if (!sgl[c] && !lrsp_err && hi_chain) begin
+            if (!sgl[c] && !lrsp_err && hi_chain[c]) begin
               r_beat[c]     <= chain_addr[11:4];
               r_skip_low[c] <= chain_addr[3];
             end else begin
