@@ -168,6 +168,7 @@ row's fields. A release clears the row a cycle later, from a register,
 because the release comes from the event pick and the clear reaches every
 flop of the row. A channel bound again right after its release is loaded
 well after the clear, because its bind takes five cycles.
+
 The binder compares the SQID (CDW2 of the stored entry) and the CID of the
 command it binds with the armed aborts of ``pln_err``, from registers in the
 field stage, which is the cycle before the load. A match pulses ``xfer_hit``
@@ -739,17 +740,18 @@ Rules for verification
   requests held in slices to fall one cycle after the registered
   ``init_req``.
 - The engine raises a list failure only while its channel is busy, and the
-  bound checker asserts it.
+  bound checker asserts it. ``chan_list_err`` fails the first PRP list page
+  of a Read and of a Write on channels that were used before.
 - A channel is in one stage of the segment pipeline at most and is picked
   at most every fifth cycle. Its segment queue never holds more than eight
   segments, which ``pln_xfer_chk`` asserts.
 - A descriptor error is charged to the block whose bytes need that
-  descriptor, even when the decode saw it while an earlier block was still
-  being cut.
+  descriptor. With a separate metadata buffer, an SGL descriptor that follows
+  the last data bytes of a block is decoded only once that block's metadata
+  part is cut, so its error goes to the next block.
 - Four list beats of one channel in four cycles are sorted one after another,
   so the last entry of a list page is told from a chain pointer by the count
-  of the beats before it. ``chan_list_err`` fails the first PRP list page
-  of a Read and of a Write on channels that were used before.
+  of the beats before it.
 - The segment read port grants round robin. While a channel waits for it,
   no other channel is granted twice, which the bound checker asserts too.
 
