@@ -295,9 +295,9 @@ module pln_xfer_walk
   end
 
   // STATE READ
-  // The descriptor to cut is chosen here: the current one, or the next one
-  // once the current one is used up. Filler segments take their address from
-  // the current descriptor as well.
+  // The address of the step is chosen here: the filler address, the
+  // metadata pointer, or the current descriptor (the next one once the
+  // current one is used up).
   row_t                   c_row;
   logic                   c_sgl;
   logic    [    LenW-1:0] c_prp_bytes;
@@ -307,15 +307,13 @@ module pln_xfer_walk
   logic                   c_nd_err;
   logic                   c_end;  // no descriptor will come
   status_t                c_nd_status;
-  logic    [PageNumW-1:0] c_dpage;
-  logic    [        11:0] c_doff;
+  logic    [PageNumW-1:0] c_page;
+  logic    [        11:0] c_off;
   logic    [        31:0] c_dlen;
   logic                   c_dbucket;
   logic                   c_meta_ready;
   logic                   c_meta_fail;
   status_t                c_meta_status;
-  logic    [PageNumW-1:0] c_mpage;
-  logic    [        11:0] c_moff;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cut_valid <= 1'b0;
@@ -342,15 +340,14 @@ module pln_xfer_walk
     c_nd_err <= !row[rd_chan].d_valid && nd_valid[rd_chan] && nd_err[rd_chan];
     c_end <= !row[rd_chan].d_valid && !nd_valid[rd_chan] && list_end[rd_chan];
     c_nd_status <= nd_status[rd_chan];
-    {c_dpage, c_doff} <= row[rd_chan].fill ? fill_addr : use_nd ? nd_addr[rd_chan] :
-        {d_page[rd_chan], d_off[rd_chan]};
+    {c_page, c_off} <= row[rd_chan].fill ? fill_addr :
+        row[rd_chan].in_meta ? {m_page[rd_chan], m_off[rd_chan]} :
+        use_nd ? nd_addr[rd_chan] : {d_page[rd_chan], d_off[rd_chan]};
     c_dlen <= use_nd ? nd_len[rd_chan] : d_len[rd_chan];
     c_dbucket <= use_nd ? nd_bucket[rd_chan] : d_bucket[rd_chan];
     c_meta_ready <= meta_ready[rd_chan];
     c_meta_fail <= meta_fail[rd_chan];
     c_meta_status <= meta_status[rd_chan];
-    c_mpage <= m_page[rd_chan];
-    c_moff <= m_off[rd_chan];
   end
 
   // CUT
@@ -380,7 +377,7 @@ module pln_xfer_walk
 
   assign skipping = (c_row.skip != '0);
   assign need = skipping ? ((c_row.skip[SkipW-1:12] != '0) ? PageBytes : LenW'(c_row.skip[11:0])) : c_row.rem;
-  assign room = PageBytes - LenW'(c_doff);
+  assign room = PageBytes - LenW'(c_off);
   assign len_small = (c_dlen[31:LenW] == '0);
   assign len_low = c_dlen[LenW-1:0];
   assign need_le_room = (need <= room);
@@ -394,7 +391,7 @@ module pln_xfer_walk
   assign desc_end = len_le_need && len_le_room;
   assign d_cut = part_end ? need : (page_end ? room : len_low);
 
-  assign m_room = PageBytes - LenW'(c_moff);
+  assign m_room = room;
   assign m_end = (c_row.m_rem <= m_room);
   assign m_page_end = !m_end || (c_row.m_rem == m_room);
   assign m_cut = m_end ? c_row.m_rem : m_room;
@@ -421,19 +418,19 @@ module pln_xfer_walk
     k_fail   = 1'b0;
     k_status = c_sgl ? ST_SGL_DATA_LEN_INVALID : ST_DATA_XFER_ERROR;
     k_emit   = 1'b0;
-    k_addr   = {c_dpage, c_doff};
+    k_addr   = {c_page, c_off};
     k_cut    = d_cut;
     k_last   = part_end && (c_meta_bytes == '0);
     k_drop   = c_dbucket;
     if (c_row.fill) begin
       k_fill = 1'b1;
       k_emit = 1'b1;
-      k_addr = {c_dpage, c_doff};
+      k_addr = {c_page, c_off};
       k_cut  = fill_cut;
       k_last = fill_end;
       k_drop = c_dbucket;
     end else if (c_row.in_meta) begin
-      k_addr = {c_mpage, c_moff};
+      k_addr = {c_page, c_off};
       k_cut  = m_cut;
       k_last = m_end;
       k_drop = 1'b0;
@@ -503,7 +500,7 @@ module pln_xfer_walk
     w_emit       <= k_emit;
     w_addr       <= k_addr;
     w_old        <= c_row;
-    w_page_inc   <= (c_row.in_meta ? c_mpage : c_dpage) + 1'b1;
+    w_page_inc   <= c_page + 1'b1;
     w_cut        <= k_cut;
     w_last       <= k_last;
     w_drop       <= k_drop;
