@@ -508,6 +508,47 @@ segment, so the filler address is formed from it and ``last_len``.
 ``list_status`` and ``list_partial`` are shared registers that are valid
 with the pulse, because one channel fails in a cycle at most.
 
+Rates, area and timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the six throughput rows of ``make perf`` (``dv/tests_long.list``,
+2,000 commands each) and ``perf_short`` (``dv/tests.list``) on commit
+``602fc2a``. Every row stays above its target of 85% of 16 bytes a cycle.
+
+.. list-table:: Bytes a cycle, measured on ``602fc2a``
+   :header-rows: 1
+
+   * - Test
+     - Large build
+     - Small build
+   * - ``perf_read``
+     - 15.91 (99.5%)
+     - 15.92 (99.5%)
+   * - ``perf_write``
+     - 14.42 (90.1%)
+     - 14.42 (90.2%)
+   * - ``perf_read_pi``
+     - 15.85 (99.1%)
+     - 15.85 (99.1%)
+   * - ``perf_write_pi``
+     - 14.49 (90.6%)
+     - 14.45 (90.3%)
+   * - ``perf_sgl_read``
+     - 15.91 (99.5%)
+     - 15.92 (99.5%)
+   * - ``perf_sgl_write``
+     - 14.42 (90.1%)
+     - 14.42 (90.1%)
+   * - ``perf_short``
+     - 15.12 (94.5%)
+     - 15.10 (94.4%)
+
+``make synth-small`` on ``602fc2a`` gives 8,728.8 um2 of standard cells for
+``pln_xfer`` (32.3% of the build), against the goal of at most 7,000 um2,
+which is therefore not met. The worst setup
+slack of the build is 3.5 ps by the layout estimate and 34.3 ps at an ideal
+clock, the latter on the descriptor decode of ``pln_xfer_walk_desc``.
+
 Shared storage
 --------------
 
