@@ -6,8 +6,9 @@ contexts wait in order until one of eight DMA channels is free. A shared walk
 engine cuts the PRP entries or SGL descriptors of every bound channel into host
 segments. The channel reserves staging a block at a time, starts the host reads
 (write direction) or backend credits (read direction), and hands each block
-that is whole in staging to the block pipe as a job. When every block has been through the pipe and every host write has
-completed, the channel reports the data part to ``pln_ctx`` and is free again.
+that is whole in staging to the block pipe as a job. When every block has
+been through the pipe and every host write has completed, the channel
+reports the data part to ``pln_ctx`` and is free again.
 
 .. list-table::
    :header-rows: 1
@@ -331,9 +332,10 @@ for the block.
 
 The data step is cut at the smallest of the bytes left in the block part,
 the bytes to the page end and the bytes left in the descriptor. The
-compares work on the registers of the cut stage, and the subtracts and page
-steps of the write-back are made in the write stage. The metadata part of a block with a separate buffer is cut at its
-page ends in the same way, and the page number steps in the write stage.
+compares work on the registers of the cut stage. The next page number is
+formed beside the cut, and the subtracts of the write-back are made in the
+write stage. The metadata part of a block with a separate buffer is cut at
+its page ends in the same way.
 
 Walk rows
 ~~~~~~~~~
@@ -734,8 +736,8 @@ ready. ``init_req`` clears what is left afterwards.
 - The binder starts no new bind. Binds already in its stages finish and may
   load channels, which then stay quiet.
 - Channels request no reservation, data read, credit, cancel or job, and the
-  engine issues no list read and cuts no segment for them. The write issue stage sends
-  no ``xwr``.
+  engine issues no list read and cuts no segment for them. The write issue
+  stage sends no ``xwr``.
 - Requests already in a register slice or in the reservation queue stay
   presented until they are taken or cleared by ``init_req``. ``pln_dma`` takes
   none of them during ``halt``, while ``pln_be`` and the pipe still take
