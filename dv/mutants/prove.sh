@@ -25,9 +25,10 @@ for side in gold gate; do
     cp -r rtl "$out/$side/"
   fi
 done
+# A row whose line is gone has nothing left to prove, and leaves the table.
 if ! python3 dv/mutants/table.py apply "$id" "$out/gate" >/dev/null; then
   echo "prove: the line of row $id is gone" >&2
-  exit 2
+  exit 3
 fi
 [ ${#harness[@]} -gt 0 ] && cp "${harness[@]}" "$out/"
 

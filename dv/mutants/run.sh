@@ -154,11 +154,12 @@ one_mutant() {
 # A row proved equivalent by a tool is proved again on every run.
 prove_row() {
   local id=$1
-  if MUTANT_OUT="$out/prove" dv/mutants/prove.sh "$id" $rev >"$out/$id.prove.log" 2>&1; then
-    echo proved >"$out/$id.result"
-  else
-    echo "not proved" >"$out/$id.result"
-  fi
+  MUTANT_OUT="$out/prove" dv/mutants/prove.sh "$id" $rev >"$out/$id.prove.log" 2>&1
+  case $? in
+    0) echo proved ;;
+    3) echo "line gone" ;;
+    *) echo "not proved" ;;
+  esac >"$out/$id.result"
 }
 
 waived=0
