@@ -25,4 +25,5 @@ rtl/chk/pln_stage_chk.sv
 rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_bind_chk.sv
+rtl/chk/pln_xfer_walk_chk.sv
 rtl/chk/pln_xfer_mbox_chk.sv

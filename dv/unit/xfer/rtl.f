@@ -41,3 +41,4 @@ rtl/chk/pln_skid_chk.sv
 rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv
 rtl/chk/pln_xfer_bind_chk.sv
+rtl/chk/pln_xfer_walk_chk.sv
