@@ -273,7 +273,8 @@ def main():
         pool = [p for p in pool if p[0] in args.unit
                 or any(fnmatch.fnmatch(p[1], pattern) for pattern in args.files)]
     by_key = {f"{p[1]}:{p[2]}": p for p in pool}
-    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    # Ids of rows that left the table are never given again.
+    next_id = max([int(r["id"]) for r in rows] + [int(ident) for ident, _, _, _ in removed] + [0]) + 1
     added = []
     for key in shuffled(sorted(by_key)):
         if need["control"] <= 0 and need["data"] <= 0:
