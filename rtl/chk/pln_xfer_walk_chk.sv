@@ -44,6 +44,8 @@ module pln_xfer_walk_chk
     input logic [  AddrW-1:0]              wq_addr,
     input logic [   LenW-1:0]              wq_bytes,
     input logic                            wq_last,
+    input logic [NumChan-1:0]              seg_take,
+    input logic [NumChan-1:0]              seg_flush,
     // CHANNEL PULSES
     input logic [NumChan-1:0]              seg_open,
     input logic [NumChan-1:0]              seg_blk,
@@ -118,6 +120,21 @@ module pln_xfer_walk_chk
   logic [NumChan-1:0]            fill_owed;
   logic [NumChan-1:0]            failed;
 
+  // A block's host reads have started once one of its segments has left the
+  // queue for a read, so segments are counted from the load.
+  localparam int unsigned SeqW = 16;
+
+  logic [NumChan-1:0][SeqW-1:0] seq_written;
+  logic [NumChan-1:0][SeqW-1:0] seq_read;
+  logic [NumChan-1:0][SeqW-1:0] seq_open;  // first segment of the open block
+  logic [NumChan-1:0]           blk_read;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      blk_read[c] = blk_open[c] && ((seq_written[c] - seq_read[c]) < (seq_written[c] - seq_open[c]));
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < NumChan; c++) begin
       if (!rst_n) begin
@@ -131,16 +148,22 @@ module pln_xfer_walk_chk
       end
 
       if (!rst_n || row_clear[c] || load[c]) begin
-        data_known[c] <= 1'b0;
-        meta_known[c] <= 1'b0;
-        blk_open[c]   <= 1'b0;
-        fill_owed[c]  <= 1'b0;
-        failed[c]     <= 1'b0;
+        data_known[c]  <= 1'b0;
+        meta_known[c]  <= 1'b0;
+        blk_open[c]    <= 1'b0;
+        fill_owed[c]   <= 1'b0;
+        failed[c]      <= 1'b0;
+        seq_written[c] <= '0;
+        seq_read[c]    <= '0;
+        seq_open[c]    <= '0;
       end else begin
         if (wb_here[c] && wb_data) data_known[c] <= 1'b1;
         if (md_load && (md_chan == ChanW'(c))) meta_known[c] <= 1'b0;
         else if (wb_here[c] && wb_meta) meta_known[c] <= 1'b1;
         if (wq_here[c]) blk_open[c] <= !wq_last;
+        if (wq_here[c] && !blk_open[c]) seq_open[c] <= seq_written[c];
+        if (wq_here[c]) seq_written[c] <= seq_written[c] + 1'b1;
+        if (seg_take[c] && !seg_flush[c]) seq_read[c] <= seq_read[c] + 1'b1;
         if (list_fail[c]) failed[c] <= 1'b1;
         if (list_fail[c] && list_partial[c]) fill_owed[c] <= 1'b1;
         else if (wq_here[c] && wq_last) fill_owed[c] <= 1'b0;
@@ -211,17 +234,15 @@ module pln_xfer_walk_chk
     assert property (wb_here[c] && wb_fill |-> failed[c] && (wb_addr == data_last[c]));
 
     // STOP
-    // PRP stops at once. An SGL write finishes the block whose segments
-    // have started, and a failed SGL cuts its fillers, under any stop but
-    // halt. The fill flag of the channel follows the failure pulse a cycle
+    // PRP stops at once. An SGL write finishes the block whose reads have
+    // started, and a failed SGL cuts its fillers, under any stop but halt. The fill flag of the channel follows the failure pulse a cycle
     // later, so the filler rule starts a cycle after it.
     a_prp_stop :
     assert property (!sgl[c] && list_stop[c] |-> !emit[c]);
     a_stop_no_cut :
     assert property (stop[c] |-> !emit[c]);
     a_sgl_open_kept :
-    assert property (sgl[c] && write[c] && blk_open[c] && !failed[c] && busy[c] && !halt |->
-                     !stop[c]);
+    assert property (sgl[c] && write[c] && blk_read[c] && !failed[c] && busy[c] && !halt |-> !stop[c]);
     a_sgl_fill_kept :
     assert property (sgl[c] && fill_owed[c] && $past(
         fill_owed[c]
@@ -252,7 +273,7 @@ module pln_xfer_walk_chk
     c_kill_in_pipe :
     cover property (in_stage[c] && !wb_here[c] && row_event[c]);
     c_sgl_open_stopped :
-    cover property (sgl[c] && write[c] && blk_open[c] && !failed[c] && sgl_stop[c] && emit[c]);
+    cover property (sgl[c] && write[c] && blk_read[c] && !failed[c] && sgl_stop[c] && emit[c]);
     c_filler :
     cover property (wq_here[c] && fill_owed[c]);
   end
@@ -307,6 +328,8 @@ bind pln_xfer pln_xfer_walk_chk #(
     .wq_addr     (wq_data[SegW-1:LenW+1]),
     .wq_bytes    (wq_data[LenW:1]),
     .wq_last     (wq_data[0]),
+    .seg_take    (seg_take),
+    .seg_flush   (seg_flush),
     .seg_open    (seg_open),
     .seg_blk     (seg_blk),
     .list_fail   (list_fail),
