@@ -5,8 +5,8 @@ We plant one-line faults in the RTL and check that a test catches each of
 them. Thirty mutants are drawn across the units (``bar``, ``ctrl``,
 ``queue``, ``fetch``, ``decode``, ``ctx``, ``xfer``, ``dma``, ``stage``,
 ``pi``, ``be``, ``cpl``, ``intr`` and ``mbox``), 15 in control logic and 15
-in data logic. Units that came later (``err`` and the SGL walker of
-``xfer``) add rows of their own. The rows live in ``dv/mutants/table.rst``
+in data logic. Units that came later (``err``, the SGL walker of ``xfer``
+and the walk engine that replaced the walkers) add rows of their own. The rows live in ``dv/mutants/table.rst``
 with the old line, the new line and the test that should catch it. Every
 row is a deliberate test bug. A mutant is only ever applied to a copy of
 the tree under ``build/mutants/``, and nothing in the design can switch
@@ -151,10 +151,9 @@ written for survivors are in ``dv/tests/test_mutant_kills.svh``:
   every Flush descriptor has 0 in the fields that Flush does not use.
 - ``chan_reload`` runs a read on SQ 1 and a second read on SQ 2 rung a
   cycle later each round, so that channel 0 is loaded again soon after its
-  release. Row 38 raises a list failure as the walker leaves its clear. The
-  binder now loads a channel six cycles after its release at the earliest,
-  so that failure reaches a free channel, and ``a_list_fail_bound`` of
-  ``pln_xfer_chk`` catches it at the first release of any PRP channel.
+  release. It was written for a row of the PRP walker, which left the
+  table with that walker. The binder loads a channel six cycles after its
+  release at the earliest.
 - ``sgl_meta_page_end`` places the separate metadata buffer of SGL reads
   and writes so that the metadata of one block ends exactly at a 4 KiB
   boundary, where the walker closes the block and the page in one segment.
@@ -186,16 +185,20 @@ equivalent in the chip but not at the block's ports. eqy cannot prove such
 a row by matching the two blocks, so it stays a survivor until a proof
 that includes the consumer or an invariant is written.
 
-Row 3 is such a row. ``g_room`` is loaded with every command before the
-generator becomes active, and ``pln_xfer`` takes ``seg_data`` only from a
-walker whose ``seg_valid`` is high. ``row3_prp.sby`` places the walker and
-its mutant side by side from reset, compares every port (``seg_data`` only
-while ``seg_valid`` is high), and asserts that every register matches and
-that ``g_room`` matches while the generator is active. k-induction of depth
-3 proves it in a few seconds. A proved row is not a waiver. Its result
-column starts with ``proved``, and every run of ``run.sh`` proves it again,
-so a design change that breaks the proof fails the run. Rows 9 and 30 are
-the two waivers, equivalent by reasoning without a tool proof.
+Row 46 is such a row. The load writes 0 to ``last_len`` of a walk row,
+and the mutant writes all ones. Only a filler step reads ``last_len``, and
+every data step that queues a segment writes it. ``row46_gold.sby`` and
+``row46_gate.sby`` run the engine with every input free, once as designed
+and once with the mutant, and trace which rows, cut stages and write
+stages still hold the load value. They assert that no filler step reads
+it, and that a row (or a valid cut or write stage) that holds it has no
+open block, filler or metadata part, which makes the first rule
+inductive. k-induction of depth 3 proves both in about a minute each. A
+proved row is not a waiver. Its result column starts with ``proved``,
+and every run of ``run.sh`` proves it again, so a design change that
+breaks the proof fails the run. A proved row whose line is gone leaves
+the table like any other. Rows 9 and 30 are the two waivers, equivalent
+by reasoning without a tool proof.
 
 No mutant ever goes into the design, and no design change is made to
 expose one.
