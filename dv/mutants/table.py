@@ -104,6 +104,11 @@ def write(path, rows, draws=None, removed=None):
         f.write("\n".join(lines) + "\n")
 
 
+def same_line(text, old):
+    """Equal statements, apart from the runs of spaces that the formatter aligns."""
+    return text.split() == old.split()
+
+
 def find(rows, ident):
     for row in rows:
         if row["id"] == ident:
@@ -129,7 +134,7 @@ def drawn_hits(row):
                            capture_output=True, text=True)
     if shown.returncode != 0:
         return []
-    return [n for n, text in enumerate(shown.stdout.split("\n")) if text.strip() == row["old"]]
+    return [n for n, text in enumerate(shown.stdout.split("\n")) if same_line(text, row["old"])]
 
 
 def cmd_apply(ident, root):
@@ -141,7 +146,7 @@ def cmd_apply(ident, root):
         return 3
     with open(path) as f:
         lines = f.readlines()
-    hits = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    hits = [n for n, text in enumerate(lines) if same_line(text, row["old"])]
     if not hits:
         print(f"table: line of row {ident} is gone from {row['file']}", file=sys.stderr)
         return 3
