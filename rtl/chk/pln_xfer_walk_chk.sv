@@ -104,6 +104,29 @@ module pln_xfer_walk_chk
     end
   end
 
+  // HELD OFFERS
+  localparam int unsigned LrdW = AddrW + LenW;
+  localparam int unsigned NdW = AddrW + 32 + 3;
+
+  logic [NumChan-1:0][LrdW-1:0] lrd_now;
+  logic [NumChan-1:0][LrdW-1:0] lrd_last;
+  logic [NumChan-1:0][ NdW-1:0] nd_now;
+  logic [NumChan-1:0][ NdW-1:0] nd_last;
+  logic [NumChan-1:0]           nd_planned;  // a segment pointer goes to the planner
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      lrd_now[c]    = {lrd_addr[c], lrd_bytes[c]};
+      nd_now[c]     = {nd_seg[c], nd_bucket[c], nd_err[c], nd_addr[c], nd_len[c]};
+      nd_planned[c] = nd_plan_take && (nd_plan_chan == ChanW'(c));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lrd_last <= lrd_now;
+    nd_last  <= nd_now;
+  end
+
   // MODEL
   // A pick is stale once its row is loaded, released or cleared before its
   // write stage. The order model keeps where each stream of a channel
@@ -119,6 +142,7 @@ module pln_xfer_walk_chk
   logic [NumChan-1:0]            blk_open;
   logic [NumChan-1:0]            fill_owed;
   logic [NumChan-1:0]            failed;
+  logic [NumChan-1:0]            fill_owed_q;
 
   // A block's host reads have started once one of its segments has left the
   // queue for a read, so segments are counted from the load.
@@ -169,6 +193,7 @@ module pln_xfer_walk_chk
         else if (wq_here[c] && wq_last) fill_owed[c] <= 1'b0;
       end
 
+      fill_owed_q[c] <= fill_owed[c];
       if (wb_here[c] && wb_data) data_next[c] <= wb_addr + AddrW'(wb_cut);
       if (wb_here[c] && wb_meta) meta_next[c] <= wb_addr + AddrW'(wb_cut);
       if (wb_here[c] && wb_data && !wb_skip) data_last[c] <= wb_addr;
@@ -235,35 +260,28 @@ module pln_xfer_walk_chk
 
     // STOP
     // PRP stops at once. An SGL write finishes the block whose reads have
-    // started, and a failed SGL cuts its fillers, under any stop but halt. The fill flag of the channel follows the failure pulse a cycle
-    // later, so the filler rule starts a cycle after it.
+    // started, and a failed SGL cuts its fillers, under any stop but halt.
+    // The fill flag of the row follows the failure pulse a cycle later, so
+    // the filler rule starts a cycle after it.
     a_prp_stop :
     assert property (!sgl[c] && list_stop[c] |-> !emit[c]);
     a_stop_no_cut :
     assert property (stop[c] |-> !emit[c]);
     a_sgl_open_kept :
-    assert property (sgl[c] && write[c] && blk_read[c] && !failed[c] && busy[c] && !halt |-> !stop[c]);
+    assert property (sgl[c] && write[c] && blk_read[c] && !failed[c] && busy[c] && !halt |->
+                     !stop[c]);
     a_sgl_fill_kept :
-    assert property (sgl[c] && fill_owed[c] && $past(
-        fill_owed[c]
-    ) && busy[c] && !halt |-> !stop[c]);
+    assert property (sgl[c] && fill_owed[c] && fill_owed_q[c] && busy[c] && !halt |-> !stop[c]);
 
     // HANDSHAKES
     a_lrd_held :
     assert property (lrd_req[c] && !lrd_take[c] && !row_clear[c] |=>
-                     stop[c] || (lrd_req[c] && $stable(
-        lrd_addr[c]
-    ) && $stable(
-        lrd_bytes[c]
-    )));
+                     stop[c] || (lrd_req[c] && (lrd_now[c] == lrd_last[c])));
     a_nd_take :
     assert property (nd_take[c] |-> nd_valid[c]);
     a_nd_held :
-    assert property (nd_valid[c] && !nd_take[c] && !(nd_plan_take && (nd_plan_chan == ChanW'(c))) &&
-                     !row_clear[c] && !load[c] |=> nd_valid[c] &&
-                     $stable(
-        {nd_seg[c], nd_bucket[c], nd_err[c], nd_addr[c], nd_len[c]}
-    ));
+    assert property (nd_valid[c] && !nd_take[c] && !nd_planned[c] && !row_clear[c] && !load[c] |=>
+                     nd_valid[c] && (nd_now[c] == nd_last[c]));
 
     // COVER
     c_queue_full :
