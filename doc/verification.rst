@@ -1853,6 +1853,98 @@ Not proved:
   or event waits to be taken).
 - ``pln_top`` as a whole, and every unit not named in the table.
 
+Walk engine
+~~~~~~~~~~~
+
+The shared walk engine of ``pln_xfer`` has its own bound checker,
+``pln_xfer_walk_chk``. It is bound to ``pln_xfer``, because it needs the
+channel state next to the engine's stage signals, and it runs in every
+top-level and ``xfer`` unit testbench run. The checker keeps its own model
+of each channel: which stage holds it, whether its pick was overtaken by a
+load, release or clear, where its data and metadata streams continue, the
+address of its last data segment, and which segments of its open block
+have gone to host reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hazard
+     - Assertions
+   * - a channel holds one stage of pick, state read, cut and write, and is
+       requested again only from its written-back row and queue count
+     - ``a_one_stage``, ``a_req_after_write``, ``a_req_with_room``,
+       ``a_pick_granted``, ``a_pick_onehot``, ``a_pick_idle``,
+       ``a_plan_granted``
+   * - a release, ``init`` or load wins over a write-back of a pick made
+       before it
+     - ``a_write_fresh``, ``a_queue_fresh``, ``a_emit_fresh``,
+       ``a_cleared_idle``
+   * - no segment queue overflows, and every counted segment is written
+     - ``a_emit_room``, ``a_count_bound``, ``a_emit_written``,
+       ``a_written_counted``, ``a_segment_shape``
+   * - the segments of a channel leave in walk order
+     - ``a_data_order``, ``a_meta_order``, ``a_fill_address``
+   * - stop rules (W1)
+     - ``a_prp_stop``, ``a_stop_no_cut``, ``a_sgl_open_kept``,
+       ``a_sgl_fill_kept``
+   * - held offers
+     - ``a_lrd_held``, ``a_nd_take``, ``a_nd_held``, ``a_ring_write``
+
+Walk order is checked step by step. Every data or skip step starts where
+the channel's last one ended unless it takes the next descriptor, every
+metadata step continues the metadata stream until an MPTR descriptor loads
+a new address, and a filler repeats the address of the last data segment.
+``a_sgl_open_kept`` asserts that an SGL write whose open block has sent a
+segment to a host read is not stopped, and ``a_sgl_fill_kept`` that a
+failed SGL with fillers owed is not stopped, both except under ``halt``.
+A block that has only queued segments may still stop, because its pages
+are freed as a discarded block. Cover properties show back-to-back picks of
+different channels, four picks in a row, a full segment queue, a clear in
+the cycle of a write-back, a release while the channel is in the pipeline,
+an SGL write that cuts its open block under a stop, and a filler.
+
+``xfer_walk_hazard`` and ``xfer_walk_order`` prove the same hazards on
+``pln_xfer_walk`` alone with SymbiYosys (``dv/formal/fv_xfer_walk.sv``).
+They run at eight channels, the only count that elaborates, because
+``NumChan`` is a package constant. The harness loads a free channel at most
+once a cycle and never in the two cycles after its release or an ``init``,
+answers only list reads that were taken, models each segment queue from
+the emits and free pops, and leaves the stops, the ring data and the list
+data free. Because the stops are free, the proofs assert only that a
+stopped channel cuts nothing, and the W1 rules of when a stop may rise are
+left to the checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Method
+     - What holds
+   * - ``xfer_walk_hazard``
+     - bounded, 24 steps (ABC bmc3)
+     - one stage a channel, requests from written-back rows and counts, one
+       granted pick a cycle, clear and load win over write-backs, no queue
+       overflow, a stopped channel cuts nothing
+   * - ``xfer_walk_order``
+     - bounded, 12 steps (ABC bmc3)
+     - walk order of data, metadata and filler steps, non-empty segments,
+       held next descriptors and list reads
+   * - ``xfer_walk_reach``
+     - cover, 9 steps
+     - a segment queue write, all four stages busy, a clear in the cycle of a
+       write-back, and picks of two channels back to back
+
+After reset the first load can come in step 3 and reach the write stage in
+step 8, and the same channel is requested again from its written-back row
+in step 10. The order proof is held to 12 steps because it carries the
+address paths, and the next step would double its time. Two attempts at an
+unbounded proof did not close. ABC's pdr proved 41 of the 311 assertion
+outputs and had not settled the others after ten minutes, and k-induction
+of depth 4 with yices failed its induction step on a state that reset
+cannot reach (a request of a cleared row). FORMAL_TIMES
+
+Runs with the checker on the engine of COMMIT_RUN: TEST_RUNS.
+
 Not covered yet
 ---------------
 

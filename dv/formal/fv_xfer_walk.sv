@@ -2,11 +2,12 @@
 module fv_xfer_walk
   import pln_pkg::*;
 #(
-    parameter  int unsigned SegDepth = 8,
-    parameter  int unsigned RingRows = 8,
-    localparam int unsigned RowW     = $clog2(RingRows),
-    localparam int unsigned SegCntW  = $clog2(SegDepth + 1),
-    localparam int unsigned QueW     = AddrW + LenW + 2
+    parameter int unsigned Part = 0,  // 0: pipeline, clear and queue rules, 1: order and offers
+    parameter int unsigned SegDepth = 8,
+    parameter int unsigned RingRows = 8,
+    localparam int unsigned RowW = $clog2(RingRows),
+    localparam int unsigned SegCntW = $clog2(SegDepth + 1),
+    localparam int unsigned QueW = AddrW + LenW + 2
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -102,6 +103,7 @@ module fv_xfer_walk
       .ring_wr_en   (ring_wr_en),
       .ring_wr_addr (ring_wr_addr),
       .ring_wr_sel  (ring_wr_sel),
+      .ring_wr_data (ring_wr_data),
       .seg_count    (seg_count),
       .emit         (emit),
       .wq_valid     (wq_valid),
@@ -281,8 +283,10 @@ module fv_xfer_walk
   end
 
   // PROPERTIES
+  // The rules are split in two proofs, because the walk order and the held
+  // offers pull the address paths into the model and the others do not.
   always_comb begin
-    if (live) begin
+    if (live && (Part == 0)) begin
       // pick and stages
       if (u_dut.pick_valid) assert (u_dut.cut_req[u_dut.pick_chan]);
       assert (u_dut.pick == (u_dut.pick_valid ? (NumChan'(1) << u_dut.pick_chan) : '0));
@@ -307,6 +311,17 @@ module fv_xfer_walk
 
         // segment queue
         if (emit[c]) assert (queued[c] != SegCntW'(SegDepth));
+
+        // stop
+        // The stops are free here. When a stop may rise is the channel's
+        // rule, which the bound checker asserts in simulation.
+        if (!u_dut.sgl[c] && list_stop[c]) assert (!emit[c]);
+        if (u_dut.stop[c]) assert (!emit[c]);
+      end
+    end
+
+    if (live && (Part == 1)) begin
+      for (int unsigned c = 0; c < NumChan; c++) begin
         if (wq_here[c]) assert (wq_data[LenW:1] != '0);
 
         // walk order
@@ -317,12 +332,6 @@ module fv_xfer_walk
         if (wb_here[c] && u_dut.w_fill) begin
           assert (failed[c] && last_known[c] && (u_dut.w_addr == data_last[c]));
         end
-
-        // stop
-        // The stops are free here. When a stop may rise is the channel's
-        // rule, which the bound checker asserts in simulation.
-        if (!u_dut.sgl[c] && list_stop[c]) assert (!emit[c]);
-        if (u_dut.stop[c]) assert (!emit[c]);
 
         // held offers
         if (u_dut.nd_take[c]) assert (u_dut.nd_valid[c]);

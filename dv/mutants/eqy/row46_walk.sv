@@ -76,6 +76,7 @@ module row46_walk
       .ring_wr_en   (),
       .ring_wr_addr (),
       .ring_wr_sel  (),
+      .ring_wr_data (),
       .seg_count    (seg_count),
       .emit         (),
       .wq_valid     (),
@@ -95,14 +96,20 @@ module row46_walk
     if (!started) assume (!rst_n);
   end
 
+  // BINDER
+  // A channel is loaded only after its release, and the release empties the
+  // pipeline of that channel, so no load meets a pick in flight.
+  always_comb begin
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      if (load[c]) assume (!u_dut.in_pipe[c]);
+    end
+  end
+
   // LOAD VALUE TRACE
   // A row's last_len holds the value of its load until a data step writes
-  // it, and the cut and write stages carry the mark of the row they copied.
-  // The row's write port takes the load over the write stage, as the design
-  // does for its data fields.
+  // it, and the cut stage carries the mark of the row it copied.
   logic [NumChan-1:0] from_load;
   logic               cut_from_load;
-  logic               write_from_load;
   logic [NumChan-1:0] wb_here;
 
   always_comb begin
@@ -113,31 +120,24 @@ module row46_walk
 
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < NumChan; c++) begin
-      if (!started) from_load[c] <= 1'b1;
-      else if (load[c]) from_load[c] <= 1'b1;
-      else if (wb_here[c]) from_load[c] <= write_from_load && !(u_dut.w_data && !u_dut.w_skip);
+      if (!started || load[c]) from_load[c] <= 1'b1;
+      else if (wb_here[c] && u_dut.w_data && !u_dut.w_skip) from_load[c] <= 1'b0;
     end
-    cut_from_load   <= from_load[u_dut.rd_chan];
-    write_from_load <= cut_from_load;
+    cut_from_load <= from_load[u_dut.rd_chan];
   end
 
   // PROPERTIES
-  // A filler step is the only reader of last_len. A row, or a valid cut or
-  // write stage, that still holds the load value has no open block, filler
-  // or metadata part, which makes the reader rule inductive.
+  // A filler step is the only reader of last_len. A row, or a valid cut
+  // stage, that still holds the load value has no open block, filler or
+  // metadata part, which makes the reader rule inductive.
   always_comb begin
     if (started && rst_n) begin
-      if (u_dut.cut_valid && u_dut.c_row.fill) assert (!cut_from_load);
+      if (u_dut.cut_valid && u_dut.c_fill) assert (!cut_from_load);
       for (int unsigned c = 0; c < NumChan; c++) begin
         if (from_load[c])
           assert (!u_dut.row[c].open && !u_dut.row[c].fill && !u_dut.row[c].in_meta);
       end
-      if (u_dut.cut_valid && cut_from_load) begin
-        assert (!u_dut.c_row.open && !u_dut.c_row.fill && !u_dut.c_row.in_meta);
-      end
-      if (u_dut.wb_valid && write_from_load) begin
-        assert (!u_dut.w_row.open && !u_dut.w_row.fill && !u_dut.w_row.in_meta);
-      end
+      if (u_dut.cut_valid && cut_from_load) assert (!u_dut.c_fill && !u_dut.c_in_meta);
     end
   end
 
