@@ -57,7 +57,6 @@ module pln_xfer_walk_chk
     input logic [NumChan-1:0][  AddrW-1:0] lrd_addr,
     input logic [NumChan-1:0][   LenW-1:0] lrd_bytes,
     input logic [NumChan-1:0]              lrsp_valid,
-    input logic [  ChanW-1:0]              lrsp_chan,
     input logic                            ring_wr_en,
     input logic [  ChanW-1:0]              ring_wr_chan,
     input logic [NumChan-1:0]              plan_req,
@@ -296,8 +295,17 @@ module pln_xfer_walk_chk
     cover property (wq_here[c] && fill_owed[c]);
   end
 
+  // A list beat may be registered before its ring write, so the write names
+  // the channel of a beat of this cycle or the one before.
+  logic [NumChan-1:0] lrsp_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lrsp_last <= '0;
+    else lrsp_last <= lrsp_valid;
+  end
+
   a_ring_write :
-  assert property (ring_wr_en |-> lrsp_valid[lrsp_chan] && (ring_wr_chan == lrsp_chan));
+  assert property (ring_wr_en |-> lrsp_valid[ring_wr_chan] || lrsp_last[ring_wr_chan]);
 
   c_picks_differ :
   cover property (pick_valid ##1 pick_valid && (pick_chan != $past(pick_chan)));
@@ -357,7 +365,6 @@ bind pln_xfer pln_xfer_walk_chk #(
     .lrd_addr    (lrd_addr),
     .lrd_bytes   (lrd_bytes),
     .lrsp_valid  (lrsp_valid),
-    .lrsp_chan   (dma_if.lrsp_chan),
     .ring_wr_en  (u_walk.ring_wr_en),
     .ring_wr_chan(u_walk.ring_wr_addr[ChanW+RowW-1:RowW]),
     .plan_req    (u_walk.u_list.plan_req),
