@@ -168,6 +168,7 @@ row's fields. A release clears the row a cycle later, from a register,
 because the release comes from the event pick and the clear reaches every
 flop of the row. A channel bound again right after its release is loaded
 well after the clear, because its bind takes five cycles.
+
 The binder compares the SQID (CDW2 of the stored entry) and the CID of the
 command it binds with the armed aborts of ``pln_err``, from registers in the
 field stage, which is the cycle before the load. A match pulses ``xfer_hit``
@@ -413,11 +414,14 @@ Hazards
   comes straight from the return FIFO of ``pln_dma``. Each beat is sorted
   with the counts of its row and the row is written in the same cycle, so
   four beats of one list read in four cycles each see the count that the
-  previous beat left.
+  previous beat left. The entry count of every channel is compared with 0,
+  1 and 2 on its own flops, and its decrements are formed there too, so the
+  beat's channel selects only results.
 - The planner's pick works on registered requests and registered read
   sizes. A channel is kept out of them from its pick until its plan is
   written. A ring row that frees in between only makes the read shorter than
-  it could be.
+  it could be. The next counts of a plan are formed from each channel's own
+  flops, and the plan stage only selects them.
 - A load takes the decode slot two cycles later for SGL1 (or PRP2 when it is
   the second page), so no ring read is granted in a load cycle.
 - A ring read is granted to a channel only while its next descriptor is
@@ -461,8 +465,9 @@ ring in reads of up to four beats that stop at the page end and at the end
 of the segment. With PSDT 10b and a separate metadata buffer, the planner
 reads the MPTR descriptor first (one or two beats, which do not use the
 ring). Its type and length are checked against (NLB + 1) x metadata bytes
-over the two cycles after the beat with the length, the product in the
-first and the compare in the second.
+over the three cycles after the beat with the length: the block count and
+metadata bytes of the channel are registered with the beat, two partial
+products and then their sum are formed, and the compare is made last.
 
 An SGL channel reads the ring only when it needs the next descriptor for
 data bytes, so no descriptor past the data is decoded. The decode checks the
@@ -735,17 +740,18 @@ Rules for verification
   requests held in slices to fall one cycle after the registered
   ``init_req``.
 - The engine raises a list failure only while its channel is busy, and the
-  bound checker asserts it.
+  bound checker asserts it. ``chan_list_err`` fails the first PRP list page
+  of a Read and of a Write on channels that were used before.
 - A channel is in one stage of the segment pipeline at most and is picked
   at most every fifth cycle. Its segment queue never holds more than eight
   segments, which ``pln_xfer_chk`` asserts.
 - A descriptor error is charged to the block whose bytes need that
-  descriptor, even when the decode saw it while an earlier block was still
-  being cut.
+  descriptor. With a separate metadata buffer, an SGL descriptor that follows
+  the last data bytes of a block is decoded only once that block's metadata
+  part is cut, so its error goes to the next block.
 - Four list beats of one channel in four cycles are sorted one after another,
   so the last entry of a list page is told from a chain pointer by the count
-  of the beats before it. ``chan_list_err`` fails the first PRP list page
-  of a Read and of a Write on channels that were used before.
+  of the beats before it.
 - The segment read port grants round robin. While a channel waits for it,
   no other channel is granted twice, which the bound checker asserts too.
 
