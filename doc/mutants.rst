@@ -191,10 +191,12 @@ every data step that queues a segment writes it. ``row46_gold.sby`` and
 ``row46_gate.sby`` run the engine with every input free, once as designed
 and once with the mutant, except that no channel is loaded while it is in
 the pipeline (the binder loads a channel only after its release, which
-empties the pipeline of that channel). They trace which rows and cut
-stages still hold the load value, and assert that no filler step reads it
-and that a row (or a valid cut stage) that holds it has no open block,
-filler or metadata part, which makes the first rule inductive. k-induction
+empties the pipeline of that channel). They trace which rows, cut stages
+and write stages still hold the load value. They assert that no filler
+step reads it, neither for its address in the state read nor for its size
+in the cut, and that a row (or a valid cut or write stage) that holds it
+has no open block, filler or metadata part, which makes the first rule
+inductive. k-induction
 of depth 3 proves both in about a minute each. A proved row is not a
 waiver. Its result column starts with ``proved``, and every run of
 ``run.sh`` proves it again, so a design change that breaks the proof fails

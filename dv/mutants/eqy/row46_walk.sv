@@ -107,9 +107,10 @@ module row46_walk
 
   // LOAD VALUE TRACE
   // A row's last_len holds the value of its load until a data step writes
-  // it, and the cut stage carries the mark of the row it copied.
+  // it, and the cut and write stages carry the mark of the row they copied.
   logic [NumChan-1:0] from_load;
   logic               cut_from_load;
+  logic               write_from_load;
   logic [NumChan-1:0] wb_here;
 
   always_comb begin
@@ -121,23 +122,31 @@ module row46_walk
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < NumChan; c++) begin
       if (!started || load[c]) from_load[c] <= 1'b1;
-      else if (wb_here[c] && u_dut.w_data && !u_dut.w_skip) from_load[c] <= 1'b0;
+      else if (wb_here[c]) from_load[c] <= write_from_load && !(u_dut.w_data && !u_dut.w_skip);
     end
-    cut_from_load <= from_load[u_dut.rd_chan];
+    cut_from_load   <= from_load[u_dut.rd_chan];
+    write_from_load <= cut_from_load;
   end
 
   // PROPERTIES
-  // A filler step is the only reader of last_len. A row, or a valid cut
+  // Only filler steps read last_len, for the filler address in the state
+  // read and for the filler size in the cut. A row, or a valid cut or write
   // stage, that still holds the load value has no open block, filler or
-  // metadata part, which makes the reader rule inductive.
+  // metadata part, which makes the reader rules inductive.
   always_comb begin
     if (started && rst_n) begin
-      if (u_dut.cut_valid && u_dut.c_fill) assert (!cut_from_load);
+      if (u_dut.rd_valid && u_dut.row[u_dut.rd_chan].fill) assert (!from_load[u_dut.rd_chan]);
+      if (u_dut.cut_valid && u_dut.c_row.fill) assert (!cut_from_load);
       for (int unsigned c = 0; c < NumChan; c++) begin
         if (from_load[c])
           assert (!u_dut.row[c].open && !u_dut.row[c].fill && !u_dut.row[c].in_meta);
       end
-      if (u_dut.cut_valid && cut_from_load) assert (!u_dut.c_fill && !u_dut.c_in_meta);
+      if (u_dut.cut_valid && cut_from_load) begin
+        assert (!u_dut.c_row.open && !u_dut.c_row.fill && !u_dut.c_row.in_meta);
+      end
+      if (u_dut.wb_valid && write_from_load) begin
+        assert (!u_dut.w_old.open && !u_dut.w_old.fill && !u_dut.w_old.in_meta);
+      end
     end
   end
 
