@@ -1898,7 +1898,7 @@ a new address, and a filler repeats the address of the last data segment.
 segment to a host read is not stopped, and ``a_sgl_fill_kept`` that a
 failed SGL with fillers owed is not stopped, both except under ``halt``.
 A block that has only queued segments may still stop, because its pages
-are freed as a discarded block. Cover properties show back-to-back picks of
+are freed as a discarded block. Cover properties mark back-to-back picks of
 different channels, four picks in a row, a full segment queue, a clear in
 the cycle of a write-back, a release while the channel is in the pipeline,
 an SGL write that cuts its open block under a stop, and a filler.
@@ -1937,13 +1937,32 @@ left to the checker.
 After reset the first load can come in step 3 and reach the write stage in
 step 8, and the same channel is requested again from its written-back row
 in step 10. The order proof is held to 12 steps because it carries the
-address paths, and the next step would double its time. Two attempts at an
+address paths, which make every further step slower. Two attempts at an
 unbounded proof did not close. ABC's pdr proved 41 of the 311 assertion
 outputs and had not settled the others after ten minutes, and k-induction
 of depth 4 with yices failed its induction step on a state that reset
-cannot reach (a request of a cleared row). FORMAL_TIMES
+cannot reach (a request of a cleared row). With ``dv/formal/run.sh`` (the
+script of ``make formal``) on the three lines at commit 8d9efcc, the
+proofs took 86 s, 111 s and 30 s, and 111 s side by side on a busy
+machine.
 
-Runs with the checker on the engine of COMMIT_RUN: TEST_RUNS.
+We checked on the engine of commit 55d0d6d that the proof and the
+checker fail on a planted fault. With
+the pick exclusion removed from the registered requests, so that a channel
+can be picked again while it is in the pipeline, ``xfer_walk_hazard``
+fails in step 6, and ``unit_xfer_sgl`` seed 1 fails on
+``a_req_after_write``, ``a_one_stage`` and ``a_count_bound``.
+
+At commit 8d9efcc the checker passed in ``unit_xfer``, ``unit_xfer_sgl``
+and ``unit_xfer_fair`` with seeds 1 and 2, and in these top-level tests
+with the seeds of ``dv/tests.list``: ``io_basic``, ``io_prp``,
+``slverr_data``, ``list_err_read``, ``list_err_write``, ``chan_list_err``,
+``sgl_types``, ``sgl_chain_pages``, ``sgl_bucket``, ``sgl_meta``,
+``sgl_err_read``, ``sgl_err_write``, ``sgl_random``, ``sgl_err_random``,
+``sgl_tiny``, ``sgl_r3``, ``sgl_cc_reset``, ``sgl_rst_n``, ``abort_sgl``,
+``abort_sgl_meet`` and ``mbox_dsm_sgl`` in the large build, and
+``sgl_err_write`` and ``sgl_err_random`` in the small build. The rest of
+the regression was not run with it.
 
 Not covered yet
 ---------------
