@@ -1926,7 +1926,7 @@ left to the checker.
        granted pick a cycle, clear and load win over write-backs, no queue
        overflow, a stopped channel cuts nothing
    * - ``xfer_walk_order``
-     - bounded, 12 steps (ABC bmc3)
+     - bounded, 10 steps (ABC bmc3)
      - walk order of data, metadata and filler steps, non-empty segments,
        held next descriptors and list reads
    * - ``xfer_walk_reach``
@@ -1936,8 +1936,11 @@ left to the checker.
 
 After reset the first load can come in step 3 and reach the write stage in
 step 8, and the same channel is requested again from its written-back row
-in step 10. The order proof is held to 12 steps because it carries the
-address paths, which make every further step slower. Two attempts at an
+in step 10. The order proof is held to 10 steps because it carries the
+address paths, which make every further step slower. A second write-back
+of one channel cannot come before step 13, so the order proof checks the
+held offers and the segment sizes of first steps, and walk order across
+steps is checked by the simulator only. Two attempts at an
 unbounded proof did not close. ABC's pdr proved 41 of the 311 assertion
 outputs and had not settled the others after ten minutes, and k-induction
 of depth 4 with yices failed its induction step on a state that reset

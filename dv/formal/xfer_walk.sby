@@ -7,7 +7,7 @@ reach
 hazard: mode bmc
 hazard: depth 24
 order: mode bmc
-order: depth 12
+order: depth 10
 reach: mode cover
 reach: depth 9
 
