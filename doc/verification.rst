@@ -1945,9 +1945,9 @@ unbounded proof did not close. ABC's pdr proved 41 of the 311 assertion
 outputs and had not settled the others after ten minutes, and k-induction
 of depth 4 with yices failed its induction step on a state that reset
 cannot reach (a request of a cleared row). With ``dv/formal/run.sh`` (the
-script of ``make formal``) on the three lines at commit 8d9efcc, the
-proofs took 86 s, 111 s and 30 s, and 111 s side by side on a busy
-machine.
+script of ``make formal``) on the three lines at commit fa8a1b5, the
+proofs took 162 s, 167 s and 77 s, and 166 s side by side, while three
+simulations ran on the same machine.
 
 We checked on the engine of commit 55d0d6d that the proof and the
 checker fail on a planted fault. With
@@ -1956,7 +1956,7 @@ can be picked again while it is in the pipeline, ``xfer_walk_hazard``
 fails in step 6, and ``unit_xfer_sgl`` seed 1 fails on
 ``a_req_after_write``, ``a_one_stage`` and ``a_count_bound``.
 
-At commit 8d9efcc the checker passed in ``unit_xfer``, ``unit_xfer_sgl``
+At commit fa8a1b5 the checker passed in ``unit_xfer``, ``unit_xfer_sgl``
 and ``unit_xfer_fair`` with seeds 1 and 2, and in these top-level tests
 with the seeds of ``dv/tests.list``: ``io_basic``, ``io_prp``,
 ``slverr_data``, ``list_err_read``, ``list_err_write``, ``chan_list_err``,
