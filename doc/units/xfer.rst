@@ -6,8 +6,9 @@ contexts wait in order until one of eight DMA channels is free. A shared walk
 engine cuts the PRP entries or SGL descriptors of every bound channel into host
 segments. The channel reserves staging a block at a time, starts the host reads
 (write direction) or backend credits (read direction), and hands each block
-that is whole in staging to the block pipe as a job. When every block has been through the pipe and every host write has
-completed, the channel reports the data part to ``pln_ctx`` and is free again.
+that is whole in staging to the block pipe as a job. When every block has
+been through the pipe and every host write has completed, the channel
+reports the data part to ``pln_ctx`` and is free again.
 
 .. list-table::
    :header-rows: 1
@@ -331,9 +332,10 @@ for the block.
 
 The data step is cut at the smallest of the bytes left in the block part,
 the bytes to the page end and the bytes left in the descriptor. The
-compares work on the registers of the cut stage, and the subtracts and page
-steps of the write-back are made in the write stage. The metadata part of a block with a separate buffer is cut at its
-page ends in the same way, and the page number steps in the write stage.
+compares work on the registers of the cut stage. The next page number is
+formed beside the cut, and the subtracts of the write-back are made in the
+write stage. The metadata part of a block with a separate buffer is cut at
+its page ends in the same way.
 
 Walk rows
 ~~~~~~~~~
@@ -507,6 +509,47 @@ segment, so the filler address is formed from it and ``last_len``.
 ``list_fail`` pulses in the cycle after the write stage, and
 ``list_status`` and ``list_partial`` are shared registers that are valid
 with the pulse, because one channel fails in a cycle at most.
+
+Rates, area and timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the six throughput rows of ``make perf`` (``dv/tests_long.list``,
+2,000 commands each) and ``perf_short`` (``dv/tests.list``) on commit
+``602fc2a``. Every row stays above its target of 85% of 16 bytes a cycle.
+
+.. list-table:: Bytes a cycle, measured on ``602fc2a``
+   :header-rows: 1
+
+   * - Test
+     - Large build
+     - Small build
+   * - ``perf_read``
+     - 15.91 (99.5%)
+     - 15.92 (99.5%)
+   * - ``perf_write``
+     - 14.42 (90.1%)
+     - 14.42 (90.2%)
+   * - ``perf_read_pi``
+     - 15.85 (99.1%)
+     - 15.85 (99.1%)
+   * - ``perf_write_pi``
+     - 14.49 (90.6%)
+     - 14.45 (90.3%)
+   * - ``perf_sgl_read``
+     - 15.91 (99.5%)
+     - 15.92 (99.5%)
+   * - ``perf_sgl_write``
+     - 14.42 (90.1%)
+     - 14.42 (90.1%)
+   * - ``perf_short``
+     - 15.12 (94.5%)
+     - 15.10 (94.4%)
+
+``make synth-small`` on ``602fc2a`` gives 8,728.8 um2 of standard cells for
+``pln_xfer`` (32.3% of the build), against the goal of at most 7,000 um2,
+which is therefore not met. The worst setup
+slack of the build is 3.5 ps by the layout estimate and 34.3 ps at an ideal
+clock, the latter on the descriptor decode of ``pln_xfer_walk_desc``.
 
 Shared storage
 --------------
@@ -693,8 +736,8 @@ ready. ``init_req`` clears what is left afterwards.
 - The binder starts no new bind. Binds already in its stages finish and may
   load channels, which then stay quiet.
 - Channels request no reservation, data read, credit, cancel or job, and the
-  engine issues no list read and cuts no segment for them. The write issue stage sends
-  no ``xwr``.
+  engine issues no list read and cuts no segment for them. The write issue
+  stage sends no ``xwr``.
 - Requests already in a register slice or in the reservation queue stay
   presented until they are taken or cleared by ``init_req``. ``pln_dma`` takes
   none of them during ``halt``, while ``pln_be`` and the pipe still take
