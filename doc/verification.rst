@@ -1682,8 +1682,10 @@ line per proof. It fails when a proof fails, is undecided or runs out of
 time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
 proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
 and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
-default), and the whole list took about 100 s with three on a busy
-machine.
+default). At commit b309be4 ``make formal`` took 181 s with three at a time
+on a machine running about 35 other jobs, 156 s of it for ``cpl_safety``.
+The steps named below for ``pln_cpl`` are those that ``cpl_reach`` reached
+in the same run.
 
 .. list-table::
    :header-rows: 1
@@ -1718,18 +1720,23 @@ machine.
        them after the fill, ``avail`` only with a free count, and the fill
        ends within 9 cycles of ``init_req``
    * - ``cpl_safety``
-     - ``pln_cpl``, 2 I/O queues, 4 I/O and 2 admin contexts
-     - bounded, 16 steps
+     - ``pln_cpl``, 1 I/O queue, 4 I/O and 2 admin contexts, CQs of 4
+       entries
+     - bounded, 19 steps
      - every CQE write names a context in flight that has no CQE yet, on the
-       CQ of its SQ and after every context taken earlier for that CQ, and a
-       release follows the CQE of its own context, once
+       CQ of its SQ and next in that CQ's request order, with its CID, SQ id,
+       status and DW0. It goes to the next slot of that CQ with the phase tag
+       of the slot's pass, into a slot that the host's head doorbell has
+       freed. A release follows the cdone of its context's CQE, once, and a
+       source waits at most 3 cycles for its ready
    * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
      - as above
-     - cover, 8, 16 and 16 steps
+     - cover, 8, 16 and 17 steps
      - reached under the same assumptions: a completion with an error status
        and one that needed both parts (with the ``cpl_ready`` bound), a
        release and a pop of each list in one cycle after the fill, and a CQE
-       write and a release
+       write, a release, a second CQE of one CQ and a source that waits 3
+       cycles
 
 The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
 assert how the unit's own registers match the shadow, which makes the
@@ -1742,17 +1749,24 @@ two cycles in the pipeline, then each of the three entries that can be ahead
 in the completion queue leaves within 3 cycles, and the last 2 cycles are
 the request's own wait.
 
-``cpl_safety`` is a bounded proof with ABC's bmc3, and it is weak. After
-reset the first CQE write can come in step 12 and the first release in step
-14, and a second CQE cannot come before step 16, one past the last step
-checked, because the pick offers a CQ only every fourth cycle. The proof
-therefore checks the first CQE writes and releases (it catches a second
-release of one context in step 15), but not the order of two CQEs of one CQ.
-One more step took four times as long (81 s against 19 s on a loaded
-machine), beyond what we give CI. The proof ``cpl_reach`` covers the first
-CQE write and release within the same 16 steps, so that a change that pushes
-them out of reach fails. The simulator checks the same rules in every run
+``cpl_safety`` is a bounded proof with ABC's bmc3. After reset the first CQE
+write comes in step 12, its release in step 14 and the second CQE of the
+same CQ in step 16 (``cpl_reach``), so the 19 steps cover the order, slots
+and phase tags of two CQEs of one CQ and both releases. They do not reach a
+CQ wrap or a full CQ. The simulator checks the same rules in every run
 through ``pln_cpl_chk``.
+
+The harness also holds an unbounded proof in two parts that is not in
+``proofs.list``. The ``order`` task ties every stage, list and FIFO slot of
+``pln_cpl`` to the shadow (the request order of each CQ and the pop order
+over all CQs) and proves the order and ownership rules by k-induction of
+depth 1. The ``fields`` task assumes those rules and proves the CQE fields.
+A first form, which placed each context by its rank, ran undecided for 15
+minutes with yices and with bitwuzla. The two tasks ran undecided for 19
+(``order``) and 8 (``fields``) minutes with yices, run by hand with
+``sby`` on the tasks of commit b309be4 on a machine running about 35 other
+jobs. Both are kept in ``dv/formal/cpl.sby`` for a later
+attempt, and the bounded proof leaves the alignment assertions out.
 
 The cover proofs show that the assumptions leave the events that the
 proofs are about reachable, so that no proof passes on an empty set of runs.
@@ -1769,10 +1783,13 @@ Assumptions of the peers:
 - ``pln_ctx``: contexts are popped only while offered and released only
   while handed out, and ``init_req`` comes once after reset.
 - ``pln_cpl``: a request names a free context and an existing SQ, two sources
-  never offer one context, and the CID equals the context. The SQ to CQ map
-  is fixed, a post response comes only for an open post and a ``cdone`` only
-  for an open CQE write, and ``halt`` stays high until ``init_req``, as
-  ``pln_ctrl`` drives it. ``run``, ``cq_room`` and every ready are free.
+  never offer one context, the CID equals the context and DW0 is made from
+  it. The SQ to CQ map is fixed, and ``halt`` stays high until ``init_req``,
+  as ``pln_ctrl`` drives it. ``pln_queue`` takes one post at a time, only
+  while the next slot of its CQ is free, and answers it with that slot and
+  the phase tag of the slot's pass. The host moves a CQ head only over
+  written entries, and a ``cdone`` answers an open CQE write. ``run``,
+  ``cq_room`` and every ready are free.
 
 The producer rules above and every property are also concurrent assertions
 in the bound checkers, so the simulator checks them in each regression run
@@ -1787,21 +1804,30 @@ at both builds:
      - ``a_out_order``, ``a_none_lost``, ``a_count_bound``, ``a_no_push_full``,
        ``a_no_bubble``
    * - ``pln_ctx_chk``
-     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``
+     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``,
+       ``a_cpl_free``
    * - ``pln_ctx_state_chk``
      - ``a_arm_free``, ``a_xev_needed``, ``a_mev_needed``, ``a_cpl_parts``,
        ``a_cpl_ids``, ``a_cpl_status``, ``a_cpl_latency``
    * - ``pln_cpl_chk``
      - ``a_acc_free``, ``a_cwr_owner``, ``a_cwr_cq``, ``a_cwr_order``,
        ``a_rel_owner``
+   * - ``pln_queue_chk``
+     - ``a_post_one``, ``a_post_rsp_slot``, ``a_post_free``, ``a_sq_cq_fixed``
+   * - ``pln_dma_chk``
+     - ``a_cdone_open``
 
 ``a_cpl_latency`` uses 17 cycles, because ``pln_cpl`` grants ``ctx_ready``
 within 3 cycles among its four sources, so each queue entry leaves within 4.
 ``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
-same rule as the harness's list of earlier contexts.
+same rule as the harness's request order. ``pln_queue_chk`` follows each CQ
+from its creation with its own base, size, tail, phase tag and head, so
+``a_post_rsp_slot`` compares the full host address where the harness
+compares the CQ and slot index.
 
-We checked that the proofs and the new assertions can fail with four
-deliberate faults on a copy of the tree. A fault that the induction step
+We checked that the proofs and the new assertions can fail with five
+deliberate faults on a copy of the tree. The phase tag fault, and the
+release fault for ``cpl_safety`` alone, were run again on commit b309be4. A fault that the induction step
 catches before the two-cycle base case reaches it leaves the proof
 undecided, which fails ``make formal`` all the same.
 
@@ -1824,6 +1850,9 @@ undecided, which fails ``make formal`` all the same.
    * - ``pln_cpl`` releases again while the event waits
      - ``cpl_safety`` fails in step 15 (it passed at 14 steps)
      - passes (the event port is never slow there)
+   * - ``pln_cpl`` writes the inverted phase tag
+     - ``cpl_safety`` fails in step 12, at the first CQE write
+     - not run
 
 Findings:
 
@@ -1845,12 +1874,20 @@ Not proved:
   contexts, and 19 steps already took seven minutes. An induction proof with
   the pending lists walked through the next-context RAM did not finish in
   ten minutes with bitwuzla or yices, so it is not in the repository.
-- CQ overflow and the phase tag, which ``pln_queue`` owns. The simulator
-  checks them (``drain_cqe_log``, and ``pln_queue_chk`` forbids a post to a
-  full CQ).
-- The rules of ``pln_cpl`` beyond 16 steps, the order of CQEs of one CQ
-  among them, and the intake latency of ``pln_ctx_state`` (how long an arm
-  or event waits to be taken).
+- The slot, phase tag and room rules inside ``pln_queue``. ``cpl_safety``
+  assumes them, and the simulator checks them (``a_post_rsp_slot``,
+  ``a_post_free`` and ``drain_cqe_log``).
+- The rules of ``pln_cpl`` beyond 19 steps, among them a CQ wrap, a full CQ
+  and a third CQE of one CQ, and the intake latency of ``pln_ctx_state``
+  (how long an arm or event waits to be taken).
+- The link from the last part of a command to its CQE. ``ctx_state_safety``
+  proves the rules that ``cpl_safety`` assumes of the ctx source (also
+  ``a_cpl_free`` in simulation), but ``ctx_state_progress`` assumes that
+  ``cpl_ready`` stays low for at most 2 cycles, while ``pln_cpl`` holds it
+  low for up to 3 when the other three sources are ahead. Its 13-cycle bound
+  therefore holds only under that assumption. The decode, error and mailbox
+  sources are assumed to follow the same rules and are checked only by
+  ``a_acc_free`` in simulation.
 - ``pln_top`` as a whole, and every unit not named in the table.
 
 Not covered yet
