@@ -153,7 +153,7 @@ module pln_queue_chk
   assert property (post_ready |-> post_open == '0 || post_rsp_valid);
   a_post_rsp_slot :
   assert property (post_rsp_valid && rsp_due |->
-      post_rsp_addr == {ring_base[rsp_cq], 12'd0} + {ring_tail[rsp_cq], 4'd0} &&
+      post_rsp_addr == {ring_base[rsp_cq], 12'd0} + AddrW'({ring_tail[rsp_cq], 4'd0}) &&
       post_rsp_phase == ring_phase[rsp_cq]);
   a_post_free :
   assert property (post_valid && post_ready |-> 32'(post_cqid) < NumQ && post_slot_next != ring_head[post_row]);
