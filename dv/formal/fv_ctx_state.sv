@@ -4,8 +4,8 @@ module fv_ctx_state
 #(
     parameter int unsigned NumCtx   = 6,
     parameter bit          Fair     = 1'b0,  // peers answer within the bounds below
-    parameter int unsigned ReadyGap = 2,     // cycles that cpl_ready may stay low
-    parameter int unsigned CplMax   = 14     // cycles from the last part taken to the completion
+    parameter int unsigned ReadyGap = 3,     // cycles that cpl_ready may stay low
+    parameter int unsigned CplMax   = 18     // cycles from the last part taken to the completion
 ) (
     input logic    clk,
     input logic    rst_n,
