@@ -5,8 +5,11 @@ module fv_cpl
     parameter int unsigned NumIoq    = 1,
     parameter int unsigned NumIoCtx  = 4,
     parameter int unsigned NumAdmCtx = 2,
-    parameter int unsigned CqSize    = 4,  // entries of every CQ
-    parameter int unsigned Part      = 0   // 1: order, 2: fields given the order, 3: bounded
+    parameter int unsigned CqSize    = 4,   // entries of every CQ
+    parameter int unsigned Part      = 0,   // 1 order, 2 fields, 3 bounded, 4 intake, 5 progress
+    parameter int unsigned PickMax   = 11,  // cycles that a CQ with requests waits for a pop
+    parameter int unsigned PostMax   = 4,   // cycles from the pop of a request to its CQE write
+    parameter int unsigned RelMax    = 1    // cycles from the cdone of a CQE to its release
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -31,9 +34,10 @@ module fv_cpl
 
   // A proof of the fields alone assumes the order and ownership rules, which
   // hold without them and are proved on their own. The bounded proof leaves
-  // out the alignment with the unit, which only the induction needs.
-  `define FV_CTRL(e) if (Part == 2) assume (e); else assert (e)
-  `define FV_DATA(e) if (Part != 1) assert (e)
+  // out the alignment with the unit, which only the induction needs. The
+  // intake and progress proofs check only their own section.
+  `define FV_CTRL(e) if (Part == 2) assume (e); else if (Part < 4) assert (e)
+  `define FV_DATA(e) if (Part != 1 && Part < 4) assert (e)
 
   localparam int unsigned NumQ = NumIoq + 1;
   localparam int unsigned QW = (NumQ > 1) ? $clog2(NumQ) : 1;
@@ -373,7 +377,7 @@ module fv_cpl
   end
 
   always_comb begin
-    if (live && (Part == 0 || Part == 3)) begin
+    if (live && (Part == 0 || Part == 3 || Part == 4)) begin
       for (int unsigned s = 0; s < 4; s++) assert (src_wait[s] <= 3'd3);
     end
   end
@@ -393,7 +397,7 @@ module fv_cpl
     if (post_rsp_valid) assume (open_valid);
     if (post_ready) begin
       assume (!open_valid || post_rsp_valid);
-      assume (has_room(given[post_cq], host_head[post_cq]));
+      if (Part != 5) assume (has_room(given[post_cq], host_head[post_cq]));
     end
     if (cdone_valid) assume (writes != cdones);
     if (halted && !init_req) assume (halt);
@@ -798,6 +802,71 @@ module fv_cpl
           `FV_CTRL(
               32'(write_slot[3'(u_dut.u_write_fifo.rd_ptr+3'(write_rank[c]-retires))].ctx) == c);
         end
+      end
+    end
+  end
+
+  // BOUNDED PROGRESS
+  // Every peer answers at once: the CQs have room, pln_queue takes a post and
+  // answers it in the next cycle, the DMA takes a CQE write and answers the
+  // oldest open one in the next cycle, and the release and event ports are
+  // ready. The host is taken to free slots as fast as they are written, so
+  // the room rule of pln_queue is left out here. A request is appended to
+  // the list of its CQ two cycles after it is taken, every CQ with a list is
+  // popped within PickMax cycles and the lists are served in order, so the
+  // end-to-end bound is the sum below with every other context ahead.
+  localparam int unsigned AgeW = 8;
+  localparam int unsigned CwrMax = 2 + NumCtx * PickMax + PostMax;
+
+  logic [NumCtx-1:0][AgeW-1:0] cwr_age;  // cycles open since the request was taken
+  logic [NumCtx-1:0][AgeW-1:0] post_age;  // cycles open since its pop
+  logic [NumCtx-1:0][AgeW-1:0] rel_age;  // cycles since the cdone of its CQE
+  logic [  NumQ-1:0][AgeW-1:0] pick_age;  // cycles with a list and no pop
+  logic [NumCtx-1:0]           popped;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (!rst_n || init_req || take[c]) popped[c] <= 1'b0;
+      else if (u_dut.pop_go && 32'(pop_ctx) == c) popped[c] <= 1'b1;
+      if (!rst_n || init_req || !open_ctx[c]) cwr_age[c] <= '0;
+      else if (cwr_age[c] != '1) cwr_age[c] <= cwr_age[c] + 1'b1;
+      if (!rst_n || init_req || !(open_ctx[c] && popped[c])) post_age[c] <= '0;
+      else if (post_age[c] != '1) post_age[c] <= post_age[c] + 1'b1;
+      if (!rst_n || init_req || !(in_flight[c] && done[c])) rel_age[c] <= '0;
+      else if (rel_age[c] != '1) rel_age[c] <= rel_age[c] + 1'b1;
+    end
+  end
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_pick_age
+    always_ff @(posedge clk) begin
+      if (!rst_n || init_req || !u_dut.nonempty[q] || (u_dut.pop_go && 32'(u_dut.pop_cq) == q))
+        pick_age[q] <= '0;
+      else if (pick_age[q] != '1) pick_age[q] <= pick_age[q] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (Part == 5) begin
+      if (started) assume (rst_n && !init_req && run && !halt);
+      for (int unsigned q = 0; q < NumQ; q++) assume (cq_room[q]);
+      assume (post_ready && cwr_ready && rel_ready && ev_ready);
+      assume (post_rsp_valid == open_valid);
+      assume (cdone_valid == (writes != cdones));
+    end
+  end
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_pick
+    always_comb begin
+      if (Part == 5 && live) assert (32'(pick_age[q]) < PickMax);
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_progress
+    always_comb begin
+      if (Part == 5 && live) begin
+        assert (!(open_ctx[c] && popped[c]) || 32'(post_age[c]) < PostMax);
+        assert (!open_ctx[c] || 32'(cwr_age[c]) < CwrMax);
+        assert (!(in_flight[c] && done[c]) || 32'(rel_age[c]) < RelMax);
       end
     end
   end
