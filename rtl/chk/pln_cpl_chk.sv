@@ -2,8 +2,13 @@
 module pln_cpl_chk
   import pln_pkg::*;
 #(
-    parameter int unsigned NumQ   = 65,
-    parameter int unsigned NumCtx = 264
+    parameter int unsigned NumQ       = 65,
+    parameter int unsigned NumCtx     = 264,
+    parameter int unsigned WriteDepth = 8,
+    parameter int unsigned PickStep   = 4,    // cycles between the offers of the CQ pick
+    parameter int unsigned PickBase   = 3,    // first offer after a list starts
+    parameter int unsigned PostMax    = 4,    // pop to CQE write
+    parameter int unsigned RelBase    = 1     // cdone to release
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -46,7 +51,9 @@ module pln_cpl_chk
     input logic [$clog2(NumQ)-1:0] offer_cq,
     input logic [$clog2(NumQ)-1:0] acc_cq,
     input logic [        CtxW-1:0] cqe_ctx,
-    input logic [        QidW-1:0] cwr_cqid
+    input logic [        QidW-1:0] cwr_cqid,
+    input logic                    pop_valid,
+    input logic [        CtxW-1:0] popped_ctx
 );
 
   default clocking cb @(posedge clk);
@@ -163,6 +170,103 @@ module pln_cpl_chk
   a_rel_owner :
   assert property (rel_fire |-> 32'(rel_ctx) < NumCtx && in_flight[rel_idx] && written[rel_idx]);
 
+  // BOUNDED PROGRESS
+  // Cycles are counted only while no peer holds the unit up: every CQ with
+  // requests has room, and pln_queue, the DMA and the release and event ports
+  // answer at once. A hold-up anywhere freezes every count. The pick serves
+  // each group in turn and each CQ of a group in turn, one offer every
+  // PickStep cycles. A request has at most every other context ahead in its
+  // list, and the release bound allows for the writes that a hold-up leaves
+  // to drain one a cycle.
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = (NumQ + GroupSize - 1) / GroupSize;
+  localparam int unsigned PerGroup = (NumQ < GroupSize) ? NumQ : GroupSize;
+  localparam int unsigned PickMax = PickStep * NumGroups * PerGroup + PickBase;
+  localparam int unsigned CwrMax = 2 + NumCtx * PickMax + PostMax;
+  localparam int unsigned RelMax = RelBase + WriteDepth;
+  localparam int unsigned AgeW = $clog2(CwrMax + 1) + 1;
+  localparam int unsigned RingW = $clog2(WriteDepth);
+
+  logic                         stall;
+  logic [ NumCtx-1:0]           popped;
+  logic [ NumCtx-1:0]           done;
+  logic [ NumCtx-1:0][AgeW-1:0] cwr_age;
+  logic [ NumCtx-1:0][AgeW-1:0] post_age;
+  logic [ NumCtx-1:0][AgeW-1:0] rel_age;
+  logic [   NumQ-1:0][AgeW-1:0] pick_age;
+  logic [ NumCtx-1:0]           cwr_late;
+  logic [ NumCtx-1:0]           post_late;
+  logic [ NumCtx-1:0]           rel_late;
+  logic [   NumQ-1:0]           pick_late;
+  logic [CtxIdxW-1:0]           write_ring [WriteDepth];
+  logic [  RingW-1:0]           ring_wr;
+  logic [  RingW-1:0]           ring_rd;
+  logic [CtxIdxW-1:0]           popped_idx;
+
+  assign stall = !run || halt || nonempty != cq_ready || (post_valid && !post_ready)
+               || (wait_out_valid && !post_rsp_valid) || (cqe_valid && !cwr_fire)
+               || (rel_valid && !rel_ready) || (ev_valid && !ev_ready);
+  assign popped_idx = CtxIdxW'(popped_ctx);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      popped  <= '0;
+      done    <= '0;
+      ring_wr <= '0;
+      ring_rd <= '0;
+    end else begin
+      if (acc_valid && 32'(acc_ctx) < NumCtx) begin
+        popped[acc_idx] <= 1'b0;
+        done[acc_idx]   <= 1'b0;
+      end
+      if (pop_valid && 32'(popped_ctx) < NumCtx) popped[popped_idx] <= 1'b1;
+      if (cwr_fire) begin
+        write_ring[ring_wr] <= cqe_idx;
+        ring_wr             <= ring_wr + 1'b1;
+      end
+      if (cdone_valid) begin
+        done[write_ring[ring_rd]] <= 1'b1;
+        ring_rd                   <= ring_rd + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear || !(in_flight[c] && !written[c])) cwr_age[c] <= '0;
+      else if (!stall && cwr_age[c] != '1) cwr_age[c] <= cwr_age[c] + 1'b1;
+      if (!rst_n || clear || !(in_flight[c] && !written[c] && popped[c])) post_age[c] <= '0;
+      else if (!stall && post_age[c] != '1) post_age[c] <= post_age[c] + 1'b1;
+      if (!rst_n || clear || !(in_flight[c] && done[c])) rel_age[c] <= '0;
+      else if (!stall && rel_age[c] != '1) rel_age[c] <= rel_age[c] + 1'b1;
+    end
+
+    assign cwr_late[c]  = in_flight[c] && !written[c] && 32'(cwr_age[c]) >= CwrMax;
+    assign post_late[c] = in_flight[c] && !written[c] && popped[c] && 32'(post_age[c]) >= PostMax;
+    assign rel_late[c]  = in_flight[c] && done[c] && 32'(rel_age[c]) >= RelMax;
+  end
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_pick_age
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear || !nonempty[q] || (pop_go && 32'(offer_cq) == q)) pick_age[q] <= '0;
+      else if (!stall && pick_age[q] != '1) pick_age[q] <= pick_age[q] + 1'b1;
+    end
+
+    assign pick_late[q] = nonempty[q] && 32'(pick_age[q]) >= PickMax;
+  end
+
+  a_pick_progress :
+  assert property (pick_late == '0);
+
+  a_post_progress :
+  assert property (post_late == '0);
+
+  a_cwr_progress :
+  assert property (cwr_late == '0);
+
+  a_rel_progress :
+  assert property (rel_late == '0);
+
   // ERROR LOG DETAIL
   // DW0 may carry the error log's detail only where the CQE's DW0 would be 0.
   a_detail_failed :
@@ -171,8 +275,9 @@ module pln_cpl_chk
 endmodule
 
 bind pln_cpl pln_cpl_chk #(
-    .NumQ  (NumQ),
-    .NumCtx(NumCtx)
+    .NumQ      (NumQ),
+    .NumCtx    (NumCtx),
+    .WriteDepth(WriteDepth)
 ) u_pln_cpl_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -215,5 +320,7 @@ bind pln_cpl pln_cpl_chk #(
     .offer_cq      (offer_cq),
     .acc_cq        (acc_cq),
     .cqe_ctx       (cqe_head.ctx),
-    .cwr_cqid      (dma_if.cwr_cqid)
+    .cwr_cqid      (dma_if.cwr_cqid),
+    .pop_valid     (pop_valid),
+    .popped_ctx    (popped_ctx)
 );
