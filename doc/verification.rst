@@ -1682,8 +1682,9 @@ line per proof. It fails when a proof fails, is undecided or runs out of
 time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
 proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
 and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
-default). At commit b309be4 ``make formal`` took 181 s with three at a time
-on a machine running about 35 other jobs, 156 s of it for ``cpl_safety``.
+default). At commit f1c3ac7 ``make formal`` passed all 11 proofs in about
+225 s with three at a time on a machine running about 39 other jobs, with
+205 s for ``cpl_safety`` and 116 s for ``cpl_progress``.
 The steps named below for ``pln_cpl`` are those that ``cpl_reach`` reached
 in the same run.
 
@@ -1710,8 +1711,9 @@ in the same run.
    * - ``ctx_state_progress``
      - ``pln_ctx_state``, 6 contexts
      - k-induction, unbounded
-     - the completion request is taken within 13 cycles of the last part
-       taken, while ``cpl_ready`` is low for at most 2 cycles in a row
+     - the completion request is taken within 17 cycles of the last part
+       taken, while ``cpl_ready`` is low for at most 3 cycles in a row
+       (the bound that ``cpl_intake`` proves)
    * - ``ctx_lists``
      - ``pln_ctx`` free lists, 4 I/O and 2 admin contexts
      - k-induction, unbounded
@@ -1727,8 +1729,20 @@ in the same run.
        CQ of its SQ and next in that CQ's request order, with its CID, SQ id,
        status and DW0. It goes to the next slot of that CQ with the phase tag
        of the slot's pass, into a slot that the host's head doorbell has
-       freed. A release follows the cdone of its context's CQE, once, and a
-       source waits at most 3 cycles for its ready
+       freed. A release follows the cdone of its context's CQE, once
+   * - ``cpl_intake``
+     - as ``cpl_safety``
+     - k-induction, unbounded
+     - a source offering a request sees its ready low for at most 3 cycles
+       in a row
+   * - ``cpl_progress``
+     - as ``cpl_safety``, with every peer answering at once
+     - bounded, 74 steps
+     - a CQ with requests in its list is popped within 11 cycles, a popped
+       request gets its CQE write within 4 cycles, and the release comes
+       in the cycle after the cdone of the CQE. A 72-cycle bound from a
+       request taken to its CQE write (2 to its list, 11 for each of up to
+       6 pops of its CQ, 4 after its own pop) is asserted but not reached
    * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
      - as above
      - cover, 8, 16 and 17 steps
@@ -1746,7 +1760,7 @@ the state RAM rows, pipeline, forwarding registers and completion queue of
 handed out or held exactly once by its list (during the fill, exactly the
 contexts below the fill index). The progress bound is counted the same way:
 two cycles in the pipeline, then each of the three entries that can be ahead
-in the completion queue leaves within 3 cycles, and the last 2 cycles are
+in the completion queue leaves within 4 cycles, and the last 3 cycles are
 the request's own wait.
 
 ``cpl_safety`` is a bounded proof with ABC's bmc3. After reset the first CQE
@@ -1765,8 +1779,27 @@ A first form, which placed each context by its rank, ran undecided for 15
 minutes with yices and with bitwuzla. The two tasks ran undecided for 19
 (``order``) and 8 (``fields``) minutes with yices, run by hand with
 ``sby`` on the tasks of commit b309be4 on a machine running about 35 other
-jobs. Both are kept in ``dv/formal/cpl.sby`` for a later
+jobs. With ABC's pdr instead (the tasks of commit 782e7dc, run by hand on
+a machine running about 35 other jobs), both were stopped undecided after
+10 minutes each. Both are kept in ``dv/formal/cpl.sby`` (with pdr) for a later
 attempt, and the bounded proof leaves the alignment assertions out.
+
+``cpl_progress`` drives every peer as fast as it can go: ``cq_room`` is
+high, ``pln_queue`` takes each post and answers it in the next cycle, the
+DMA takes each CQE write and answers the oldest open one in the next cycle,
+and the release and event ports are ready, with ``run`` high and no
+``halt``. The host is taken to free slots as fast as they are written, so
+the room rule of ``pln_queue`` is left out of this task. The three stage
+bounds are tight: the pick and CQE write bounds fail at 10 and 3 cycles,
+and a release cannot come sooner. The 72-cycle end-to-end bound is
+asserted in the same run, but within 74 steps no request can stay open
+that long, so it rests on the stage bounds and on the list order. A run to
+80 steps, run by hand on commit f1c3ac7's harness, passed 77 steps (the
+end-to-end bound for requests taken in the first three steps after reset)
+before it was stopped after 10 minutes, and a pdr run of the task was
+stopped undecided after 10 minutes. The harness counts from the handshake at the
+source, and the runs that failed at smaller bounds show that the
+assumptions leave CQE writes and releases reachable.
 
 The cover proofs show that the assumptions leave the events that the
 proofs are about reachable, so that no proof passes on an empty set of runs.
@@ -1789,7 +1822,8 @@ Assumptions of the peers:
   while the next slot of its CQ is free, and answers it with that slot and
   the phase tag of the slot's pass. The host moves a CQ head only over
   written entries, and a ``cdone`` answers an open CQE write. ``run``,
-  ``cq_room`` and every ready are free.
+  ``cq_room`` and every ready are free, apart from ``cpl_progress`` as
+  described above.
 
 The producer rules above and every property are also concurrent assertions
 in the bound checkers, so the simulator checks them in each regression run
@@ -1811,7 +1845,8 @@ at both builds:
        ``a_cpl_ids``, ``a_cpl_status``, ``a_cpl_latency``
    * - ``pln_cpl_chk``
      - ``a_acc_free``, ``a_cwr_owner``, ``a_cwr_cq``, ``a_cwr_order``,
-       ``a_rel_owner``
+       ``a_rel_owner``, ``a_pick_progress``, ``a_post_progress``,
+       ``a_cwr_progress``, ``a_rel_progress``
    * - ``pln_queue_chk``
      - ``a_post_one``, ``a_post_rsp_slot``, ``a_post_free``, ``a_sq_cq_fixed``
    * - ``pln_dma_chk``
@@ -1820,7 +1855,17 @@ at both builds:
 ``a_cpl_latency`` uses 17 cycles, because ``pln_cpl`` grants ``ctx_ready``
 within 3 cycles among its four sources, so each queue entry leaves within 4.
 ``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
-same rule as the harness's request order. ``pln_queue_chk`` follows each CQ
+same rule as the harness's request order. The four progress assertions
+count only the cycles in which no peer holds ``pln_cpl`` up (a CQ with
+requests and no room, a post or CQE write not taken, a post response not
+yet given, a release or event not taken, ``run`` low or ``halt``). The
+pick bound follows the pick of the build, one offer every 4 cycles over at
+most 8 CQs in each group, so 11 cycles at 2 queues and 291 at the 65 of
+the large build. The CQE write bound is built from it as in the harness,
+and the release bound adds the 8 writes that a hold-up can leave behind. We ran
+``cq_wrap`` seed 11, ``io_random`` seed 12 and ``cq_unreaped`` seed 21 at
+both builds with them at commit f1c3ac7 (``dv/regress.sh`` on a list of
+those six runs), and all six passed. ``pln_queue_chk`` follows each CQ
 from its creation with its own base, size, tail, phase tag and head, so
 ``a_post_rsp_slot`` compares the full host address where the harness
 compares the CQ and slot index.
@@ -1869,25 +1914,21 @@ Findings:
 
 Not proved:
 
-- Completion progress through ``pln_cpl`` (pick, post, CQE write and
-  release). A bounded proof needs more than 30 steps for the last of six
-  contexts, and 19 steps already took seven minutes. An induction proof with
-  the pending lists walked through the next-context RAM did not finish in
-  ten minutes with bitwuzla or yices, so it is not in the repository.
+- Completion progress through ``pln_cpl`` without bound on the steps, and
+  under slower peers. ``cpl_progress`` is bounded, and its 74 steps end
+  before its end-to-end bound can be reached. The stage bounds compose into
+  it through the list order, which ``cpl_safety`` proves for 19 steps.
 - The slot, phase tag and room rules inside ``pln_queue``. ``cpl_safety``
   assumes them, and the simulator checks them (``a_post_rsp_slot``,
   ``a_post_free`` and ``drain_cqe_log``).
 - The rules of ``pln_cpl`` beyond 19 steps, among them a CQ wrap, a full CQ
   and a third CQE of one CQ, and the intake latency of ``pln_ctx_state``
   (how long an arm or event waits to be taken).
-- The link from the last part of a command to its CQE. ``ctx_state_safety``
-  proves the rules that ``cpl_safety`` assumes of the ctx source (also
-  ``a_cpl_free`` in simulation), but ``ctx_state_progress`` assumes that
-  ``cpl_ready`` stays low for at most 2 cycles, while ``pln_cpl`` holds it
-  low for up to 3 when the other three sources are ahead. Its 13-cycle bound
-  therefore holds only under that assumption. The decode, error and mailbox
-  sources are assumed to follow the same rules and are checked only by
-  ``a_acc_free`` in simulation.
+- The link from the last part of a command to its CQE as one proof.
+  ``ctx_state_progress`` assumes the 3-cycle ``cpl_ready`` gap that
+  ``cpl_intake`` proves, and ``cpl_progress`` continues from the handshake.
+  The decode, error and mailbox sources are assumed to follow the same rules
+  and are checked only by ``a_acc_free`` in simulation.
 - ``pln_top`` as a whole, and every unit not named in the table.
 
 Not covered yet
