@@ -1328,78 +1328,73 @@ line of ``dv/formal/proofs.list`` through ``dv/formal/run.sh`` and prints one
 line per proof. It fails when a proof fails, is undecided or runs out of
 time (240 s each, ``FORMAL_TIMEOUT``), or when a tool is missing. A failing
 proof listed in ``dv/known_issues.list`` (as ``formal_<name>``) is reported
-and does not fail the target. ``JOBS`` sets the number of proofs run at a
-time (3 by default).
-
-Proofs
-~~~~~~
+and does not fail the target. ``JOBS`` sets the proofs run at a time (3 by
+default). The steps named below for ``pln_cpl`` are those that ``cpl_reach``
+reaches.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
-     - What it proves
      - Unit and size
-     - Kind and depth
+     - Method
+     - What holds
    * - ``fifo_ram_depth8``, ``fifo_ram_depth16``
+     - ``pln_fifo_ram``, Depth 8 and 16, 3-bit entries four to a RAM word
+     - k-induction, unbounded
      - every entry leaves once and in push order, ``count`` and ``in_ready``
        agree with the reference queue, and ``out_valid`` is high exactly
        while ``count`` is not 0
-     - ``pln_fifo_ram``, Depth 8 and 16, 3-bit entries four to a RAM word
-     - k-induction, depth 2, unbounded
    * - ``ctx_state_safety``
+     - ``pln_ctx_state``, 6 contexts
+     - k-induction, unbounded
      - one completion request per arm, only after every part the arm needs
        was taken, with the SQ id and CID of that arm, an error status and
        the error log flag exactly when a part failed, and dw0 0 unless it
        carries a failing block for the log
-     - ``pln_ctx_state``, 6 contexts
-     - k-induction, depth 2, unbounded
    * - ``ctx_state_progress``
-     - the completion request is taken within 13 cycles of the last part
-       taken, while ``cpl_ready`` is low for at most 2 cycles in a row
      - ``pln_ctx_state``, 6 contexts
-     - k-induction, depth 2, unbounded
+     - k-induction, unbounded
+     - the completion request is taken within 17 cycles of the last part
+       taken, while ``cpl_ready`` is low for at most 3 cycles in a row
+       (the bound that ``cpl_intake`` proves)
    * - ``ctx_lists``
+     - ``pln_ctx`` free lists, 4 I/O and 2 admin contexts
+     - k-induction, unbounded
      - no context is handed out twice without its release, each list hands
        out only its own range, handed-out and free contexts add up to all of
        them after the fill, ``avail`` only with a free count, and the fill
        ends within 9 cycles of ``init_req``
-     - ``pln_ctx`` free lists, 4 I/O and 2 admin contexts
-     - k-induction, depth 2, unbounded
    * - ``cpl_safety``
+     - ``pln_cpl``, 1 I/O queue, 4 I/O and 2 admin contexts, CQs of 4
+       entries
+     - bounded, 19 steps
      - every CQE write names a context in flight that has no CQE yet, on the
-       CQ of its SQ and after every context taken earlier for that CQ, and a
-       release follows the CQE of its own context, once
-     - ``pln_cpl``, 2 I/O queues, 4 I/O and 2 admin contexts
-     - bounded (ABC bmc3), 16 steps
-   * - ``ctx_state_reach``
-     - a completion with an error status and one that needed both parts,
-       under the ``cpl_ready`` bound, are reachable
-     - as ``ctx_state_safety``
-     - cover, 8 steps
-   * - ``ctx_lists_reach``
-     - a release and a pop of each list in one cycle after the fill are
-       reachable
-     - as ``ctx_lists``
-     - cover, 16 steps
-   * - ``cpl_reach``
-     - a CQE write and a release are reachable
+       CQ of its SQ and next in that CQ's request order, with its CID, SQ id,
+       status and DW0. It goes to the next slot of that CQ with the phase tag
+       of the slot's pass, into a slot that the host's head doorbell has
+       freed. A release follows the cdone of its context's CQE, once
+   * - ``cpl_intake``
      - as ``cpl_safety``
-     - cover, 16 steps
-
-A new proof adds its line to ``dv/formal/proofs.list`` and its row here.
-The cover proofs show that the assumptions leave the events that the proofs
-are about reachable, so that no proof passes on an empty set of runs.
-
-``cpl_safety`` is weak. After reset the first CQE write can come in step 12
-and the first release in step 14, and a second CQE cannot come before step
-16, because the pick offers a CQ only every fourth cycle. The proof
-therefore checks the first CQE writes and releases (it catches a second
-release of one context in step 15), but not the order of two CQEs of one
-CQ. One more step costs about four times the run time, which is beyond
-what we give CI. ``cpl_reach`` covers the first CQE write and release within
-the same 16 steps, so a change that pushes them out of reach fails. The
-simulator checks the same rules in every run through ``pln_cpl_chk``.
+     - k-induction, unbounded
+     - a source offering a request sees its ready low for at most 3 cycles
+       in a row
+   * - ``cpl_progress``
+     - as ``cpl_safety``, with every peer answering at once
+     - bounded, 74 steps
+     - a CQ with requests in its list is popped within 11 cycles, a popped
+       request gets its CQE write within 4 cycles, and the release comes
+       in the cycle after the cdone of the CQE. A 72-cycle bound from a
+       request taken to its CQE write (2 to its list, 11 for each of up to
+       6 pops of its CQ, 4 after its own pop) is asserted but not reached
+   * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
+     - as above
+     - cover, 8, 16 and 17 steps
+     - reached under the same assumptions: a completion with an error status
+       and one that needed both parts (with the ``cpl_ready`` bound), a
+       release and a pop of each list in one cycle after the fill, and a CQE
+       write, a release, a second CQE of one CQ and a source that waits 3
+       cycles
 
 The k-induction proofs run at depth 2 with bitwuzla. Their harnesses also
 assert how the unit's own registers match the shadow, which makes the
@@ -1409,11 +1404,43 @@ the state RAM rows, pipeline, forwarding registers and completion queue of
 handed out or held exactly once by its list (during the fill, exactly the
 contexts below the fill index). The progress bound is counted the same way:
 two cycles in the pipeline, then each of the three entries that can be ahead
-in the completion queue leaves within 3 cycles, and the last 2 cycles are
+in the completion queue leaves within 4 cycles, and the last 3 cycles are
 the request's own wait.
 
-Assumptions
-~~~~~~~~~~~
+``cpl_safety`` is a bounded proof with ABC's bmc3. After reset the first CQE
+write comes in step 12, its release in step 14 and the second CQE of the
+same CQ in step 16 (``cpl_reach``), so the 19 steps cover the order, slots
+and phase tags of two CQEs of one CQ and both releases. They do not reach a
+CQ wrap or a full CQ. The simulator checks the same rules in every run
+through ``pln_cpl_chk``.
+
+The harness also holds an unbounded proof in two parts that is not in
+``proofs.list``. The ``order`` task ties every stage, list and FIFO slot of
+``pln_cpl`` to the shadow (the request order of each CQ and the pop order
+over all CQs) and proves the order and ownership rules by k-induction of
+depth 1. The ``fields`` task assumes those rules and proves the CQE fields.
+Neither task closed. k-induction with yices and bitwuzla and ABC's pdr
+each ran past ten minutes undecided, so both stay in ``dv/formal/cpl.sby``
+and out of the list, and the bounded proof leaves the alignment assertions
+out.
+
+``cpl_progress`` drives every peer as fast as it can go: ``cq_room`` is
+high, ``pln_queue`` takes each post and answers it in the next cycle, the
+DMA takes each CQE write and answers the oldest open one in the next cycle,
+and the release and event ports are ready, with ``run`` high and no
+``halt``. The host is taken to free slots as fast as they are written, so
+the room rule of ``pln_queue`` is left out of this task. The three stage
+bounds are tight: the pick and CQE write bounds fail at 10 and 3 cycles,
+and a release cannot come sooner. The 72-cycle end-to-end bound is
+asserted in the same run, but within 74 steps no request can stay open
+that long, so it rests on the stage bounds and on the list order. The harness counts from the handshake at the
+source, and the runs that failed at smaller bounds show that the
+assumptions leave CQE writes and releases reachable.
+
+The cover proofs show that the assumptions leave the events that the
+proofs are about reachable, so that no proof passes on an empty set of runs.
+
+Assumptions of the peers:
 
 - Every harness starts in reset, and offers are held with their payload
   until taken.
@@ -1425,13 +1452,14 @@ Assumptions
 - ``pln_ctx``: contexts are popped only while offered and released only
   while handed out, and ``init_req`` comes once after reset.
 - ``pln_cpl``: a request names a free context and an existing SQ, two sources
-  never offer one context, and the CID equals the context. The SQ to CQ map
-  is fixed, a post response comes only for an open post and a ``cdone`` only
-  for an open CQE write, and ``halt`` stays high until ``init_req``, as
-  ``pln_ctrl`` drives it. ``run``, ``cq_room`` and every ready are free.
-
-Bound checkers
-~~~~~~~~~~~~~~
+  never offer one context, the CID equals the context and DW0 is made from
+  it. The SQ to CQ map is fixed, and ``halt`` stays high until ``init_req``,
+  as ``pln_ctrl`` drives it. ``pln_queue`` takes one post at a time, only
+  while the next slot of its CQ is free, and answers it with that slot and
+  the phase tag of the slot's pass. The host moves a CQ head only over
+  written entries, and a ``cdone`` answers an open CQE write. ``run``,
+  ``cq_room`` and every ready are free, apart from ``cpl_progress`` as
+  described above.
 
 The producer rules above and every property are also concurrent assertions
 in the bound checkers, so the simulator checks them in each regression run
@@ -1446,31 +1474,83 @@ at both builds:
      - ``a_out_order``, ``a_none_lost``, ``a_count_bound``, ``a_no_push_full``,
        ``a_no_bubble``
    * - ``pln_ctx_chk``
-     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``
+     - ``a_io_once``, ``a_adm_once``, ``a_rel_taken``, ``a_none_lost``,
+       ``a_cpl_free``
    * - ``pln_ctx_state_chk``
      - ``a_arm_free``, ``a_xev_needed``, ``a_mev_needed``, ``a_cpl_parts``,
        ``a_cpl_ids``, ``a_cpl_status``, ``a_cpl_latency``
    * - ``pln_cpl_chk``
      - ``a_acc_free``, ``a_cwr_owner``, ``a_cwr_cq``, ``a_cwr_order``,
-       ``a_rel_owner``
+       ``a_rel_owner``, ``a_pick_progress``, ``a_post_progress``,
+       ``a_cwr_progress``, ``a_rel_progress``
+   * - ``pln_queue_chk``
+     - ``a_post_one``, ``a_post_rsp_slot``, ``a_post_free``, ``a_sq_cq_fixed``
+   * - ``pln_dma_chk``
+     - ``a_cdone_open``
 
 ``a_cpl_latency`` uses 17 cycles, because ``pln_cpl`` grants ``ctx_ready``
 within 3 cycles among its four sources, so each queue entry leaves within 4.
 ``a_cwr_order`` numbers the intakes and CQE writes of each CQ, which is the
-same rule as the harness's list of earlier contexts.
+same rule as the harness's request order. The four progress assertions
+count only the cycles in which no peer holds ``pln_cpl`` up (a CQ with
+requests and no room, a post or CQE write not taken, a post response not
+yet given, a release or event not taken, ``run`` low or ``halt``). The
+pick bound follows the pick of the build, one offer every 4 cycles over at
+most 8 CQs in each group, so 11 cycles at 2 queues and 291 at the 65 of
+the large build. The CQE write bound is built from it as in the harness,
+and the release bound adds the 8 writes that a hold-up can leave behind. ``pln_queue_chk`` follows each CQ
+from its creation with its own base, size, tail, phase tag and head, so
+``a_post_rsp_slot`` compares the full host address where the harness
+compares the CQ and slot index.
+
+We checked that the proofs and the new assertions can fail with five
+deliberate faults on a copy of the tree. The phase tag fault, and the
+release fault for ``cpl_safety`` alone, were run again on commit b309be4. A fault that the induction step
+catches before the two-cycle base case reaches it leaves the proof
+undecided, which fails ``make formal`` all the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Simulator, ``io_basic`` small seed 6
+   * - ``pln_ctx_state`` completes when the data part alone is done
+     - ``ctx_state_safety`` undecided (induction fails), so ``make formal``
+       fails
+     - fails on ``a_cpl_parts``, ``a_mev_needed`` and ``a_acc_free``
+   * - ``pln_fifo_ram`` bypasses the RAM while a read is in flight
+     - ``fifo_ram_depth8`` fails
+     - not run
+   * - ``pln_ctx`` returns the first admin context to the I/O list
+     - ``ctx_lists`` undecided (induction fails)
+     - not run
+   * - ``pln_cpl`` releases again while the event waits
+     - ``cpl_safety`` fails in step 15 (it passed at 14 steps)
+     - passes (the event port is never slow there)
+   * - ``pln_cpl`` writes the inverted phase tag
+     - ``cpl_safety`` fails in step 12, at the first CQE write
+     - not run
 
 Not proved
 ~~~~~~~~~~
 
-- Completion progress through ``pln_cpl`` (pick, post, CQE write and
-  release). A bounded proof would need more than 30 steps for the last of
-  six contexts, far beyond the time a proof gets.
-- CQ overflow and the phase tag, which ``pln_queue`` owns. The simulator
-  checks them (``drain_cqe_log``, and ``pln_queue_chk`` forbids a post to a
-  full CQ).
-- The rules of ``pln_cpl`` beyond 16 steps, the order of CQEs of one CQ
-  among them, and the intake latency of ``pln_ctx_state`` (how long an arm
-  or event waits to be taken).
+
+- Completion progress through ``pln_cpl`` without bound on the steps, and
+  under slower peers. ``cpl_progress`` is bounded, and its 74 steps end
+  before its end-to-end bound can be reached. The stage bounds compose into
+  it through the list order, which ``cpl_safety`` proves for 19 steps.
+- The slot, phase tag and room rules inside ``pln_queue``. ``cpl_safety``
+  assumes them, and the simulator checks them (``a_post_rsp_slot``,
+  ``a_post_free`` and ``drain_cqe_log``).
+- The rules of ``pln_cpl`` beyond 19 steps, among them a CQ wrap, a full CQ
+  and a third CQE of one CQ, and the intake latency of ``pln_ctx_state``
+  (how long an arm or event waits to be taken).
+- The link from the last part of a command to its CQE as one proof.
+  ``ctx_state_progress`` assumes the 3-cycle ``cpl_ready`` gap that
+  ``cpl_intake`` proves, and ``cpl_progress`` continues from the handshake.
+  The decode, error and mailbox sources are assumed to follow the same rules
+  and are checked only by ``a_acc_free`` in simulation.
 - ``pln_top`` as a whole, and every unit not named in the table.
 
 Walk engine
