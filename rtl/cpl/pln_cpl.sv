@@ -202,9 +202,17 @@ module pln_cpl
   // The next-context RAM is only as wide as a context index of the build.
   logic [CtxAddrW-1:0] next_rd_data;
 
+  // Every list compares its own ends, so the offer and the append select one
+  // flag each instead of two context indices ahead of a compare.
+  logic [NumQ-1:0] one_left;  // the head is the tail
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQ; q++) one_left[q] = (head[q] == tail[q]);
+  end
+
   assign app_same      = app_valid && (app_cq == pop_cq);
-  assign pop_last      = ctx_at(head, pop_cq) == ctx_at(tail, pop_cq);
-  assign app_last      = ctx_at(head, app_cq) == ctx_at(tail, app_cq);
+  assign pop_last      = flag_at(one_left, pop_cq);
+  assign app_last      = flag_at(one_left, app_cq);
   assign pop_empty_app = pop_go && app_same && app_last;
   assign link_en       = app_valid && flag_at(nonempty, app_cq) && !pop_empty_app;
 
