@@ -62,6 +62,7 @@ module pln_xfer_walk
 );
 
   localparam int unsigned PageNumW = AddrW - 12;
+  localparam int unsigned PageHalfW = PageNumW / 2;
   localparam int unsigned RingQw = 2 * RingRows;
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
   localparam logic [1:0] PsdtPrp = 2'b00;
@@ -453,30 +454,36 @@ module pln_xfer_walk
   end
 
   // WRITE STAGE REGISTERS
-  row_t                   w_old;  // the row as the cut read it
-  logic                   w_sgl;
-  logic    [    LenW-1:0] w_prp_bytes;
-  logic                   w_meta_on;
-  logic                   w_fill;
-  logic                   w_meta;
-  logic                   w_data;
-  logic                   w_fail;
-  status_t                w_status;
-  logic                   w_emit;
-  logic    [   AddrW-1:0] w_addr;
-  logic    [PageNumW-1:0] w_page_inc;  // formed beside the cut, off the write-back path
-  logic    [    LenW-1:0] w_cut;
-  logic                   w_last;
-  logic                   w_drop;
-  logic                   w_skip;
-  logic                   w_use_nd;
-  logic                   w_part_end;
-  logic                   w_page_end;
-  logic                   w_desc_end;
-  logic                   w_m_end;
-  logic                   w_m_page_end;
-  logic    [        31:0] w_dlen;
-  logic    [    LenW-1:0] w_fill_start;  // bytes of the block left at a failure
+  row_t w_old;  // the row as the cut read it
+  logic w_sgl;
+  logic [LenW-1:0] w_prp_bytes;
+  logic w_meta_on;
+  logic w_fill;
+  logic w_meta;
+  logic w_data;
+  logic w_fail;
+  status_t w_status;
+  logic w_emit;
+  logic [AddrW-1:0] w_addr;
+  logic [PageNumW-1:0] w_page_inc;
+  logic [PageHalfW-1:0] w_page_low_inc;  // formed beside the cut, off the write-back path
+  logic [PageNumW-PageHalfW-1:0] w_page_high_inc;
+  logic w_page_carry;  // the low half wraps
+  logic [LenW-1:0] w_cut;
+  logic w_last;
+  logic w_drop;
+  logic w_skip;
+  logic w_use_nd;
+  logic w_part_end;
+  logic w_page_end;
+  logic w_desc_end;
+  logic w_m_end;
+  logic w_m_page_end;
+  logic [31:0] w_dlen;
+  logic [31-LenW:0] w_dlen_high_dec;  // high part of w_dlen less one
+  logic [LenW:0] w_dlen_low;  // low part less the cut, with its borrow
+  logic [31:0] w_dlen_next;
+  logic [LenW-1:0] w_fill_start;  // bytes of the block left at a failure
 
   assign emit = {NumChan{cut_valid && k_emit}} & (NumChan'(1) << cut_chan) & ~kill & ~stop;
 
@@ -488,37 +495,55 @@ module pln_xfer_walk
   end
 
   always_ff @(posedge clk) begin
-    wb_chan      <= cut_chan;
-    w_sgl        <= c_sgl;
-    w_prp_bytes  <= c_prp_bytes;
-    w_meta_on    <= (c_meta_bytes != '0);
-    w_fill       <= k_fill;
-    w_meta       <= k_meta;
-    w_data       <= k_data;
-    w_fail       <= k_fail;
-    w_status     <= k_status;
-    w_emit       <= k_emit;
-    w_addr       <= k_addr;
-    w_old        <= c_row;
-    w_page_inc   <= c_page + 1'b1;
-    w_cut        <= k_cut;
-    w_last       <= k_last;
-    w_drop       <= k_drop;
-    w_skip       <= skipping;
-    w_use_nd     <= c_use_nd;
-    w_part_end   <= part_end;
-    w_page_end   <= page_end;
-    w_desc_end   <= desc_end;
-    w_m_end      <= m_end;
-    w_m_page_end <= m_page_end;
-    w_dlen       <= c_dlen;
-    w_fill_start <= c_row.in_meta ? c_row.m_rem : c_row.rem + LenW'(c_meta_bytes);
+    wb_chan         <= cut_chan;
+    w_sgl           <= c_sgl;
+    w_prp_bytes     <= c_prp_bytes;
+    w_meta_on       <= (c_meta_bytes != '0);
+    w_fill          <= k_fill;
+    w_meta          <= k_meta;
+    w_data          <= k_data;
+    w_fail          <= k_fail;
+    w_status        <= k_status;
+    w_emit          <= k_emit;
+    w_addr          <= k_addr;
+    w_old           <= c_row;
+    w_page_low_inc  <= c_page[PageHalfW-1:0] + 1'b1;
+    w_page_high_inc <= c_page[PageNumW-1:PageHalfW] + 1'b1;
+    w_page_carry    <= (c_page[PageHalfW-1:0] == '1);
+    w_cut           <= k_cut;
+    w_last          <= k_last;
+    w_drop          <= k_drop;
+    w_skip          <= skipping;
+    w_use_nd        <= c_use_nd;
+    w_part_end      <= part_end;
+    w_page_end      <= page_end;
+    w_desc_end      <= desc_end;
+    w_m_end         <= m_end;
+    w_m_page_end    <= m_page_end;
+    w_dlen          <= c_dlen;
+    w_dlen_high_dec <= c_dlen[31:LenW] - 1'b1;
+    w_fill_start    <= c_row.in_meta ? c_row.m_rem : c_row.rem + LenW'(c_meta_bytes);
   end
+
+  // NEXT PAGE
+  // The page number steps as two halves, so the cut stage holds no 52-bit
+  // carry chain.
+  assign w_page_inc = {
+    w_page_carry ? w_page_high_inc : w_addr[AddrW-1:12+PageHalfW], w_page_low_inc
+  };
+
+  // DESCRIPTOR LENGTH
+  // A cut is at most a page, so the write-back subtracts it from the low
+  // bits only and takes the high bits less one, formed in the cut stage, on
+  // a borrow. The full 32-bit borrow chain into every row did not fit the
+  // write stage.
+  assign w_dlen_low = {1'b0, w_dlen[LenW-1:0]} - {1'b0, w_cut};
+  assign w_dlen_next = {w_dlen_low[LenW] ? w_dlen_high_dec : w_dlen[31:LenW], w_dlen_low[LenW-1:0]};
 
   // SEGMENT QUEUE WRITE
   assign wq_valid = wb_valid && w_emit;
-  assign wq_chan  = wb_chan;
-  assign wq_data  = {w_drop, w_addr, w_cut, w_last};
+  assign wq_chan = wb_chan;
+  assign wq_data = {w_drop, w_addr, w_cut, w_last};
 
   // WRITE-BACK
 
@@ -640,7 +665,7 @@ module pln_xfer_walk
         d_bucket[c] <= w_drop;
         d_page[c]   <= w_page_end ? w_page_inc : w_addr[AddrW-1:12];
         d_off[c]    <= w_page_end ? '0 : w_addr[11:0] + w_cut[11:0];
-        d_len[c]    <= w_dlen - 32'(w_cut);
+        d_len[c]    <= w_dlen_next;
       end
 
       // PRP aligns MPTR to dwords, SGL keeps every bit.
