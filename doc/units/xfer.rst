@@ -333,9 +333,12 @@ for the block.
 The data step is cut at the smallest of the bytes left in the block part,
 the bytes to the page end and the bytes left in the descriptor. The
 compares work on the registers of the cut stage. The next page number is
-formed beside the cut, and the subtracts of the write-back are made in the
-write stage. The metadata part of a block with a separate buffer is cut at
-its page ends in the same way.
+formed beside the cut as two 26-bit halves and the carry of the low half,
+and the write stage only selects the high half. The subtracts of the
+write-back are made in the write stage. The descriptor length is stepped
+in its low 13 bits only, because a cut is at most a page, and a borrow
+takes the high bits less one, which the cut stage forms. The metadata part
+of a block with a separate buffer is cut at its page ends in the same way.
 
 Walk rows
 ~~~~~~~~~
