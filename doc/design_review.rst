@@ -71,8 +71,8 @@ the plan added the rows marked C.
        large build's cell area to 1.65 to 1.75 times the small build's.
      - high
      - Per-context state in RAM. B-response counts per channel.
-     - ``make synth``: large build 1.16 times the small build
-       (``doc/synthesis.rst``)
+     - ``make synth``: the cell-area ratio of the two builds
+       (``doc/synthesis.rst``, Release figures)
    * - R8
      - With 8 of 32 contexts reserved for admin, only 24 I/O commands fit,
        below the 32 of the throughput conditions.
