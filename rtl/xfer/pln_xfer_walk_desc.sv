@@ -165,6 +165,15 @@ module pln_xfer_walk_desc
   logic               dq_qsel;
   logic               dq_err;
   logic [  DataW-1:0] dq_data;
+  logic [  ChanW-1:0] dq_next;  // channel of the coming decode
+  logic               dq_sgl;
+  logic               dq_write;
+  logic               dq_odd;
+  logic               dq_first;
+  logic               dq_one;
+  logic               dq_last;
+  logic [ QwordW-1:0] dq_held;
+  logic               dq_held_err;
   logic [  ChanW-1:0] load_chan;
 
   always_comb begin
@@ -196,16 +205,31 @@ module pln_xfer_walk_desc
       lq_chan <= load_chan;
       lq_data <= {ld_prp2, ld_prp1};
     end
-    dq_chan <= gnt_valid ? gnt_chan : lq_chan;
+    dq_chan <= dq_next;
     dq_qsel <= gnt_qsel;
     dq_err  <= gnt_valid && gnt_err;
     dq_data <= gnt_valid ? ring_rd_data : lq_data;
   end
 
+  // The channel state that the decode reads is registered with its data. A
+  // channel has no second read granted until its decode is done, and a load
+  // or a clear cancels the decode, so the copies cannot go stale.
+  assign dq_next = gnt_valid ? gnt_chan : lq_chan;
+
+  always_ff @(posedge clk) begin
+    dq_sgl      <= sgl[dq_next];
+    dq_write    <= write[dq_next];
+    dq_odd      <= seg_odd[dq_next];
+    dq_first    <= seg_first[dq_next];
+    dq_one      <= seg_one[dq_next];
+    dq_last     <= seg_last[dq_next];
+    dq_held     <= held[dq_next];
+    dq_held_err <= held_err[dq_next];
+  end
+
   // DECODE
   // An odd segment puts each descriptor in the high qword of one row and the
   // low qword of the next, so the high qword of every row is held.
-  logic  [ChanW-1:0] dc;
   logic              dec_sgl;
   logic              dec_hold;  // the row only fills the held qword
   // Reserved bytes 12 to 14 of a descriptor are not checked.
@@ -220,15 +244,14 @@ module pln_xfer_walk_desc
   fail_e             dec_code;
   logic  [AddrW-1:0] prp_page_addr;
 
-  assign dc = dq_chan;
-  assign dec_sgl = sgl[dc];
-  assign dec_hold = !dq_load && seg_odd[dc] && seg_first[dc];
-  assign raw = (!dq_load && seg_odd[dc]) ? {dq_data[QwordW-1:0], held[dc]} : dq_data;
-  assign raw_err = dq_err || (!dq_load && seg_odd[dc] && held_err[dc]);
-  assign raw_data = (raw.kind == TypeData) || ((raw.kind == TypeBucket) && !write[dc]);
+  assign dec_sgl = dq_sgl;
+  assign dec_hold = !dq_load && dq_odd && dq_first;
+  assign raw = (!dq_load && dq_odd) ? {dq_data[QwordW-1:0], dq_held} : dq_data;
+  assign raw_err = dq_err || (!dq_load && dq_odd && dq_held_err);
+  assign raw_data = (raw.kind == TypeData) || ((raw.kind == TypeBucket) && !dq_write);
   assign raw_seg = (raw.kind == TypeSegment) || (raw.kind == TypeLast);
   assign raw_seg_ok = (raw.len != '0) && (raw.len[3:0] == 4'h0) &&
-      (dq_load || (seg_one[dc] && !seg_last[dc]));
+      (dq_load || (dq_one && !dq_last));
   assign prp_page_addr = dq_load ? {dq_data[2*AddrW-1:AddrW+12], 12'h000} :
       (dq_qsel ? {dq_data[DataW-1:QwordW+12], 12'h000} : {dq_data[QwordW-1:12], 12'h000});
 
