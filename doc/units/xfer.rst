@@ -516,43 +516,18 @@ with the pulse, because one channel fails in a cycle at most.
 Rates, area and timing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the six throughput rows of ``make perf`` (``dv/tests_long.list``,
-2,000 commands each) and ``perf_short`` (``dv/tests.list``) on commit
-``602fc2a``. Every row stays above its target of 85% of 16 bytes a cycle.
+The engine is held to the throughput rows of ``make perf`` and to
+``perf_short``, each at least 85% of 16 bytes a cycle, with PRPs and with
+SGLs. Its area goal is at most 7,000 um2 of standard cells for ``pln_xfer``
+in the small build. The release figures of both are in the README
+(Measured results) and in ``doc/synthesis.rst``.
 
-.. list-table:: Bytes a cycle, measured on ``602fc2a``
-   :header-rows: 1
-
-   * - Test
-     - Large build
-     - Small build
-   * - ``perf_read``
-     - 15.91 (99.5%)
-     - 15.92 (99.5%)
-   * - ``perf_write``
-     - 14.42 (90.1%)
-     - 14.42 (90.2%)
-   * - ``perf_read_pi``
-     - 15.85 (99.1%)
-     - 15.85 (99.1%)
-   * - ``perf_write_pi``
-     - 14.49 (90.6%)
-     - 14.45 (90.3%)
-   * - ``perf_sgl_read``
-     - 15.91 (99.5%)
-     - 15.92 (99.5%)
-   * - ``perf_sgl_write``
-     - 14.42 (90.1%)
-     - 14.42 (90.1%)
-   * - ``perf_short``
-     - 15.12 (94.5%)
-     - 15.10 (94.4%)
-
-``make synth-small`` on ``602fc2a`` gives 8,728.8 um2 of standard cells for
-``pln_xfer`` (32.3% of the build), against the goal of at most 7,000 um2,
-which is therefore not met. The worst setup
-slack of the build is 3.5 ps by the layout estimate and 34.3 ps at an ideal
-clock, the latter on the descriptor decode of ``pln_xfer_walk_desc``.
+The deepest paths of the engine are the descriptor decode, the cut and the
+row write-back. The decode reads the channel state that it needs (segment
+placement, held qword, direction) from copies registered with the ring
+data, so no channel select stands in front of the type and length checks.
+A channel has no second ring read granted until its decode is done, and a
+load or a clear cancels a decode in flight, so the copies cannot be stale.
 
 Shared storage
 --------------
