@@ -89,10 +89,11 @@ Release figures
 ---------------
 
 The figures of this section were measured by ``make synth`` on commit
-``a4e7ffb``. The tables are filled from ``summary.txt`` of the two builds,
-and the worst path by the layout estimate from ``estimate.txt``.
+``ed84a53``, the RTL of release 1.0. The tables are filled from ``summary.txt``
+of the two builds, and the worst path by the layout estimate from
+``estimate.txt``.
 
-.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``a4e7ffb``
+.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``ed84a53``
    :header-rows: 1
 
    * - Unit
@@ -102,100 +103,100 @@ and the worst path by the layout estimate from ``estimate.txt``.
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 13,860
-     - 43.0%
+     - 8,751
+     - 32.3%
      - 871
-     - 13,877
+     - 8,834
      - 953
    * - ``pln_dma``
-     - 3,530
-     - 10.9%
+     - 3,545
+     - 13.1%
      - 0
-     - 3,560
+     - 3,558
      - 0
    * - ``pln_err``
-     - 2,313
-     - 7.2%
+     - 2,308
+     - 8.5%
      - 0
      - 3,231
      - 0
    * - ``pln_stage``
-     - 2,186
-     - 6.8%
+     - 2,187
+     - 8.1%
      - 11,008
-     - 2,193
+     - 2,196
      - 11,008
    * - ``pln_queue``
-     - 2,130
-     - 6.6%
+     - 2,071
+     - 7.7%
      - 0
-     - 2,331
+     - 2,332
      - 1,483
    * - ``pln_ctx``
-     - 1,637
-     - 5.1%
+     - 1,627
+     - 6.0%
      - 3,117
-     - 604
+     - 609
      - 16,486
    * - ``pln_mbox``
      - 1,474
-     - 4.6%
+     - 5.5%
      - 0
-     - 1,394
+     - 1,407
      - 1,483
    * - ``pln_decode``
-     - 1,177
-     - 3.6%
+     - 1,181
+     - 4.4%
      - 0
-     - 1,242
+     - 1,238
      - 0
    * - ``pln_cpl``
-     - 1,130
-     - 3.5%
+     - 1,128
+     - 4.2%
      - 330
-     - 1,861
+     - 1,875
      - 3,956
    * - ``pln_intr``
-     - 813
-     - 2.5%
+     - 800
+     - 3.0%
      - 0
-     - 1,259
+     - 1,265
      - 742
    * - ``pln_pi`` without the engine
-     - 574
-     - 1.8%
+     - 576
+     - 2.1%
      - 0
      - 576
      - 0
    * - ``pln_pi_engine``
-     - 427
-     - 1.3%
+     - 422
+     - 1.6%
      - 0
-     - 424
+     - 423
      - 0
    * - ``pln_be``
      - 382
-     - 1.2%
+     - 1.4%
      - 0
      - 382
      - 0
    * - ``pln_fetch``
-     - 347
-     - 1.1%
+     - 349
+     - 1.3%
      - 989
-     - 515
+     - 518
      - 989
    * - ``pln_bar``
-     - 180
+     - 174
      - 0.6%
      - 0
-     - 177
+     - 178
      - 0
    * - ``pln_ctrl``
-     - 73
-     - 0.2%
+     - 74
+     - 0.3%
      - 0
-     - 73
+     - 74
      - 0
    * - ``pln_top`` itself
      - 4
@@ -204,7 +205,7 @@ and the worst path by the layout estimate from ``estimate.txt``.
      - 6
      - 0
 
-.. list-table:: Totals and targets, ``make synth``, commit ``a4e7ffb``
+.. list-table:: Totals and targets, ``make synth``, commit ``ed84a53``
    :header-rows: 1
 
    * - Figure
@@ -213,8 +214,8 @@ and the worst path by the layout estimate from ``estimate.txt``.
      - Target
      - Result
    * - Standard-cell area
-     - 33,704 um2
-     - 32,237 um2
+     - 28,699 um2
+     - 27,053 um2
      -
      -
    * - Macro area
@@ -223,44 +224,100 @@ and the worst path by the layout estimate from ``estimate.txt``.
      -
      -
    * - Cell ratio, large over small
-     - 1.05
+     - 1.06
      -
      - at most 1.6
      - met
    * - Engine share of the small build
      -
-     - 1.3%
+     - 1.6%
      - at most 10%
      - met
+   * - ``pln_xfer`` cells in the small build
+     -
+     - 8,751 um2
+     - at most 7,000 um2 (goal of the walk engine)
+     - missed
 
-.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``a4e7ffb``
+.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``ed84a53``
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Slack by the layout estimate
-     - 30.5 ps (met)
-     - 8.3 ps (met)
+     - 46.4 ps (met)
+     - 6.2 ps (met)
    * - Worst path by the layout estimate
-     - ``u_xfer/init`` to ``c_seg_left`` of a channel's SGL walker
-     - ``u_dma/u_wr.lane_lo`` to ``u_dma/u_wr.next_lanes``
+     - ``rst_n`` to ``pl_left`` of the walk engine's list planner
+     - ``rd_chan`` to ``c_page`` in the read stage of the walk engine
    * - Slack at an ideal clock
-     - 4.9 ps (met)
-     - -45.3 ps (missed)
+     - 92.4 ps (met)
+     - 7.1 ps (met)
    * - Worst path at an ideal clock, depth
-     - a channel's ``busy`` in ``u_xfer`` to ``u_stage/cur_page``, 26
-     - ``u_dma/u_wr.lane_lo`` to ``u_dma/u_wr.next_lanes``, 25
-   * - Next unit at an ideal clock
-     - ``pln_dma``, 66.6 ps (``lane_lo`` to ``next_lanes``)
-     - ``pln_queue``, 40.5 ps (``p3_op`` to ``rd_op``)
+     - ``u_be`` read skid to ``u_stage/cur_page``, 24
+     - ``rst_n`` to a walk row of ``u_xfer``, 6
+   * - ``pln_xfer`` at an ideal clock
+     - 130.2 ps (``w_cut`` to ``d_len``)
+     - 7.1 ps (``rst_n`` to a walk row)
    * - Protection engine at an ideal clock
-     - 388.6 ps
-     - 480.7 ps
+     - 405.8 ps
+     - 526.3 ps
 
-In the small build at an ideal clock, seven endpoints of the write lane
-select of ``pln_dma`` miss the clock, by 1.5 to 45.3 ps. No other unit has a
-negative slack in either build.
+No endpoint has a negative slack in either view of either build.
+
+Walk engine, before and after
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walk engine replaced the sixteen per-channel PRP and SGL walkers of
+``pln_xfer``. ``make synth`` on commit ``69b083d``, the last RTL with the
+per-channel walkers, and on the release commit ``ed84a53`` gave these figures.
+Flops are the flip-flop cells inside ``pln_xfer`` in the netlist, counted by
+cell type. The register file macros of the unit are not counted.
+
+.. list-table:: ``make synth``, before (``69b083d``) and after (``ed84a53``)
+   :header-rows: 1
+
+   * - Figure
+     - Large before
+     - Large after
+     - Small before
+     - Small after
+   * - ``pln_xfer`` standard-cell area
+     - 13,894 um2
+     - 8,834 um2
+     - 13,878 um2
+     - 8,751 um2
+   * - ``pln_xfer`` flops
+     - 20,723
+     - 13,947
+     - 20,710
+     - 13,934
+   * - Whole build, standard-cell area
+     - 33,727 um2
+     - 28,699 um2
+     - 32,251 um2
+     - 27,053 um2
+   * - Cell ratio, large over small
+     - 1.05
+     - 1.06
+     -
+     -
+   * - Slack by the layout estimate
+     - 7.5 ps
+     - 46.4 ps
+     - 3.6 ps
+     - 6.2 ps
+   * - Slack at an ideal clock
+     - -11.0 ps
+     - 92.4 ps
+     - 38.7 ps
+     - 7.1 ps
+
+The miss of the large build at an ideal clock before the change was in the
+write lane select of ``pln_dma``, which the release also changed. The goal
+of at most 7,000 um2 for ``pln_xfer`` in the small build is not met. Most
+of the engine's area is per-channel state (see Area notes).
 
 Design notes for timing
 -----------------------
@@ -269,22 +326,17 @@ These choices in the RTL were made for the clock. Each keeps the behaviour
 at the unit's ports, and an item that adds a cycle says so.
 
 - The scheduler of ``pln_xfer`` picks jobs from the requests of the cycle
-  before, and so do the segment write port and the ring read port of the
-  walkers. A pick made in the same cycle passed the walker selects, the
-  round robin and the wide write data select, and fed the ready of every
-  other walker. An SGL walker gets the segment port every third cycle at
-  most, which is the rate at which its head register is refilled.
-- The walkers of ``pln_xfer`` are loaded a cycle after their channel, from a
-  registered copy of the load fields shared by the channels, and are cleared
-  a cycle after their channel's release. The load select reaches several
-  hundred flops in each walker, and the clear is kept off the event pick of
-  the scheduler. Together with the picks above, these add a cycle inside
-  the unit once per command, ring row or segment.
+  before, and so do the segment write and ring read ports of the walk
+  engine. The engine's segment pipeline picks from registered requests and
+  keeps a channel out of the pick until its row is written back (see
+  ``doc/units/xfer.rst``).
+- The walk engine sorts list beats with compares on each channel's own
+  counts and selects only the results by the returning channel, forms the
+  next page number beside the cut as two halves, steps a descriptor length
+  in its low 13 bits with the high bits less one formed a stage early, and
+  stages the MPTR length product over two cycles.
 - A channel of ``pln_xfer`` keeps its block count plus one in a register, to
   keep a 16-bit carry chain off the cancel request.
-- The SGL walker forms blocks times MS from two partial products of two bits
-  of MS and adds MS[6] as a shifted copy in the sum. A product of three bits
-  does not fit the cycle.
 - The pipeline of ``pln_queue`` registers its pick before the SQ and CQ RAM
   reads and selects its operation by an AND-OR over the one-hot grant, which
   keeps the grant encoder off the P0 path. The registered pick adds a cycle,
@@ -313,11 +365,12 @@ at the unit's ports, and an item that adds a cycle says so.
   them without a bank read. Its stream position registers (``act_chan``,
   ``act_page``, ``act_beat``, ``act_left``) have no reset, which keeps
   ``rst_n`` off the page walk. They are read only while ``act`` is set.
-- ``pln_cpl`` compares the list ends at the append's registered CQ when a
-  pop and an append meet on one list, so the row reads of an offer do not
-  drive the head enables of every CQ. Its completion list RAMs have one row
-  for every context of the build, rounded up to a power of two (512 rows
-  large, 64 small).
+- ``pln_cpl`` compares the two ends of every completion list in parallel
+  and selects one flag by the offer's or the append's CQ, so no context
+  index is selected ahead of a compare. When a pop and an append meet on
+  one list, the flag is read at the append's registered CQ. Its completion
+  list RAMs have one row for every context of the build, rounded up to a
+  power of two (512 rows large, 64 small).
 - ``pln_group_pick`` resets only its phase and valid bits, which keeps
   ``rst_n`` and its clear (``clr``) off the 72-bit snapshots of the
   interrupt and completion picks.
@@ -343,10 +396,12 @@ The cell ratio stays low because the state that grows with the build
 channels, the protection pipe and the DMA engine are the same in both
 builds.
 
-``pln_xfer`` is the largest unit. Each of its eight channels has an SGL
-walker with its own descriptor decode and prefetch beside the PRP walker.
-The PRP rings and the segment FIFOs of the channels are each one RAM shared
-by the channels, on register file macros.
+``pln_xfer`` is the largest unit. One walk engine serves its eight DMA
+channels, with each channel's walk state as a row of flops. The list rings
+and the segment queues of the channels are each one RAM shared by the
+channels, on register file macros. Most of what is left in the engine is
+per-channel state: the current and next descriptors, the list and metadata
+page numbers, and the held qword of a segment that starts on an odd qword.
 
 The I/O context free list of ``pln_ctx`` and the channel wait queue of
 ``pln_xfer`` use ``pln_fifo_ram``, which packs four entries to a word of a
