@@ -39,6 +39,7 @@ int unsigned cq_post_slot[NumQ];  // where the next CQE must land
 int unsigned cq_posted[NumQ];  // CQEs written since creation
 bit cq_post_phase[NumQ];
 int unsigned cq_db_head[NumQ];  // head as last written to the doorbell
+bit cq_heads_frozen;  // a controller reset is under way, so head doorbells are ignored
 
 cmd_rec_t cmds[int unsigned];  // key {sqid, cid}
 int unsigned outstanding;
@@ -521,7 +522,7 @@ always @(posedge clk) begin
       head_w_seen  = 0;
       cqid = (head_addr - RegDoorbell) / 8;
       if (head_strb == 4'hF && head_addr >= RegDoorbell && head_addr[2] && cqid < NumQ &&
-          cq_live[cqid])
+          cq_live[cqid] && !cq_heads_frozen)
         cq_db_head[cqid] = head_data;
     end
   end
