@@ -82,7 +82,7 @@ Floorplan and macros
 The flow's macro placer puts each RAM near the logic that uses it rather
 than only on the die edge.
 
-.. list-table:: Macros in the netlist of ``make synth``, commit ``a4e7ffb``
+.. list-table:: Macros in the netlist of ``make synth``, commit ``ed84a53``
    :header-rows: 1
 
    * - Macro
@@ -113,7 +113,7 @@ than only on the die edge.
      - 8.4 x 28.0
      - 2
      - 7
-     - ``u_xfer`` PRP rings (2), and in the large build only the ``u_ctx``
+     - ``u_xfer`` list rings (2), and in the large build only the ``u_ctx``
        state (5)
 
 Sign-off
@@ -206,32 +206,33 @@ because a netlist of cells runs slower than the RTL on a shared machine.
 Release figures
 ---------------
 
-The figures below are of the small build at commit ``a4e7ffb``, measured by
-the targets of ``make pnr``. Timing is the worst of the two corners.
+The figures below are of the small build at commit ``ed84a53``, the RTL of
+release 1.0, measured by ``make pnr`` in one run. Timing is the worst of the
+two corners. The large build was not laid out on this commit.
 
-.. list-table:: Sign-off of the small build, ``make pnr``, commit ``a4e7ffb``
+.. list-table:: Sign-off of the small build, ``make pnr``, commit ``ed84a53``
    :header-rows: 1
 
    * - Figure
      - Small
      - Pass when
    * - Worst setup slack (WC)
-     - 417.7 ps
+     - 303.1 ps
      - at least 0
    * - Worst hold slack (BC)
-     - 6.5 ps
+     - 14.0 ps
      - at least 0
    * - Hold buffers (after the clock tree, after global routing)
-     - 3,785 (334, 3,451)
+     - 1,248 (867, 381)
      -
    * - Core area
-     - 123,087 um2
+     - 110,165 um2
      -
    * - Utilization (fill excluded)
-     - 41.9%
+     - 41.5%
      -
    * - Standard-cell area
-     - 34,535 um2
+     - 28,689 um2
      -
    * - Macro area
      - 17,063 um2
@@ -251,32 +252,27 @@ the targets of ``make pnr``. Timing is the worst of the two corners.
    * - Equivalence, synthesized against the routed netlist
      - equivalent
      - equivalent
-   * - ``make gls-small`` (``io_prp`` seed 8)
-     - passed, 14 commands in 82,673 cycles
+   * - Gate-level test (``io_prp`` seed 8)
+     - passed, 14 commands in 82,841 cycles
      - pass
-   * - ``make xstart-small`` (``io_basic`` seed 6)
-     - passed, 36 commands in 79,276 cycles, no unknown control output
+   * - Start from unknown values (``io_basic`` seed 6)
+     - passed, 36 commands in 78,993 cycles, no unknown control output
      - pass
-
-The two gate-level steps of ``make pnr`` did not compile on ``a4e7ffb``,
-because two binder tests probed the unit hierarchy, which a netlist does
-not keep. The gate-level rows are of ``make gls-small`` and
-``make xstart-small`` on the netlist of that run, with the testbench of
-commit ``914f801``, which leaves those probes out.
 
 Hold repair
 ~~~~~~~~~~~
 
-Hold repair on ``a4e7ffb`` added 3,785 buffers to the small build, 3,451 of
-them after global routing, because the late side of the inputs still
-counted from the ideal edge. The clock tree reached the reference register
-more than 345 ps after the edge at WC, so the early side of the inputs
-(30 ps after that pin) lay past the late side (375 ps), and the repair
-after global routing then padded paths that met hold until it reached its
-area limit. With both sides of the inputs counted from the reference pin,
-``make pnr`` on commit ``d22697d`` added 1,297 hold buffers (485 after the
-clock tree, 812 after global routing) and passed every step, with a worst
-setup slack of 381.4 ps at WC and a worst hold slack of 4.7 ps at BC.
+Both sides of the input delays count from the clock at a state register of
+``u_ctrl`` (the reference pin of ``syn/constraints.sdc``). When the late
+side counted from the ideal edge, the early side (30 ps after that pin) lay
+past the late side (375 ps) as soon as the clock tree reached the register
+more than 345 ps after the edge at WC. Static timing then took the late
+value for both sides, and hold repair after global routing padded paths
+that met hold until it reached its area limit, which took the small build
+from about 1,000 to about 3,800 hold buffers. With both sides on the
+reference pin the early side always lies before the late side, and the
+hold buffers that remain pad endpoints that meet hold by a narrow margin
+after global routing (Release figures).
 
 Not covered
 -----------
@@ -290,6 +286,6 @@ Not covered
   are checked in simulation only.
 - The large build was not laid out at the release commit. It was last laid
   out by ``make pnr-large`` on commit ``f559848``, before SGL, the error
-  unit and the complete mailbox were merged, and its netlists were neither
-  proved equivalent nor simulated.
+  unit, the complete mailbox, the walk engine and the present input delay
+  budget, and its netlists were neither proved equivalent nor simulated.
 - IR drop and power were not analysed beyond the flow's own report.
