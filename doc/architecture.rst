@@ -25,7 +25,7 @@ Block diagram
                  |           pln_cpl <-- pln_ctx <---------+
              pln_decode ------> |   \        ^   \
                  |              |    \       |    be status
-             pln_xfer (8 DMA channels, PRP and SGL walkers, block scheduler)
+             pln_xfer (8 DMA channels, walk engine, block scheduler)
                  |        |          |
              pln_dma   pln_stage   pln_pi (block pipe, protection engine)
                  |        |          |
@@ -52,7 +52,7 @@ Units
    * - ``pln_ctx``
      - context free lists, entry RAM, per-context status merge
    * - ``pln_xfer``
-     - DMA channels, wait queue, PRP walker with list prefetch, page reservation, block scheduler, backend credits
+     - DMA channels, wait queue, one PRP and SGL walk engine with list prefetch, page reservation, block scheduler, backend credits
    * - ``pln_dma``
      - AXI4 master: read issue and tracker, return steering and realignment, write bursts, B tracking
    * - ``pln_stage``

@@ -66,7 +66,7 @@ from the same shuffle. Each draw notes its commit in the table heading.
 
 A draw can be held to some units with ``--unit`` (``--unit err``) or to
 some files with ``--files`` and a pattern
-(``--files 'rtl/xfer/pln_xfer_sgl*.sv'``), together with ``--rows`` and an
+(``--files 'rtl/xfer/pln_xfer_walk*.sv'``), together with ``--rows`` and an
 even number. It shuffles only those lines, with the same random source,
 rules and faults, and adds that many rows, half control and half data.
 Every other row stays as it is. The table heading names the units or

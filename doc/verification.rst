@@ -1893,50 +1893,40 @@ commit. ``make coverage`` writes the figures of each unit to
      - Make target
      - Commit
    * - Regression under the simulator, runs of ``dv/tests.list`` passed
-     - not recorded
+     - 289 of 289
      - ``make test``
-     -
+     - ``1c675fb``
    * - Regression under Verilator with coverage, runs of ``dv/tests.list``
        passed
-     - 275 of 275
+     - @@COVRUNS@@
      - ``make coverage``
-     - ``3acff81``
+     - ``1c675fb``
    * - Line and branch coverage of the RTL, both builds and the unit
-       testbenches merged (4,218 lines, 2,163 branches)
-     - 98.2% of lines, 96.7% of branches
+       testbenches merged
+     - @@COVTOTAL@@
      - ``make coverage``
-     - ``3acff81``
-   * - The same for each build alone, without the unit testbenches
-     - large 98.0% and 96.3%, small 98.0% and 96.3%
-     - ``make coverage``
-     - ``3acff81``
-   * - Units below 90% of branches on their own (the target applies to the
-       total)
-     - ``ctx`` 88.9%, ``err`` 89.4%
-     - ``make coverage``
-     - ``3acff81``
+     - ``1c675fb``
    * - Covergroup bins and cover properties hit
-     - 218 of 218 bins, 3 of 3 properties (``c_grant_zero`` 48 times,
-       ``c_back_to_back`` 91, ``c_free_reuse`` 9,199)
+     - @@COVBINS@@
      - ``make coverage``
-     - ``3acff81``
+     - ``1c675fb``
    * - Proofs passed
-     - 9 of 9
+     - 14 of 14
      - ``make formal``
-     - ``69b083d``
+     - ``1c675fb``
    * - Mutant rows killed, proved, waived and failed
-     - 31, 1 (row 3), 2 (rows 9 and 30), 0 of 34
-     - ``make mutants``, as recorded in ``dv/mutants/table.rst``
-     - ``8741d64``
+     - 31, 3 (rows 9, 30 and 46), 0, 0 of 34
+     - ``make mutants``
+     - ``1c675fb``
    * - Model check runs that ended as expected, and the states of the pass
        runs ``proto_reset``, ``proto_shared``, ``proto_two_fw`` and
        ``cpl_pipe``
      - 13 of 13, with 358,928, 321,464, 191,160 and 103,780 states
      - ``make model``
-     - ``6b66a7f``
+     - ``1c675fb``
 
 The throughput and latency figures below are per build, against the targets
-of the requirements.
+of the requirements. The RTL of ``ed84a53`` and ``1c675fb`` is the same.
 
 .. list-table::
    :header-rows: 1
@@ -1952,49 +1942,49 @@ of the requirements.
      - 99.5%
      - at least 85% of 16 bytes a cycle
      - ``make perf``
-     - ``a4e7ffb``
+     - ``ed84a53``
    * - ``perf_write``, 4 KiB writes without metadata
      - 90.1%
-     - 90.1%
+     - 90.2%
      - at least 85%
      - ``make perf``
-     - ``a4e7ffb``
+     - ``ed84a53``
    * - ``perf_read_pi``, Type 1 PI stripped
      - 99.1%
      - 99.1%
      - at least 85%
      - ``make perf``
-     - ``a4e7ffb``
+     - ``ed84a53``
    * - ``perf_write_pi``, PI checked and passed
-     - 90.5%
      - 90.6%
+     - 90.3%
      - at least 85%
      - ``make perf``
-     - ``a4e7ffb``
+     - ``ed84a53``
    * - ``perf_sgl_read``
      - 99.5%
      - 99.5%
      - at least 85%
      - ``make perf``
-     - ``a4e7ffb``
+     - ``ed84a53``
    * - ``perf_sgl_write``
      - 90.1%
      - 90.1%
      - at least 85%
      - ``make perf``
-     - ``a4e7ffb``
+     - ``ed84a53``
    * - ``perf_short``, 800 one-block commands
-     - 94.6%
      - 94.5%
+     - 94.4%
      - at least 85%
      - ``make test``
-     - ``a4e7ffb``
+     - ``1c675fb``
    * - ``perf_latency``, doorbell to first backend descriptor
      - 30 cycles beyond host latency
      - 31 cycles beyond host latency
      - at most 40
      - ``make test``
-     - ``a4e7ffb``
+     - ``1c675fb``
 
 Not covered
 -----------

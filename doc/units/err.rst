@@ -68,7 +68,7 @@ each command it takes from the wait queue, from registers in the cycle before
 it loads the channel. It takes the SQID from CDW2 of the
 stored entry, where decode writes it for Read, Write and Compare (the field
 is reserved for these commands). A match pulses ``xfer_hit`` and loads a
-channel with ``ld_abort``. That channel reserves nothing, lets the walker
+channel with ``ld_abort``. That channel reserves nothing, lets the walk engine
 read no list, sends a cancel for the descriptor and then reports its data
 part with Command Abort Requested. pln_ctx completes the command after the
 backend's status for the descriptor, which merges as a success after a
