@@ -69,8 +69,19 @@ verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat"
 # case) and only an if with an empty side as branch points, so both count as
 # branches. Continuous assignments carry no point unless they hold a ?: arm.
 report() {
-  awk -v target=$target -v brief="${2:-}" -v exclusions="$exclusions" -v missed="${3:-/dev/null}" '
+  awk -v target=$target -v brief="${2:-}" -v exclusions="$exclusions" -v missed="${3:-/dev/null}" \
+    -v known="dv/known_issues.list" '
     BEGIN {
+      # A cover point listed as a known issue (cover_<point>) is reported but
+      # does not fail the target.
+      while ((getline line < known) > 0) {
+        if (line !~ /^cover_/) continue
+        name = line
+        sub(/ .*/, "", name)
+        reason = line
+        sub(/^[^ ]+ */, "", reason)
+        known_cover[substr(name, 7)] = reason
+      }
       while ((getline line < exclusions) > 0) {
         if (line ~ /^[ \t]*(#|$)/) continue
         split(line, words, " ")
@@ -156,8 +167,15 @@ report() {
       for (point in cover_group) {
         group = cover_group[point]
         bins[group]++
-        if (cover_hits[point] > 0) bins_hit[group]++
-        else {
+        if (cover_hits[point] > 0) {
+          bins_hit[group]++
+          if (brief == "" && (point in known_cover))
+            print "coverage: cover " point " is listed as a known issue, and it is now hit" > "/dev/stderr"
+        } else if (point in known_cover) {
+          print "cover " point " (known issue)" | "sort -V > " missed
+          if (brief == "")
+            print "coverage: cover " point " not hit (known issue: " known_cover[point] ")" > "/dev/stderr"
+        } else {
           print "cover " point | "sort -V > " missed
           cover_missed++
         }
