@@ -271,10 +271,16 @@ Backend ports
      - out
      - 1, 3
      - PRINFO of the command
-   * - ``be_desc_ilbrt``, ``be_desc_lbat``, ``be_desc_lbatm``
+   * - ``be_desc_srtag``, ``be_desc_lbat``, ``be_desc_lbatm``
      - out
-     - 32, 16, 16
-     - protection tags of the command
+     - 48, 16, 16
+     - protection tags of the command: the tag field (storage tag and initial
+       reference tag, CDW14 alone for the 16-bit guard format), LBAT, LBATM
+   * - ``be_desc_pif``, ``be_desc_sts``
+     - out
+     - 2, 6
+     - PI format of the namespace (00b 16-bit guard, 10b 64-bit guard) and its
+       STS, both 0 without PI
    * - ``be_wr_valid``, ``be_wr_ready``
      - out, in
      - 1, 1
@@ -604,8 +610,10 @@ the first that fails gives the status:
    * - (NLB + 1) times the data size is more than 128 KiB (MDTS 5), not Write
        Zeroes; metadata is not counted
      - Invalid Field in Command (0h/02h)
-   * - Type 1 namespace, PRCHK bit 0 set, and ILBRT is not the low 32 bits
-       of SLBA
+   * - Type 1 namespace, PRCHK bit 0 set, and the initial reference tag is
+       not the low R bits of SLBA (R is 32 for the 16-bit guard and 48 - STS
+       for the 64-bit guard, see `End-to-end protection`_; nothing is
+       compared when R is 0)
      - Invalid Protection Information (1h/81h)
    * - PRACT or PRCHK set on a namespace whose metadata holds no protection
        information
@@ -772,7 +780,8 @@ segment may lie anywhere in host memory and cross 4 KiB boundaries.
   (low 3 bits ignored), which must be a Data Block of at least (NLB + 1) x
   ms bytes. Its address then takes the place of MPTR.
 - MPTR is not used, and the descriptor is not read, when the host holds no
-  separate metadata (extended LBAs, MS 0, or PRACT 1 with 8-byte metadata).
+  separate metadata (extended LBAs, MS 0, or PRACT 1 with metadata of the PI
+  size, see `End-to-end protection`_).
 
 SGL errors complete the command with DNR set:
 
@@ -842,26 +851,99 @@ format of a block is its data followed by its metadata.
 End-to-end protection
 ~~~~~~~~~~~~~~~~~~~~~
 
-A namespace with protection information (PI type 1, 2 or 3) holds an 8-byte PI
-field in the first or the last 8 bytes of the metadata. Its bytes are the guard
-(bytes 0 and 1), the application tag (2 and 3) and the reference tag (4 to 7),
-each most significant byte first.
+A namespace with protection information (PI type 1, 2 or 3) uses one of two PI
+formats of the NVM Command Set Specification (section 5.3.1), chosen by the
+PIF field of its format. The PI field is the first or the last PI-size bytes
+of the metadata, and every multi-byte field in it is most significant byte
+first.
 
-- Guard: CRC-16 with polynomial 8BB7h, initial value 0, no reflection and no
-  final inversion, over the data bytes of the block. When the PI is the last 8
-  bytes of a larger metadata field, the guard also covers the metadata bytes
-  before the PI.
+.. list-table::
+   :header-rows: 1
+
+   * - Format (PIF)
+     - PI size
+     - Guard
+     - Application tag
+     - Storage and reference space
+     - Metadata
+   * - 16-bit guard (00b)
+     - 8 bytes
+     - bytes 0 and 1
+     - bytes 2 and 3
+     - bytes 4 to 7 (32 bits), the reference tag
+     - 8 to 64 bytes
+   * - 64-bit guard (10b)
+     - 16 bytes
+     - bytes 0 to 7
+     - bytes 8 and 9
+     - bytes 10 to 15 (48 bits)
+     - 16 to 64 bytes
+
+The 64-bit guard format splits its 48-bit space by the namespace's Storage Tag
+Size (STS, 0 to 48, section 5.3.1.4 of the NVM Command Set Specification). The
+upper STS bits are the storage tag and the lower 48 - STS bits the reference
+tag. STS 0 leaves no storage tag and STS 48 no reference tag. The 16-bit guard
+format here always has STS 0. The PI size below is 8 or 16 by the format, and
+the reference tag width R is 32 for the 16-bit guard and 48 - STS for the
+64-bit guard.
+
+The specification (section 5.3.1.3) makes the 64-bit guard format available
+only to namespaces of 4 KiB blocks or more. The block does not enforce this
+and runs it on 512-byte blocks as well. Firmware reports only the formats that
+it offers to the host.
+
+- Guard, 16-bit format: CRC-16 with polynomial 8BB7h, initial value 0, no
+  reflection and no final inversion. Its check value for the ASCII string
+  "123456789" is D0DBh.
+- Guard, 64-bit format: CRC-64/NVME (NVM Command Set Specification, section
+  5.3.1.3), polynomial AD93D235_94C93659h, initial value all ones, input and
+  output reflected, final XOR all ones. Its check value for "123456789" is
+  AE8B1486_0A799888h, and a 4 KiB block of zero bytes has the guard
+  6482D367_EB22B64Eh. The guard is stored most significant byte first like
+  every other PI field.
+- Guard coverage, both formats: the data bytes of the block, and when the PI
+  is the last PI-size bytes of a larger metadata field, also the metadata
+  bytes before the PI.
+- Command tag field: the 16-bit guard format takes CDW14 as the tag field
+  (ILBRT or EILBRT). The 64-bit guard format takes a 48-bit field whose bits
+  31:0 are CDW14 and bits 47:32 are CDW3 bits 15:0 (section 5.3.1.4.1). Its
+  upper STS bits are the command's storage tag (LBST or ELBST) and its lower R
+  bits the initial reference tag. CDW2 and CDW3 bits 31:16 are ignored.
 - Application tag: checked under the mask, so a block fails when
   ((PI application tag xor LBAT) and LBATM) is not 0. Generated as LBAT.
 - Reference tag: for types 1 and 2, block i of a command expects and is
-  generated with ILBRT + i (modulo 2^32). For type 3, it expects and is
-  generated with ILBRT. For type 1 the ILBRT must equal the low 32 bits of
-  SLBA when PRCHK bit 0 is set (see `Field checks`_).
-- PRCHK bit 2 enables the guard check, bit 1 the application tag check, bit 0
-  the reference tag check.
-- A block is not checked at all when its application tag is FFFFh (types 1
-  and 2), or when its application tag is FFFFh and its reference tag is
-  FFFF_FFFFh (type 3).
+  generated with the initial reference tag + i modulo 2^R, so it wraps to 0
+  inside a command and never changes the storage tag bits above it. For type 3
+  every block expects and is generated with the initial reference tag. For
+  type 1 the initial reference tag must equal the low R bits of SLBA when
+  PRCHK bit 0 is set (see `Field checks`_). With STS 48 there is no reference
+  tag, so nothing is compared or sequenced.
+- Storage tag (64-bit guard format with STS above 0): generated as the
+  command's storage tag. It is checked when the command's Storage Tag Check
+  bit (STC, CDW12 bit 24) and PRCHK bit 1 are both set. Bit k of the storage
+  tag is compared with bit k of the command's storage tag only where bit k of
+  the namespace's Logical Block Storage Tag Mask (LBSTM) is 1, so a block
+  fails when ((PI storage tag xor command storage tag) and LBSTM) is not 0
+  (section 5.3.3). STC is ignored on 16-bit guard namespaces and on STS 0.
+- PRCHK bit 2 enables the guard check, bit 1 the application tag check (and
+  with STC the storage tag check), bit 0 the reference tag check.
+- Check disable: a block is not checked at all when its application tag is
+  FFFFh (types 1 and 2), or when its application tag is FFFFh and its
+  reference tag has all of its R bits set (type 3, 16-bit guard: reference tag
+  FFFF_FFFFh; 64-bit guard: the low 48 - STS bits of the space all ones,
+  whatever the storage tag; with STS 48 the application tag alone decides).
+  The disable applies whatever PRCHK and STC say.
+- Within one block the first failure in the order guard, application tag,
+  reference tag, storage tag gives the status: End-to-end Guard Check Error
+  (2h/82h), Application Tag Check Error (2h/83h), Reference Tag Check Error
+  (2h/84h), Storage Tag Check Error (2h/88h).
+
+Generated PI has the guard computed over the covered bytes, the application tag
+LBAT and the space formed of the command's storage tag above the block's
+reference tag. PRACT uses the PI size, so a 16-bit guard namespace with 16
+bytes of metadata overwrites the PI on a write and passes it on a read, while
+a 64-bit guard namespace with 16 bytes inserts and strips. Insert and
+overwrite ignore PRCHK and STC.
 
 .. list-table::
    :header-rows: 1
@@ -880,13 +962,13 @@ each most significant byte first.
      - data + ms
    * - Write, Compare
      - 1
-     - 8 bytes
+     - PI size
      - insert
      - data
      - data + PI
    * - Write, Compare
      - 1
-     - more than 8
+     - more than the PI size
      - overwrite the PI field
      - data + ms
      - data + ms
@@ -898,20 +980,25 @@ each most significant byte first.
      - data + ms
    * - Read
      - 1
-     - 8 bytes
+     - PI size
      - check, strip
      - data
      - data + PI
    * - Read
      - 1
-     - more than 8
+     - more than the PI size
      - check, pass
      - data + ms
      - data + ms
 
 Write Zeroes writes zero data. With PRACT 1 on a namespace with PI, the
-backend writes a generated PI (guard 0000h, application tag LBAT, reference
-tag as above) and zero metadata elsewhere. Otherwise the metadata is zero.
+backend writes a generated PI and zero metadata elsewhere. The generated PI
+follows the rules above over zero bytes: the 16-bit guard of zero bytes is
+0000h, while the 64-bit guard of zero bytes is not 0 (for 4 KiB of zero data
+with the PI first it is 6482D367_EB22B64Eh). Its application tag is LBAT and
+its space the storage tag and the stepped reference tag. Otherwise the
+metadata is zero. The descriptor carries the PI format, STS and the 48-bit tag
+field for this (see `Descriptors`_).
 
 Every block flows even when a check fails. A write block that fails is sent to
 the backend with ``be_wr_err`` set and no later block of that command is sent,
@@ -925,7 +1012,8 @@ A command returns one status. The first failing block in LBA order decides.
 Within one block the order is Data Transfer Error or an SGL error (see `SGL
 rules`_), then the media error
 (Unrecovered Read Error, Write Fault, Compare Failure), then the Guard,
-Application Tag and Reference Tag Check Errors (2h/82h, 2h/83h, 2h/84h). A
+Application Tag, Reference Tag and Storage Tag Check Errors (2h/82h, 2h/83h,
+2h/84h, 2h/88h). A
 Write or Compare block that fails its check on the way to the media is not
 written or compared, so it has no media error. Compare reports an unrecovered
 media read as Unrecovered Read Error, and Write Zeroes reports a media failure
@@ -1228,7 +1316,8 @@ Register map
    * - 0x108 + 16n
      - NS n FMT
      - RW
-     - ACTIVE [0], LBA4K [1], MS [14:8], EXT [16], PIT [18:17], PIFIRST [19]
+     - ACTIVE [0], LBA4K [1], MS [14:8], EXT [16], PIT [18:17], PIFIRST
+       [19], PIF [21:20], STS [30:24]
    * - 0x200
      - AER_EVENT
      - WO
@@ -1246,6 +1335,14 @@ Register map
      - ERROR_LOG
      - RO
      - dword j of error log entry i, i from 0 to 15
+   * - 0x800 + 8n
+     - NS n LBSTM low
+     - RW
+     - Logical Block Storage Tag Mask of namespace n, bits 31:0
+   * - 0x804 + 8n
+     - NS n LBSTM high
+     - RW
+     - bits 47:32 of the mask in [15:0]
    * - 0x1000 to 0x1FFF
      - DATA
      - RW
@@ -1267,10 +1364,21 @@ that is accepted as normal.
 Namespace table
 ~~~~~~~~~~~~~~~
 
-All namespaces reset to inactive with every field 0. A FMT write whose MS is
-neither 0 nor a multiple of 4 from 8 to 64, or whose PIT is not 0 while MS is
-below 8, is ignored. Firmware must not change a namespace while commands to it
-are in flight, and the order between such a change and those commands is free.
+All namespaces reset to inactive with every field 0, LBSTM included. A FMT
+write is ignored as a whole, and the namespace keeps its format, when any of
+these holds:
+
+- MS is neither 0 nor a multiple of 4 from 8 to 64;
+- PIT is not 0 and MS is below the PI size (8 for PIF 00b, 16 for PIF 10b);
+- PIF is 01b (32-bit guard) or 11b;
+- PIF is 00b and STS is not 0;
+- PIF is 10b and STS is above 48.
+
+PIF and STS of a namespace without PI (PIT 0) are kept and read back but have
+no effect. LBSTM writes are always taken, and only the bits of the storage tag
+(the low STS bits of the mask) are used. Firmware must not change a namespace
+while commands to it are in flight, and the order between such a change and
+those commands is free.
 
 Forwarded commands
 ~~~~~~~~~~~~~~~~~~
@@ -1688,7 +1796,7 @@ Parameter Error Location gives the SQE byte (bits [7:0]) and bit (bits
      - 0028h
    * - transfer size (NLB)
      - 0030h
-   * - ILBRT
+   * - initial reference tag, both PI formats
      - 0038h
    * - QID of a queue operation, also Invalid Queue Deletion
      - 0028h
@@ -1775,6 +1883,13 @@ Performance targets
      - 32 commands over 4 queues, host latency 300 cycles, 2,000 commands
      - at least 85% of 16 bytes a cycle
    * - 4 KiB write, metadata checked and passed
+     - same
+     - at least 85% of 16 bytes a cycle
+   * - 4 KiB sequential read, 64-bit guard, Type 1, PRACT 1, 16-byte
+       metadata stripped
+     - same
+     - at least 85% of 16 bytes a cycle
+   * - 4 KiB write, 64-bit guard, 16-byte metadata checked and passed
      - same
      - at least 85% of 16 bytes a cycle
    * - Doorbell to first backend descriptor
