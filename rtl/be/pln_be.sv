@@ -16,7 +16,9 @@ module pln_be
     output logic             be_desc_fua,
     output logic             be_desc_pract,
     output logic [      2:0] be_desc_prchk,
-    output logic [     31:0] be_desc_ilbrt,
+    output logic [     47:0] be_desc_srtag,
+    output logic [      1:0] be_desc_pif,
+    output logic [      5:0] be_desc_sts,
     output logic [     15:0] be_desc_lbat,
     output logic [     15:0] be_desc_lbatm,
     output logic             be_wr_valid,
@@ -138,7 +140,9 @@ module pln_be
   assign be_desc_fua   = desc_q.fua;
   assign be_desc_pract = desc_q.pract;
   assign be_desc_prchk = desc_q.tags.prchk;
-  assign be_desc_ilbrt = desc_q.tags.ilbrt;
+  assign be_desc_srtag = desc_q.tags.srtag;
+  assign be_desc_pif   = desc_q.pif;
+  assign be_desc_sts   = desc_q.sts;
   assign be_desc_lbat  = desc_q.tags.lbat;
   assign be_desc_lbatm = desc_q.tags.lbatm;
 

@@ -221,6 +221,7 @@ package pln_pkg;
   localparam status_t ST_APPTAG_CHECK = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h83};
   localparam status_t ST_REFTAG_CHECK = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h84};
   localparam status_t ST_COMPARE_FAILURE = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h85};
+  localparam status_t ST_STAG_CHECK = '{dnr: 1'b0, more: 1'b0, sct: SCT_MEDIA, sc: 8'h88};
 
   // CONTROLLER REGISTERS
   typedef struct packed {
@@ -248,23 +249,43 @@ package pln_pkg;
     logic [6:0]  ms;        // metadata bytes: 0, or 8 to 64 in steps of 4
     logic        ext;       // metadata extends the LBA in the host buffer
     logic [1:0]  pit;       // 0: none, 1 to 3: PI type
-    logic        pi_first;  // PI in the first 8 bytes of the metadata
+    logic        pi_first;  // PI in the first PI-size bytes of the metadata
+    logic        pi64;      // 64-bit guard format, 16-byte PI
+    logic [5:0]  sts;       // storage tag size, 0 to 48, 64-bit guard only
+    logic [47:0] lbstm;     // storage tag mask, bit k masks storage tag bit k
   } ns_fmt_t;
+
+  // PI FORMAT
+  localparam logic [1:0] PifGuard16 = 2'b00;
+  localparam logic [1:0] PifGuard64 = 2'b10;
+  localparam int unsigned SrTagW = 48;  // storage and reference space of the 64-bit guard
+  localparam int unsigned MaxSts = 48;
+
+  // Bits of the storage and reference space that hold the reference tag: the
+  // low 32 for the 16-bit guard, the low 48 - STS for the 64-bit guard.
+  function automatic logic [SrTagW-1:0] pi_ref_mask(input logic pi64, input logic [5:0] sts);
+    logic [SrTagW-1:0] mask;
+    for (int unsigned k = 0; k < SrTagW; k++) begin
+      mask[k] = pi64 ? (7'(k) + 7'(sts) < 7'(SrTagW)) : (k < 32);
+    end
+    return mask;
+  endfunction
 
   // PROTECTION OPERATION OF A COMMAND
   typedef enum logic [2:0] {
     PI_OP_NONE   = 3'd0,  // plain pass, no PI handling
     PI_OP_CHECK  = 3'd1,  // check and pass
-    PI_OP_INSERT = 3'd2,  // write, PRACT 1, ms 8: append generated PI
-    PI_OP_OVWR   = 3'd3,  // write, PRACT 1, ms > 8: overwrite the PI field
-    PI_OP_STRIP  = 3'd4   // read, PRACT 1, ms 8: check and remove PI
+    PI_OP_INSERT = 3'd2,  // write, PRACT 1, ms the PI size: append generated PI
+    PI_OP_OVWR   = 3'd3,  // write, PRACT 1, ms above the PI size: overwrite the PI field
+    PI_OP_STRIP  = 3'd4   // read, PRACT 1, ms the PI size: check and remove PI
   } pi_op_e;
 
   typedef struct packed {
-    logic [2:0]  prchk;  // bit 2 guard, bit 1 application tag, bit 0 reference tag
-    logic [31:0] ilbrt;
-    logic [15:0] lbat;
-    logic [15:0] lbatm;
+    logic [2:0]        prchk;  // bit 2 guard, bit 1 application tag, bit 0 reference tag
+    logic              stc;    // storage tag check, CDW12 bit 24
+    logic [SrTagW-1:0] srtag;  // tag field: storage tag above the initial reference tag
+    logic [15:0]       lbat;
+    logic [15:0]       lbatm;
   } pi_tags_t;
 
   // BACKEND
@@ -296,6 +317,8 @@ package pln_pkg;
     logic [15:0]     nlb;    // zero based
     logic            fua;
     logic            pract;
+    logic [1:0]      pif;    // PI format code, 0 without PI
+    logic [5:0]      sts;    // 0 without PI
     pi_tags_t        tags;
   } be_desc_t;
 
@@ -451,7 +474,10 @@ package pln_pkg;
     logic             pi_first;
     pi_op_e           op;
     logic [2:0]       prchk;
-    logic [31:0]      reftag;    // expected or generated reference tag of this block
+    logic             pi64;       // 64-bit guard format, 16-byte PI
+    logic [5:0]       sts;
+    logic [SrTagW-1:0] srtag;     // expected or generated storage and reference tag of this block
+    logic [SrTagW-1:0] stag_mask; // storage tag bits checked, zero when not checked
     logic [15:0]      lbat;
     logic [15:0]      lbatm;
     logic [8:0]       mbox_beats;  // nonzero: a mailbox block of this many beats, plain pass
@@ -461,7 +487,7 @@ package pln_pkg;
     logic [ChanW-1:0] chan;
     logic [BlkW-1:0]  blk;
     logic             dropped;  // a write block after a failed one, read and discarded
-    status_t          status;   // success, or a guard, application tag or reference tag error
+    status_t          status;   // success, or a guard, application, reference or storage tag error
   } pi_res_t;
 
   // A status other than Successful Completion, whatever its DNR and More bits.
