@@ -211,6 +211,22 @@ def candidates(root, commit, units=UNITS):
     return rows
 
 
+def changed_lines(root, base, commit):
+    """Line numbers of every RTL line that commit adds or changes against base, by file."""
+    lines = {}
+    path = None
+    for text in git(root, "diff", "-U0", base, commit, "--", "rtl/").splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+            continue
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and path:
+            first = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            lines.setdefault(path, set()).update(range(first, first + count))
+    return lines
+
+
 def random_bytes(size):
     out = bytearray()
     counter = 0
@@ -240,11 +256,13 @@ def main():
     parser.add_argument("--files", action="append", default=[], metavar="GLOB",
                         help="draw from the unit files that match, such as 'rtl/xfer/pln_xfer_sgl*.sv'")
     parser.add_argument("--rows", type=int, help="rows to add in a held draw, half of each class")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines that the commit adds or changes against REV")
     args = parser.parse_args()
     commit = git(args.root, "rev-parse", "--short=12", args.commit).strip()
     scope = args.unit + args.files
-    if bool(scope) != (args.rows is not None):
-        parser.error("--unit and --files go with --rows")
+    if bool(scope or args.since) != (args.rows is not None):
+        parser.error("--unit, --files and --since go with --rows")
     if args.rows is not None and (args.rows <= 0 or args.rows % 2):
         parser.error("--rows must be even, to give both classes the same share")
 
@@ -258,7 +276,7 @@ def main():
 
     # A held draw adds its own rows. The general draw keeps 15 of each class among
     # the rows it drew itself, so rows of held draws never stand in for them.
-    if scope:
+    if scope or args.since:
         need = {"control": args.rows // 2, "data": args.rows // 2}
     else:
         need = {"control": PER_CLASS, "data": PER_CLASS}
@@ -272,6 +290,9 @@ def main():
     if scope:
         pool = [p for p in pool if p[0] in args.unit
                 or any(fnmatch.fnmatch(p[1], pattern) for pattern in args.files)]
+    if args.since:
+        fresh = changed_lines(args.root, args.since, commit)
+        pool = [p for p in pool if p[2] in fresh.get(p[1], ())]
     by_key = {f"{p[1]}:{p[2]}": p for p in pool}
     # Ids of rows that left the table are never given again.
     next_id = max([int(r["id"]) for r in rows] + [int(ident) for ident, _, _, _ in removed] + [0]) + 1
@@ -311,6 +332,8 @@ def main():
         print(f"draw: lines ran out, still short of {need}", file=sys.stderr)
         return 1
     if added:
+        if args.since:
+            scope = scope + [f"lines new since {git(args.root, 'rev-parse', '--short=12', args.since).strip()}"]
         draws.append((added[0]["id"], added[-1]["id"], commit, scope))
     table.write(args.table, rows + added, draws, removed)
     for r in added:
