@@ -78,7 +78,9 @@ module tb #(
   logic [ 3:0] be_desc_ns;
   logic [63:0] be_desc_slba;
   logic [15:0] be_desc_nlb, be_desc_lbat, be_desc_lbatm;
-  logic [31:0] be_desc_ilbrt;
+  logic [47:0] be_desc_srtag;
+  logic [1:0] be_desc_pif;
+  logic [5:0] be_desc_sts;
   logic be_wr_valid, be_wr_ready, be_wr_last, be_wr_err;
   logic [8:0] be_wr_tag;
   logic [127:0] be_wr_data;
@@ -178,7 +180,9 @@ module tb #(
       .be_desc_fua     (be_desc_fua),
       .be_desc_pract   (be_desc_pract),
       .be_desc_prchk   (be_desc_prchk),
-      .be_desc_ilbrt   (be_desc_ilbrt),
+      .be_desc_srtag   (be_desc_srtag),
+      .be_desc_pif     (be_desc_pif),
+      .be_desc_sts     (be_desc_sts),
       .be_desc_lbat    (be_desc_lbat),
       .be_desc_lbatm   (be_desc_lbatm),
       .be_wr_valid     (be_wr_valid),
@@ -346,7 +350,9 @@ module tb #(
       .desc_fua    (be_desc_fua),
       .desc_pract  (be_desc_pract),
       .desc_prchk  (be_desc_prchk),
-      .desc_ilbrt  (be_desc_ilbrt),
+      .desc_srtag  (be_desc_srtag),
+      .desc_pif    (be_desc_pif),
+      .desc_sts    (be_desc_sts),
       .desc_lbat   (be_desc_lbat),
       .desc_lbatm  (be_desc_lbatm),
       .wr_valid    (be_wr_valid),

@@ -13,7 +13,9 @@ module tb_backend #(
     input  logic         desc_fua,
     input  logic         desc_pract,
     input  logic [  2:0] desc_prchk,
-    input  logic [ 31:0] desc_ilbrt,
+    input  logic [ 47:0] desc_srtag,
+    input  logic [  1:0] desc_pif,
+    input  logic [  5:0] desc_sts,
     input  logic [ 15:0] desc_lbat,
     input  logic [ 15:0] desc_lbatm,
     input  logic         wr_valid,
@@ -67,7 +69,7 @@ module tb_backend #(
     longint unsigned slba;
     int unsigned     blocks;
     bit              pract;
-    int unsigned     ilbrt;
+    longint unsigned srtag;
     int unsigned     lbat;
     int unsigned     credits;    // granted, not yet queued for delivery
     int unsigned     queued;     // blocks queued or sent on be_rd
@@ -207,7 +209,7 @@ module tb_backend #(
     media_write32(ns, lba, offset, 0);
     if (cmds[tag].pract && fmt_pit[ns] != 0 && fmt_ms[ns] >= 8) begin
       int unsigned reftag;
-      reftag = (fmt_pit[ns] == 3) ? cmds[tag].ilbrt : cmds[tag].ilbrt + index;
+      reftag = (fmt_pit[ns] == 3) ? cmds[tag].srtag[31:0] : cmds[tag].srtag[31:0] + index;
       pi_offset = data_bytes + (fmt_pi_first[ns] ? 0 : fmt_ms[ns] - 8);
       // bytes are most significant first, dwords little endian
       media_write32(ns, lba, pi_offset, {cmds[tag].lbat[7:0], cmds[tag].lbat[15:8], 16'h0000});
@@ -265,7 +267,7 @@ module tb_backend #(
     cmds[tag].slba = desc_slba;
     cmds[tag].blocks = desc_nlb + 1;
     cmds[tag].pract = desc_pract;
-    cmds[tag].ilbrt = desc_ilbrt;
+    cmds[tag].srtag = desc_srtag;
     cmds[tag].lbat = desc_lbat;
     case (op)
       OP_WRITE_ZEROES: begin

@@ -129,8 +129,8 @@ task automatic test_be_flush_fields();
       if (be_desc_valid && be_desc_ready && be_desc_op == 3'(pln_pkg::BE_OP_FLUSH)) begin
         flushes_seen++;
         if (be_desc_slba != '0 || be_desc_nlb != '0 || be_desc_fua || be_desc_pract ||
-            be_desc_prchk != '0 || be_desc_ilbrt != '0 || be_desc_lbat != '0 ||
-            be_desc_lbatm != '0)
+            be_desc_prchk != '0 || be_desc_srtag != '0 || be_desc_pif != '0 ||
+            be_desc_sts != '0 || be_desc_lbat != '0 || be_desc_lbatm != '0)
           tb_fail($sformatf("Flush descriptor of tag %0h with fields that are not 0", be_desc_tag));
       end
     end
