@@ -226,7 +226,7 @@ module pln_pi
       s0_check  <= feed.check;
       s0_pit    <= feed.job.pit;
       s0_prchk  <= feed.job.prchk;
-      s0_reftag <= feed.job.reftag;
+      s0_reftag <= feed.job.srtag[31:0];
       s0_lbat   <= feed.job.lbat;
       s0_lbatm  <= feed.job.lbatm;
       s0_lo    <= feed.prot && (beat == feed.lo_beat);

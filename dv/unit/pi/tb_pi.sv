@@ -125,7 +125,7 @@ module tb_pi;
     blk.job.pit = 2'($urandom_range(1, 3));
     blk.job.pi_first = 1'($urandom_range(0, 1));
     blk.job.prchk = 3'($urandom);
-    blk.job.reftag = $urandom;
+    blk.job.srtag = {16'h0000, 32'($urandom)};
     blk.job.lbat = 16'($urandom);
     blk.job.lbatm = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
     data_len = blk.job.lba4k ? 4096 : 512;
@@ -158,7 +158,7 @@ module tb_pi;
     crc = ref_crc(media, blk.job.pi_first ? data_len : pi_at);
     guard = crc;
     app = blk.job.lbat ^ (16'($urandom) & ~blk.job.lbatm);
-    reftag = blk.job.reftag;
+    reftag = blk.job.srtag[31:0];
     case ($urandom_range(
         0, 11
     ))
@@ -198,7 +198,7 @@ module tb_pi;
       PI_OP_INSERT, PI_OP_OVWR: begin
         blk.out_bytes = media;
         put_pi(blk.out_bytes, pi_at, ref_crc(media, blk.job.pi_first && ms > 8 ? data_len : pi_at),
-               blk.job.lbat, blk.job.reftag);
+               blk.job.lbat, blk.job.srtag[31:0]);
       end
       PI_OP_STRIP: begin
         for (int unsigned i = 0; i < data_len; i++) blk.out_bytes.push_back(media[i]);
@@ -218,7 +218,7 @@ module tb_pi;
       if (blk.job.prchk[2] && guard_seen != crc) status = ST_GUARD_CHECK;
       else if (blk.job.prchk[1] && ((app_seen ^ blk.job.lbat) & blk.job.lbatm) != 0)
         status = ST_APPTAG_CHECK;
-      else if (blk.job.prchk[0] && ref_seen != blk.job.reftag) status = ST_REFTAG_CHECK;
+      else if (blk.job.prchk[0] && ref_seen != blk.job.srtag[31:0]) status = ST_REFTAG_CHECK;
     end
     fail = (status != ST_SUCCESS);
 
