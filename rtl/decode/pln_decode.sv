@@ -159,7 +159,7 @@ module pln_decode
     if (io_rw) ctx_if.ent_wr_sqe.rsvd2[QidW-1:0] = s1_sqid;
   end
   assign psdt_fail = (s1_sqe.psdt == 2'b11);
-  assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
+  assign prp_fail  = (s1_sqe.dptr1[1:0] != 2'b00);
 
   always_comb begin
     s1_cmd        = '0;
@@ -605,7 +605,7 @@ module pln_decode
       desc.fua        = s4_cmd.cdw12[30];
       desc.pract      = s4_cmd.pract;
       desc.tags.prchk = s4_cmd.prchk;
-      desc.tags.ilbrt = s4_cmd.cdw14;
+      desc.tags.srtag = SrTagW'(s4_cmd.cdw14);
       desc.tags.lbat  = s4_cmd.cdw15[15:0];
       desc.tags.lbatm = s4_cmd.cdw15[31:16];
     end
@@ -688,15 +688,15 @@ module pln_decode
 
   // FORWARD TO THE MAILBOX
   assign mbox_if.fwd_valid = s4_valid && (s4_cmd.route == ROUTE_FWD);
-  assign mbox_if.fwd_ctx   = s4_cmd.ctx;
-  assign mbox_if.fwd_sqid  = s4_cmd.sqid;
-  assign mbox_if.fwd_cid   = s4_cmd.cid;
+  assign mbox_if.fwd_ctx = s4_cmd.ctx;
+  assign mbox_if.fwd_sqid = s4_cmd.sqid;
+  assign mbox_if.fwd_cid = s4_cmd.cid;
 
   // ABORT AND ASYNCHRONOUS EVENT REQUEST
   assign err_if.cmd_valid = s4_valid && (s4_cmd.route == ROUTE_ERR);
-  assign err_if.cmd_aer   = s4_cmd.aer;
-  assign err_if.cmd_ctx   = s4_cmd.ctx;
-  assign err_if.cmd_cid   = s4_cmd.cid;
+  assign err_if.cmd_aer = s4_cmd.aer;
+  assign err_if.cmd_ctx = s4_cmd.ctx;
+  assign err_if.cmd_cid = s4_cmd.cid;
   assign err_if.cmd_cdw10 = s4_cmd.cdw10;
 
   // ROUTE DONE

@@ -68,7 +68,10 @@ module pln_mbox_ns
           ms: fmt_reg[n][14:8],
           ext: fmt_reg[n][16],
           pit: fmt_reg[n][18:17],
-          pi_first: fmt_reg[n][19]
+          pi_first: fmt_reg[n][19],
+          pi64: 1'b0,
+          sts: '0,
+          lbstm: '0
       };
     end
   end
