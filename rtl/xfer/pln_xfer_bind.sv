@@ -369,7 +369,8 @@ module pln_xfer_bind
       field_fmt        <= fmt;
       field_op         <= op_next;
       field_tags.prchk <= pi_on ? prinfo[2:0] : 3'b000;
-      field_tags.ilbrt <= cdw14;
+      field_tags.stc   <= 1'b0;
+      field_tags.srtag <= SrTagW'(cdw14);
       field_tags.lbat  <= cdw15[15:0];
       field_tags.lbatm <= cdw15[31:16];
       field_pages      <= BlkPagesW'((stage_bytes + 13'd255) >> 8);

@@ -99,7 +99,7 @@ module pln_xfer_chan
   logic    [       2:0] prchk;
   logic    [      15:0] lbat;
   logic    [      15:0] lbatm;
-  logic    [      31:0] reftag;
+  logic    [SrTagW-1:0] srtag;
   logic    [AheadW-1:0] ahead;
   logic    [       8:0] mbox_beats;
 
@@ -192,7 +192,7 @@ module pln_xfer_chan
     job.pi_first = pi_first;
     job.op = op;
     job.prchk = prchk;
-    job.reftag = reftag;
+    job.srtag = srtag;
     job.lbat = lbat;
     job.lbatm = lbatm;
     job.mbox_beats = mbox ? mbox_beats : '0;
@@ -256,7 +256,7 @@ module pln_xfer_chan
       prchk      <= '0;
       lbat       <= '0;
       lbatm      <= '0;
-      reftag     <= '0;
+      srtag      <= '0;
       ahead      <= '0;
       mbox       <= 1'b0;
       mbox_beats <= '0;
@@ -275,14 +275,14 @@ module pln_xfer_chan
       prchk      <= ld_tags.prchk;
       lbat       <= ld_tags.lbat;
       lbatm      <= ld_tags.lbatm;
-      reftag     <= ld_tags.ilbrt;
+      srtag      <= ld_tags.srtag;
       ahead      <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
       mbox       <= ld_mbox;
       mbox_beats <= 9'((ld_mbox_bytes + LenW'(15)) >> 4);
     end else begin
       if (xev_take) busy <= 1'b0;
       // reference tags advance per block for types 1 and 2
-      if (job_take && (pit != 2'd3)) reftag <= reftag + 1'b1;
+      if (job_take && (pit != 2'd3)) srtag[31:0] <= srtag[31:0] + 1'b1;
     end
   end
 

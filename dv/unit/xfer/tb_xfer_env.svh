@@ -116,7 +116,10 @@ function automatic ns_fmt_t ns_format(input logic lba4k, input logic [6:0] ms, i
       ms: ms,
       ext: ext,
       pit: pit,
-      pi_first: 1'b0
+      pi_first: 1'b0,
+      pi64: 1'b0,
+      sts: '0,
+      lbstm: '0
   };
 endfunction
 
@@ -388,8 +391,8 @@ always @(posedge clk) begin
       $error("ctx %0d: block %0d without data is not flagged", c, j.blk);
       errors++;
     end
-    if (j.pit == 2'd1 && j.reftag != sqes[c].cdw14 + j.blk) begin
-      $error("ctx %0d: reference tag %h", c, j.reftag);
+    if (j.pit == 2'd1 && j.srtag != {16'h0, sqes[c].cdw14 + 32'(j.blk)}) begin
+      $error("ctx %0d: reference tag %h", c, j.srtag);
       errors++;
     end
     job_blk[c]++;
