@@ -399,13 +399,10 @@ Not covered
 Self-test
 ---------
 
-``pln_model_selftest.c`` checks the CRC against the T10 reference codewords
-and runs hand-worked cases of every command, check and error above, including
+``pln_model_selftest.c`` checks the 16-bit guard CRC against the T10 reference
+codewords and the 64-bit guard CRC against its catalogue value and the 4 KiB
+test cases of the NVM Command Set Specification (section 5.3.1.3.5), and runs hand-worked cases of every command, check and error above, including
 both outcomes of an Abort, the limits, event masking and the log matching. It is
-built and run with::
-
-   cc -O2 -std=c99 -o build/model/selftest dv/model/*.c
-   build/model/selftest
-
-and prints ``model: N passed, N failed``. The exit code is 0 only when
+built and run by ``make model-selftest``, which ``make test`` runs ahead of the
+regression. It prints ``model: N passed, N failed``. The exit code is 0 only when
 nothing failed.

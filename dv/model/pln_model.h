@@ -169,6 +169,12 @@ int pm_feature_value(int fid, int vector);
 /* T10-DIF guard of a byte string. */
 int pm_crc16(const unsigned char *bytes, int len);
 
+/* CRC-64/NVME one byte at a time: start gives the register after init,
+ * byte shifts in one byte, final applies the output XOR. */
+long long pm_crc64_start(void);
+long long pm_crc64_byte(long long crc, int data);
+long long pm_crc64_final(long long crc);
+
 #ifdef __cplusplus
 }
 #endif

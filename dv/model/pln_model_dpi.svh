@@ -48,4 +48,9 @@ import "DPI-C" function void pm_admin_queues(input int asqs, input int acqs, inp
                                              input longint acq);
 import "DPI-C" function int pm_feature_value(input int fid, input int vector);
 
+// PROTECTION INFORMATION
+import "DPI-C" function longint pm_crc64_start();
+import "DPI-C" function longint pm_crc64_byte(input longint crc, input int data);
+import "DPI-C" function longint pm_crc64_final(input longint crc);
+
 `include "pln_model_err_dpi.svh"

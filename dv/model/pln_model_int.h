@@ -142,6 +142,8 @@ int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr)
 
 /* PROTECTION INFORMATION */
 uint16_t pm_crc16_update(uint16_t crc, const uint8_t *bytes, size_t len);
+uint64_t pm_crc64_update(uint64_t crc, const uint8_t *bytes, size_t len);
+uint64_t pm_crc64(const uint8_t *bytes, size_t len);
 
 /* SGL WALK
  * The walkers fill one host address per stream byte, PM_BIT_BUCKET for a byte

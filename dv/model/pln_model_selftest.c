@@ -142,6 +142,40 @@ static void test_crc(void)
   expect("crc leading ones 32", pm_crc16(bytes, 32), 0x21b8);
 }
 
+static long long crc64_of(const unsigned char *bytes, int len)
+{
+  long long crc = pm_crc64_start();
+  int i;
+
+  for (i = 0; i < len; i++)
+    crc = pm_crc64_byte(crc, bytes[i]);
+  return pm_crc64_final(crc);
+}
+
+static void test_crc64(void)
+{
+  static unsigned char bytes[4096];
+  int i;
+
+  expect("crc64 start", pm_crc64_start(), (long long)0xffffffffffffffffull);
+  expect("crc64 ascii", crc64_of((const unsigned char *)"123456789", 9),
+         (long long)0xae8b14860a799888ull);
+
+  memset(bytes, 0, sizeof(bytes));
+  expect("crc64 zero 4096", crc64_of(bytes, 4096), (long long)0x6482d367eb22b64eull);
+
+  memset(bytes, 0xff, sizeof(bytes));
+  expect("crc64 ones 4096", crc64_of(bytes, 4096), (long long)0xc0ddba7302eca3acull);
+
+  for (i = 0; i < 4096; i++)
+    bytes[i] = (unsigned char)i;
+  expect("crc64 incrementing 4096", crc64_of(bytes, 4096), (long long)0x3e729f5f6750449cull);
+
+  for (i = 0; i < 4096; i++)
+    bytes[i] = (unsigned char)(0xff - i);
+  expect("crc64 decrementing 4096", crc64_of(bytes, 4096), (long long)0x9a2df64b8e9e517eull);
+}
+
 /* ADMIN */
 static void test_queues(void)
 {
@@ -1152,6 +1186,7 @@ static void test_error_log(void)
 int main(void)
 {
   test_crc();
+  test_crc64();
   test_queues();
   test_features();
   test_io_checks();
