@@ -24,7 +24,7 @@ $(BUILDS:%=lint-%): lint-%:
 	verilator --lint-only --assert -Wno-fatal -Werror-IMPLICIT -Werror-PINMISSING rtl/lint.vlt \
 	  -f rtl/pln_$*.f -f rtl/pln_chk.f --top-module pln_top
 
-test:
+test: model-selftest
 	dv/regress.sh
 
 # The performance targets at their full conditions (2,000 commands), outside CI.
@@ -122,6 +122,14 @@ formal:
 .PHONY: coverage
 coverage:
 	dv/coverage.sh
+
+# MODEL SELF-TEST
+# The reference model on its own, ahead of the tests that use it.
+.PHONY: model-selftest
+model-selftest:
+	mkdir -p $(BUILD_DIR)/model
+	gcc -O2 -std=c99 -Wall -o $(BUILD_DIR)/model/selftest dv/model/*.c
+	$(BUILD_DIR)/model/selftest
 
 # MODEL CHECKS
 # Murphi models of the queue protocol and the completion pipeline, outside CI.
