@@ -397,6 +397,45 @@ void pm_set_ns(int nsid, long long nsze, int lba4k, int ms, int ext, int pit, in
   ns->pit = pit;
   ns->pi_first = pi_first != 0;
   ns->active = active != 0;
+  ns->pif = 0;
+  ns->sts = 0;
+}
+
+void pm_set_ns_pi(int nsid, int pif, int sts, long long lbstm)
+{
+  struct pm_ns *ns;
+
+  if (nsid < 1 || nsid > PM_MAX_NS)
+    return;
+  ns = &pm.ns[nsid];
+  ns->pif = pif;
+  ns->sts = sts;
+  ns->lbstm = (uint64_t)lbstm & 0xffffffffffffull;
+}
+
+/* FMT fields: ACTIVE, LBA4K, MS, EXT, PIT, PIFIRST, PIF, STS */
+#define FMT_FIELDS 0x7f3f7f03u
+
+int pm_ns_fmt_readback(int old_value, int written_value)
+{
+  uint32_t value = (uint32_t)written_value;
+  int ms = (int)((value >> 8) & 0x7f);
+  int pit = (int)((value >> 17) & 3);
+  int pif = (int)((value >> 20) & 3);
+  int sts = (int)((value >> 24) & 0x7f);
+  int pi_size = pif == 2 ? 16 : 8;
+
+  if (ms != 0 && (ms < 8 || ms > 64 || ms % 4 != 0))
+    return old_value;
+  if (pit != 0 && ms < pi_size)
+    return old_value;
+  if (pif == 1 || pif == 3)
+    return old_value;
+  if (pif == 0 && sts != 0)
+    return old_value;
+  if (pif == 2 && sts > 48)
+    return old_value;
+  return (int)(value & FMT_FIELDS);
 }
 
 void pm_admin_queues(int asqs, int acqs, long long asq, long long acq)

@@ -34,6 +34,7 @@
 #define PM_APPTAG_CHECK PM_ST(2, 0x83)
 #define PM_REFTAG_CHECK PM_ST(2, 0x84)
 #define PM_COMPARE_FAILURE PM_ST(2, 0x85)
+#define PM_STORAGE_TAG_CHECK PM_ST(2, 0x88)
 
 /* pm_submit returns this status for a command that stays outstanding
  * (Asynchronous Event Request). */
@@ -85,6 +86,16 @@ void pm_feature(const char *name, int value);
  * keeps the media bytes by LBA and offset. */
 void pm_set_ns(int nsid, long long nsze, int lba4k, int ms, int ext, int pit,
                int pi_first, int active);
+
+/* PI format of a namespace, called after pm_set_ns, which sets PIF and STS
+ * to 0 like a FMT write without them. pif is 0 (16-bit guard) or 2 (64-bit
+ * guard), sts the storage tag size and lbstm the storage tag mask (the
+ * LBSTM registers, which pm_set_ns keeps). */
+void pm_set_ns_pi(int nsid, int pif, int sts, long long lbstm);
+
+/* What FMT reads after written_value is written over old_value: the written
+ * fields, or old_value when the write is ignored. */
+int pm_ns_fmt_readback(int old_value, int written_value);
 
 /* HOST MEMORY
  * Unwritten bytes read as 0. A write by the testbench clears the byte's

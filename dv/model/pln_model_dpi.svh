@@ -6,6 +6,8 @@ import "DPI-C" function void pm_config(input int num_ioq, input int num_io_ctx, 
 import "DPI-C" function void pm_feature(input string name, input int value);
 import "DPI-C" function void pm_set_ns(input int nsid, input longint nsze, input int lba4k, input int ms,
                                        input int ext, input int pit, input int pi_first, input int active);
+import "DPI-C" function void pm_set_ns_pi(input int nsid, input int pif, input int sts, input longint lbstm);
+import "DPI-C" function int pm_ns_fmt_readback(input int old_value, input int written_value);
 
 // HOST MEMORY
 import "DPI-C" function void pm_host_write32(input longint addr, input int data);

@@ -66,6 +66,9 @@ struct pm_ns {
   int ext;
   int pit;
   int pi_first;
+  int pif;        /* 0 16-bit guard, 2 64-bit guard */
+  int sts;
+  uint64_t lbstm;
 };
 
 struct pm_switches {

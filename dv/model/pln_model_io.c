@@ -44,6 +44,8 @@ struct io_cmd {
   uint64_t mptr;
   int pract;
   int prchk;
+  int stc;
+  uint32_t cdw3;
   uint32_t ilbrt;
   uint16_t lbat;
   uint16_t lbatm;
@@ -51,6 +53,12 @@ struct io_cmd {
   int data_bytes;
   int media_bytes;
   int pi_on;
+  int guard64;
+  int pi_size;
+  int ref_bits;       /* R, the reference tag width */
+  uint64_t reftag;    /* initial reference tag */
+  uint64_t stag;      /* storage tag of the command */
+  uint64_t stag_mask; /* LBSTM bits within the storage tag */
   int insert;
   int host_data;   /* bytes a block in the data stream */
   int host_meta;   /* bytes a block in the separate metadata buffer */
@@ -85,57 +93,99 @@ int pm_crc16(const unsigned char *bytes, int len)
   return pm_crc16_update(0, bytes, (size_t)len);
 }
 
-/* PROTECTION INFORMATION */
+/* PROTECTION INFORMATION
+ * The 16-bit guard format is the 64-bit one with a 32-bit space and STS 0. */
+static uint64_t low_bits(int width)
+{
+  return width >= 64 ? ~(uint64_t)0 : ((uint64_t)1 << width) - 1;
+}
+
 static int pi_offset(const struct io_cmd *cmd)
 {
-  return cmd->data_bytes + (cmd->ns->pi_first ? 0 : cmd->ns->ms - 8);
+  return cmd->data_bytes + (cmd->ns->pi_first ? 0 : cmd->ns->ms - cmd->pi_size);
 }
 
-static uint32_t expected_reftag(const struct io_cmd *cmd, int index)
+static uint64_t expected_reftag(const struct io_cmd *cmd, int index)
 {
-  return cmd->ns->pit == 3 ? cmd->ilbrt : cmd->ilbrt + (uint32_t)index;
+  uint64_t reftag = cmd->ns->pit == 3 ? cmd->reftag : cmd->reftag + (uint64_t)index;
+
+  return reftag & low_bits(cmd->ref_bits);
 }
 
-static uint16_t block_guard(const struct io_cmd *cmd, const uint8_t *block)
+static uint64_t block_guard(const struct io_cmd *cmd, const uint8_t *block)
 {
+  if (cmd->guard64)
+    return pm_crc64(block, (size_t)pi_offset(cmd));
   return pm_crc16_update(0, block, (size_t)pi_offset(cmd));
+}
+
+static uint64_t get_be(const uint8_t *bytes, int len)
+{
+  uint64_t value = 0;
+  int i;
+
+  for (i = 0; i < len; i++)
+    value = (value << 8) | bytes[i];
+  return value;
+}
+
+static void put_be(uint8_t *bytes, int len, uint64_t value)
+{
+  int i;
+
+  for (i = len - 1; i >= 0; i--) {
+    bytes[i] = (uint8_t)value;
+    value >>= 8;
+  }
+}
+
+/* Guard, application tag and space widths in bytes */
+static int guard_bytes(const struct io_cmd *cmd)
+{
+  return cmd->guard64 ? 8 : 2;
+}
+
+static int space_bytes(const struct io_cmd *cmd)
+{
+  return cmd->guard64 ? 6 : 4;
 }
 
 static void pi_generate(const struct io_cmd *cmd, uint8_t *block, int index)
 {
   uint8_t *pi = block + pi_offset(cmd);
-  uint16_t guard = block_guard(cmd, block);
-  uint32_t reftag = expected_reftag(cmd, index);
+  int glen = guard_bytes(cmd);
+  uint64_t space = (cmd->stag << cmd->ref_bits) | expected_reftag(cmd, index);
 
-  pi[0] = (uint8_t)(guard >> 8);
-  pi[1] = (uint8_t)guard;
-  pi[2] = (uint8_t)(cmd->lbat >> 8);
-  pi[3] = (uint8_t)cmd->lbat;
-  pi[4] = (uint8_t)(reftag >> 24);
-  pi[5] = (uint8_t)(reftag >> 16);
-  pi[6] = (uint8_t)(reftag >> 8);
-  pi[7] = (uint8_t)reftag;
+  put_be(pi, glen, block_guard(cmd, block));
+  put_be(pi + glen, 2, cmd->lbat);
+  put_be(pi + glen + 2, space_bytes(cmd), space);
 }
 
 static int pi_check(const struct io_cmd *cmd, const uint8_t *block, int index)
 {
   const uint8_t *pi = block + pi_offset(cmd);
-  uint16_t guard = (uint16_t)((pi[0] << 8) | pi[1]);
-  uint16_t apptag = (uint16_t)((pi[2] << 8) | pi[3]);
-  uint32_t reftag = ((uint32_t)pi[4] << 24) | ((uint32_t)pi[5] << 16) | ((uint32_t)pi[6] << 8) | pi[7];
+  int glen = guard_bytes(cmd);
+  uint64_t guard = get_be(pi, glen);
+  uint16_t apptag = (uint16_t)get_be(pi + glen, 2);
+  uint64_t space = get_be(pi + glen + 2, space_bytes(cmd));
+  uint64_t ref_mask = low_bits(cmd->ref_bits);
+  uint64_t reftag = space & ref_mask;
+  uint64_t stag = cmd->ref_bits >= 48 ? 0 : space >> cmd->ref_bits;
 
   if (!cmd->pi_on || cmd->prchk == 0)
     return PM_SUCCESS;
 
-  if (apptag == 0xffff && (cmd->ns->pit != 3 || reftag == 0xffffffffu))
+  if (apptag == 0xffff && (cmd->ns->pit != 3 || reftag == ref_mask))
     return PM_SUCCESS;
 
   if ((cmd->prchk & PRCHK_GUARD) && guard != block_guard(cmd, block))
     return PM_GUARD_CHECK;
   if ((cmd->prchk & PRCHK_APPTAG) && ((apptag ^ cmd->lbat) & cmd->lbatm))
     return PM_APPTAG_CHECK;
-  if ((cmd->prchk & PRCHK_REFTAG) && reftag != expected_reftag(cmd, index))
+  if ((cmd->prchk & PRCHK_REFTAG) && cmd->ref_bits > 0 && reftag != expected_reftag(cmd, index))
     return PM_REFTAG_CHECK;
+  if ((cmd->prchk & PRCHK_APPTAG) && cmd->stc && ((stag ^ cmd->stag) & cmd->stag_mask))
+    return PM_STORAGE_TAG_CHECK;
   return PM_SUCCESS;
 }
 
@@ -614,9 +664,33 @@ static void decode(const uint32_t *sqe, struct io_cmd *cmd)
   cmd->nblk = (int)(cdw12 & 0xffff) + 1;
   cmd->pract = (int)((cdw12 >> 29) & 1);
   cmd->prchk = (int)((cdw12 >> 26) & 7);
+  cmd->stc = (int)((cdw12 >> 24) & 1);
+  cmd->cdw3 = sqe[3];
   cmd->ilbrt = sqe[14];
   cmd->lbat = (uint16_t)(sqe[15] & 0xffff);
   cmd->lbatm = (uint16_t)(sqe[15] >> 16);
+}
+
+/* The 64-bit guard tag field is CDW3[15:0] above CDW14, with the storage
+ * tag in its upper STS bits. */
+static void derive_tags(struct io_cmd *cmd)
+{
+  const struct pm_ns *ns = cmd->ns;
+  uint64_t field;
+
+  if (!cmd->guard64) {
+    cmd->ref_bits = 32;
+    cmd->reftag = cmd->ilbrt;
+    cmd->stag = 0;
+    cmd->stag_mask = 0;
+    return;
+  }
+
+  field = ((uint64_t)(cmd->cdw3 & 0xffff) << 32) | cmd->ilbrt;
+  cmd->ref_bits = 48 - ns->sts;
+  cmd->reftag = field & low_bits(cmd->ref_bits);
+  cmd->stag = cmd->ref_bits >= 48 ? 0 : field >> cmd->ref_bits;
+  cmd->stag_mask = ns->lbstm & low_bits(ns->sts);
 }
 
 static void derive_format(struct io_cmd *cmd)
@@ -625,8 +699,11 @@ static void derive_format(struct io_cmd *cmd)
 
   cmd->data_bytes = ns->lba4k ? 4096 : 512;
   cmd->media_bytes = cmd->data_bytes + ns->ms;
-  cmd->pi_on = ns->pit != 0 && ns->ms >= 8;
-  cmd->insert = cmd->pi_on && cmd->pract && ns->ms == 8;
+  cmd->guard64 = ns->pif == 2;
+  cmd->pi_size = cmd->guard64 ? 16 : 8;
+  cmd->pi_on = ns->pit != 0 && ns->ms >= cmd->pi_size;
+  cmd->insert = cmd->pi_on && cmd->pract && ns->ms == cmd->pi_size;
+  derive_tags(cmd);
 
   if (cmd->insert) {
     cmd->host_data = cmd->data_bytes;
@@ -687,8 +764,8 @@ static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
   if (data_command && bytes > PM_MDTS_BYTES)
     return field_error(PM_INVALID_FIELD, LOC_NLB);
 
-  if (cmd->ns->pit == 1 && cmd->ns->ms >= 8 && (cmd->prchk & PRCHK_REFTAG) &&
-      cmd->ilbrt != (uint32_t)cmd->slba)
+  if (cmd->ns->pit == 1 && cmd->pi_on && (cmd->prchk & PRCHK_REFTAG) && cmd->ref_bits > 0 &&
+      cmd->reftag != (cmd->slba & low_bits(cmd->ref_bits)))
     return field_error(PM_INVALID_PI, LOC_ILBRT);
   return PM_SUCCESS;
 }
