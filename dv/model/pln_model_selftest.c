@@ -1183,6 +1183,364 @@ static void test_error_log(void)
   expect("log command entry", pm_err_log_match(entry), 0);
 }
 
+/* 64-BIT GUARD */
+static void set_pi64(unsigned char *pi, unsigned long long guard, unsigned apptag,
+                     unsigned long long space)
+{
+  int i;
+
+  for (i = 0; i < 8; i++)
+    pi[i] = (unsigned char)(guard >> (56 - 8 * i));
+  pi[8] = (unsigned char)(apptag >> 8);
+  pi[9] = (unsigned char)apptag;
+  for (i = 0; i < 6; i++)
+    pi[10 + i] = (unsigned char)(space >> (40 - 8 * i));
+}
+
+static unsigned long long media_be(int nsid, long long lba, int offset, int len)
+{
+  unsigned long long value = 0;
+  int i;
+
+  for (i = 0; i < len; i++)
+    value = value << 8 | media_byte(nsid, lba, offset + i);
+  return value;
+}
+
+/* The tag field of the 64-bit guard format: CDW3[15:0] above CDW14. */
+static void sqe_pi64(int *sqe, int pract, int prchk, int stc, unsigned long long field, int lbat,
+                     int lbatm)
+{
+  sqe_pi(sqe, pract, prchk, (unsigned)field, lbat, lbatm);
+  sqe[12] |= stc << 24;
+  sqe[3] = (int)((field >> 32) & 0xffff);
+}
+
+static void pi_clear(int *sqe)
+{
+  sqe[3] = 0;
+  sqe[12] &= 0xffff;
+}
+
+static void test_guard64_known(void)
+{
+  static unsigned char block[4096];
+  int sqe[16];
+  int i;
+
+  setup();
+
+  /* 4 KiB blocks with 16 bytes of metadata: insert, then check and strip. */
+  pm_set_ns(1, 1000, 1, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 16, 0xffff);
+  for (i = 0; i < 4096; i++)
+    pm_host_write8(DATA_BUF + i, i & 0xff);
+  sqe_rw(sqe, 0x01, 1, 100, 1, DATA_BUF, 0);
+  sqe_pi64(sqe, 1, 7, 1, 0xabcd00000064ull, 0x1234, 0xffff);
+  expect("g64 insert", io(sqe), 0);
+  expect("g64 insert guard", (long long)media_be(1, 100, 4096, 8), (long long)0x3e729f5f6750449cull);
+  expect("g64 insert apptag", (long long)media_be(1, 100, 4104, 2), 0x1234);
+  expect("g64 insert space", (long long)media_be(1, 100, 4106, 6), 0xabcd00000064ll);
+
+  sqe_rw(sqe, 0x02, 1, 100, 1, READ_BUF, 0);
+  sqe_pi64(sqe, 1, 7, 1, 0xabcd00000064ull, 0x1234, 0xffff);
+  expect("g64 strip", io(sqe), 0);
+  expect("g64 strip data", host_equal(DATA_BUF, READ_BUF, 4096), 1);
+  expect("g64 strip stops at data", pm_host_dontcare(READ_BUF + 4096) || pm_host_read32(READ_BUF + 4096), 0);
+
+  /* Read with PRACT 0 passes the PI to the host. */
+  sqe_rw(sqe, 0x02, 1, 100, 1, READ_BUF, READ_BUF + 0x1000);
+  sqe_pi64(sqe, 0, 7, 1, 0xabcd00000064ull, 0x1234, 0xffff);
+  expect("g64 pass", io(sqe), 0);
+  expect("g64 pass guard high", pm_host_read32(READ_BUF + 4096), 0x5f9f723e);
+  expect("g64 pass space low", pm_host_read32(READ_BUF + 4108), 0x64000000);
+
+  /* Write Zeroes with the PI first: the guard of 4 KiB of zero bytes. */
+  pm_set_ns(1, 1000, 1, 32, 1, 1, 1, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+  pm_media_write32(1, 200, 4120, -1);
+  sqe_rw(sqe, 0x08, 1, 200, 2, 0, 0);
+  sqe_pi64(sqe, 1, 0, 0, 0x123456789abcull, 0xbeef, 0);
+  expect("g64 zeroes", io(sqe), 0);
+  expect("g64 zeroes guard", (long long)media_be(1, 201, 4096, 8), (long long)0x6482d367eb22b64eull);
+  expect("g64 zeroes apptag", (long long)media_be(1, 201, 4104, 2), 0xbeef);
+  expect("g64 zeroes space", (long long)media_be(1, 201, 4106, 6), 0x123456789abdll);
+  expect("g64 zeroes tail", pm_media_read32(1, 200, 4120), 0);
+
+  /* Without PRACT the PI is zero as well. */
+  sqe_rw(sqe, 0x08, 1, 200, 1, 0, 0);
+  expect("g64 zeroes plain", io(sqe), 0);
+  expect("g64 zeroes plain guard", (long long)media_be(1, 200, 4096, 8), 0);
+
+  /* PI last in 32 bytes: the guard covers data and the first 16 metadata bytes. */
+  pm_set_ns(1, 1000, 1, 32, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+  sqe_rw(sqe, 0x08, 1, 300, 1, 0, 0);
+  sqe_pi64(sqe, 1, 0, 0, 300, 0, 0);
+  expect("g64 zeroes last", io(sqe), 0);
+  memset(block, 0, sizeof(block));
+  {
+    long long crc = pm_crc64_start();
+
+    for (i = 0; i < 4096 + 16; i++)
+      crc = pm_crc64_byte(crc, 0);
+    expect("g64 zeroes last guard", (long long)media_be(1, 300, 4112, 8), pm_crc64_final(crc));
+  }
+  expect("g64 zeroes last space", (long long)media_be(1, 300, 4122, 6), 300);
+}
+
+/* 512-byte blocks with 16 bytes of metadata, built by hand on the host. */
+static void host_block64(long long addr, int seed, int apptag, unsigned long long space,
+                         int bad_guard)
+{
+  unsigned char block[528];
+  long long crc;
+  int i;
+
+  for (i = 0; i < 512; i++)
+    block[i] = (unsigned char)(seed + i * 5);
+  crc = pm_crc64_start();
+  for (i = 0; i < 512; i++)
+    crc = pm_crc64_byte(crc, block[i]);
+  set_pi64(block + 512, (unsigned long long)pm_crc64_final(crc) ^ (unsigned)bad_guard, apptag,
+           space);
+  host_write_bytes(addr, block, 528);
+}
+
+static int write64(long long slba, int nblk, int prchk, int stc, unsigned long long field,
+                   int lbat, int lbatm)
+{
+  int sqe[16];
+
+  sqe_rw(sqe, 0x01, 1, slba, nblk, DATA_BUF, DATA_BUF + 0x1000);
+  sqe_pi64(sqe, 0, prchk, stc, field, lbat, lbatm);
+  return io(sqe);
+}
+
+static void test_guard64_checks(void)
+{
+  int sqe[16];
+
+  setup();
+
+  /* Type 1, STS 16: storage tag 5A5Ah, reference tags 32 bits wide. */
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 16, 0x00ff);
+  host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000011ull, 0);
+  expect("g64 check pass", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  expect("g64 check written", pm_media_written(1, 17), 1);
+
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000011ull, 1);
+  expect("g64 reftag", write64(20, 2, 7, 1, 0x5a5a00000014ull, 0x42, 0xffff), 0x0284);
+  expect("g64 reftag block", pm_last_fail_block(), 0);
+  expect("g64 guard", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0282);
+  expect("g64 guard block", pm_last_fail_block(), 1);
+  expect("g64 guard unchecked", write64(16, 2, 3, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+
+  host_block64(DATA_BUF + 528, 2, 0x0043, 0x5a5a00000011ull, 0);
+  expect("g64 apptag", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0283);
+  expect("g64 apptag masked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xfffe), 0);
+
+  /* Application tag before reference tag before storage tag. */
+  host_block64(DATA_BUF + 528, 2, 0x0043, 0x5b4a00000099ull, 0);
+  expect("g64 apptag first", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0283);
+  expect("g64 reftag first", write64(16, 2, 5, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0284);
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a4a00000011ull, 0);
+  expect("g64 storage", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0288);
+  expect("g64 storage block", pm_last_fail_block(), 1);
+  expect("g64 storage media before", pm_media_written(1, 16), 1);
+  expect("g64 storage without stc", write64(16, 2, 7, 0, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  expect("g64 storage without prchk 1", write64(16, 2, 5, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+
+  /* LBSTM 00FFh compares the low byte only. */
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0xa55a00000011ull, 0);
+  expect("g64 storage masked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5b00000011ull, 0);
+  expect("g64 storage mask bit", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0288);
+
+  /* Type 1 initial tag: the low 32 bits against SLBA, the storage tag is free. */
+  expect("g64 initial tag", write64(16, 2, 7, 1, 0x5a5a00000011ull, 0x42, 0xffff), 0x4181);
+  expect("g64 initial tag unchecked", write64(16, 2, 6, 0, 0x5a5a00000011ull, 0x42, 0xffff), 0);
+
+  /* Storage tag failures reach the error log with their LBA. */
+  {
+    int entry[16];
+    int dw0;
+
+    host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000030ull, 0);
+    host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a0000000031ull, 0);
+    sqe_rw(sqe, 0x01, 1, 0x30, 2, DATA_BUF, 0);
+    sqe[0] = (sqe[0] & 0xffff) | (0x61 << 16);
+    sqe_pi64(sqe, 0, 7, 1, 0x5a5a00000030ull, 0x42, 0xffff);
+    expect("g64 storage log", io(sqe), 0x0288);
+    expect("g64 storage log cqe", cqe(1, 0x61, 0x0288, 0, &dw0), -2);
+    memset(entry, 0, sizeof(entry));
+    entry[0] = pm_err_log_count();
+    entry[2] = 1 | (0x61 << 16);
+    entry[3] = (int)((0x0288u << 1) | 1 | 0xffff0000u);
+    entry[4] = 0x31;
+    entry[6] = 1;
+    expect("g64 storage log entry", pm_err_log_match(entry) >= 0, 1);
+  }
+
+  /* Check disable of types 1 and 2 by the application tag alone. */
+  host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
+  host_block64(DATA_BUF + 528, 2, 0xffff, 0x000000000000ull, 1);
+  expect("g64 type 1 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  pm_set_ns(1, 1000, 0, 16, 1, 2, 0, 1);
+  pm_set_ns_pi(1, 2, 16, 0x00ff);
+  expect("g64 type 2 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+
+  /* Type 3: the reference tag bits all ones as well, whatever the storage tag. */
+  pm_set_ns(1, 1000, 0, 16, 1, 3, 0, 1);
+  pm_set_ns_pi(1, 2, 16, 0x00ff);
+  host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
+  host_block64(DATA_BUF + 528, 2, 0xffff, 0x1234ffffffffull, 1);
+  expect("g64 type 3 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  host_block64(DATA_BUF + 528, 2, 0xffff, 0x1234fffffffeull, 1);
+  expect("g64 type 3 checked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0282);
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000010ull, 0);
+  expect("g64 type 3 fixed reftag", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+
+  /* STS 48: no reference tag, the application tag alone disables. */
+  pm_set_ns_pi(1, 2, 48, 0xffffffffffffll);
+  host_block64(DATA_BUF + 528, 2, 0xffff, 0x000000000000ull, 1);
+  expect("g64 sts 48 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 48, 0xffffffffffffll);
+  host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
+  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000010ull, 0);
+  expect("g64 sts 48 no reftag", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
+  expect("g64 sts 48 no initial check", write64(16, 2, 7, 1, 0x5a5a00000099ull, 0x42, 0xffff),
+         0x0288);
+}
+
+static void test_guard64_layouts(void)
+{
+  unsigned char block[544];
+  int sqe[16];
+  int i;
+
+  setup();
+
+  /* The reference tag wraps in its 32 bits and leaves the storage tag alone. */
+  pm_set_ns(1, 1000, 0, 16, 1, 2, 0, 1);
+  pm_set_ns_pi(1, 2, 16, 0xffff);
+  host_fill(DATA_BUF, 1024, 3);
+  sqe_rw(sqe, 0x01, 1, 40, 2, DATA_BUF, 0);
+  sqe_pi64(sqe, 1, 7, 1, 0x7777ffffffffull, 0, 0);
+  expect("g64 wrap insert", io(sqe), 0);
+  expect("g64 wrap block 0", (long long)media_be(1, 40, 522, 6), 0x7777ffffffffll);
+  expect("g64 wrap block 1", (long long)media_be(1, 41, 522, 6), 0x777700000000ll);
+  sqe_rw(sqe, 0x02, 1, 40, 2, READ_BUF, 0);
+  sqe_pi64(sqe, 1, 7, 1, 0x7777ffffffffull, 0, 0);
+  expect("g64 wrap strip", io(sqe), 0);
+  sqe_pi64(sqe, 1, 7, 1, 0x7777fffffffeull, 0, 0);
+  expect("g64 wrap reftag", io(sqe), 0x0284);
+
+  /* STS 0: the wrap is at 2^48. */
+  pm_set_ns_pi(1, 2, 0, 0);
+  sqe_rw(sqe, 0x01, 1, 42, 2, DATA_BUF, 0);
+  sqe_pi64(sqe, 1, 0, 0, 0xffffffffffffull, 0, 0);
+  expect("g64 wrap 48", io(sqe), 0);
+  expect("g64 wrap 48 block 1", (long long)media_be(1, 43, 522, 6), 0);
+
+  /* 32 bytes of metadata with PRACT overwrite the last 16 and pass on read. */
+  pm_set_ns(1, 1000, 0, 32, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+  host_fill(DATA_BUF, 544, 11);
+  sqe_rw(sqe, 0x01, 1, 50, 1, DATA_BUF, 0);
+  sqe_pi64(sqe, 1, 0, 0, 50, 0x0a0b, 0);
+  expect("g64 overwrite", io(sqe), 0);
+  for (i = 0; i < 528; i++)
+    block[i] = (unsigned char)pm_host_read8(DATA_BUF + i);
+  {
+    long long crc = pm_crc64_start();
+
+    for (i = 0; i < 528; i++)
+      crc = pm_crc64_byte(crc, block[i]);
+    expect("g64 overwrite guard", (long long)media_be(1, 50, 528, 8), pm_crc64_final(crc));
+  }
+  expect("g64 overwrite keeps metadata", pm_media_read32(1, 50, 512), pm_host_read32(DATA_BUF + 512));
+  sqe_rw(sqe, 0x02, 1, 50, 1, READ_BUF, 0);
+  sqe_pi64(sqe, 1, 7, 0, 50, 0x0a0b, 0xffff);
+  expect("g64 overwrite read", io(sqe), 0);
+  expect("g64 overwrite read passes pi", pm_host_read32(READ_BUF + 540), 0x32000000);
+
+  /* A 16-bit guard namespace with 16 bytes overwrites, and ignores CDW3 and STC. */
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 0, 0, 0xffff);
+  host_fill(DATA_BUF, 528, 13);
+  sqe_rw(sqe, 0x01, 1, 60, 1, DATA_BUF, 0);
+  sqe_pi64(sqe, 1, 7, 1, 0x99990000003cull, 0, 0);
+  expect("g16 overwrite", io(sqe), 0);
+  expect("g16 overwrite reftag", media_be32(1, 60, 524), 60);
+  expect("g16 overwrite keeps metadata", pm_media_read32(1, 60, 516), pm_host_read32(DATA_BUF + 516));
+
+  /* Separate metadata: insert and strip leave MPTR alone, PRACT 0 moves 16 bytes. */
+  pm_set_ns(1, 1000, 0, 16, 0, 1, 1, 1);
+  pm_set_ns_pi(1, 2, 8, 0xff);
+  pm_host_write32(META_BUF, 0x5a5a5a5a);
+  host_fill(DATA_BUF, 1024, 17);
+  sqe_rw(sqe, 0x01, 1, 70, 2, DATA_BUF, 0);
+  sqe[4] = (int)META_BUF;
+  sqe_pi64(sqe, 1, 0, 0, 0x210000000046ull, 0x77, 0);
+  expect("g64 insert separate", io(sqe), 0);
+  expect("g64 insert separate space", (long long)media_be(1, 71, 522, 6), 0x210000000047ll);
+  sqe_rw(sqe, 0x02, 1, 70, 2, READ_BUF, 0);
+  sqe[4] = (int)META_BUF;
+  sqe_pi64(sqe, 1, 7, 1, 0x210000000046ull, 0x77, 0xffff);
+  expect("g64 strip separate", io(sqe), 0);
+  expect("g64 mptr untouched", pm_host_read32(META_BUF), 0x5a5a5a5a);
+  sqe_pi64(sqe, 0, 7, 1, 0x220000000046ull, 0x77, 0xffff);
+  expect("g64 read separate storage", io(sqe), 0x0288);
+  pi_clear(sqe);
+  sqe_pi64(sqe, 0, 7, 1, 0x210000000046ull, 0x77, 0xffff);
+  expect("g64 read separate", io(sqe), 0);
+  expect("g64 mptr space", pm_host_read32(META_BUF + 16 + 12), 0x47000000);
+
+  /* SGL data and metadata carry the same blocks. */
+  sqe_rw(sqe, 0x02, 1, 70, 2, 0, 0);
+  sqe[0] |= 1 << 14;
+  sqe[4] = (int)(META_BUF + 0x100);
+  sqe[6] = (int)READ_BUF;
+  sqe[8] = 1024;
+  sqe[9] = 0;
+  sqe_pi64(sqe, 0, 7, 1, 0x210000000046ull, 0x77, 0xffff);
+  expect("g64 sgl read", io(sqe), 0);
+  expect("g64 sgl meta", pm_host_read32(META_BUF + 0x100 + 28), 0x47000000);
+
+  /* A bad second block leaves exactly the first on the media. */
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+  host_block64(DATA_BUF, 1, 0, 0x80, 0);
+  host_block64(DATA_BUF + 528, 2, 0, 0x82, 0);
+  expect("g64 write stops", write64(0x80, 2, 7, 0, 0x80, 0, 0), 0x0284);
+  expect("g64 write stops first", pm_media_written(1, 0x80), 1);
+  expect("g64 write stops second", pm_media_written(1, 0x81), 0);
+}
+
+static void test_fmt_readback(void)
+{
+  int old = 0x00061003;
+
+  expect("fmt 16-bit guard", pm_ns_fmt_readback(old, 0x00060803), 0x00060803);
+  expect("fmt 64-bit guard", pm_ns_fmt_readback(old, 0x10261003), 0x10261003);
+  expect("fmt sts 48", pm_ns_fmt_readback(old, 0x30261003), 0x30261003);
+  expect("fmt sts 49", pm_ns_fmt_readback(old, 0x31261003), old);
+  expect("fmt pif 01b", pm_ns_fmt_readback(old, 0x00161003), old);
+  expect("fmt pif 11b", pm_ns_fmt_readback(old, 0x00361003), old);
+  expect("fmt pif 00b with sts", pm_ns_fmt_readback(old, 0x01061003), old);
+  expect("fmt 64-bit guard ms 8", pm_ns_fmt_readback(old, 0x00260803), old);
+  expect("fmt 64-bit guard ms 12", pm_ns_fmt_readback(old, 0x00260c03), old);
+  expect("fmt 64-bit guard without pi", pm_ns_fmt_readback(old, 0x05200803), 0x05200803);
+  expect("fmt ms 10", pm_ns_fmt_readback(old, 0x00000a03), old);
+  expect("fmt ms 68", pm_ns_fmt_readback(old, 0x00004403), old);
+  expect("fmt 16-bit pi ms 4", pm_ns_fmt_readback(old, 0x00020403), old);
+  expect("fmt unlisted bits", pm_ns_fmt_readback(old, (int)0x80c08003u | 0x00060803), 0x00060803);
+}
+
 int main(void)
 {
   test_crc();
@@ -1203,6 +1561,10 @@ int main(void)
   test_abort();
   test_events();
   test_error_log();
+  test_guard64_known();
+  test_guard64_checks();
+  test_guard64_layouts();
+  test_fmt_readback();
 
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
