@@ -38,6 +38,8 @@ don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
      - NVM command set, PRP walk, protection information
    * - ``dv/model/pln_model_sgl.c``
      - SGL walks of the data buffer and of MPTR
+   * - ``dv/model/pln_model_crc.c``
+     - CRC-64 guard of the 64-bit guard format
    * - ``dv/model/pln_model_err.c``, ``dv/model/pln_model_err.h``
      - Abort, asynchronous events and the error log
    * - ``dv/model/pln_model_err_dpi.svh``
@@ -69,7 +71,18 @@ Functions
    * - ``pm_feature(name, value)``
      - model switch (table below)
    * - ``pm_set_ns(nsid, nsze, lba4k, ms, ext, pit, pi_first, active)``
-     - namespace format, as written to the mailbox FMT register
+     - namespace format, as written to the mailbox FMT register, with PIF and
+       STS 0
+   * - ``pm_set_ns_pi(nsid, pif, sts, lbstm)``
+     - PI format (0 16-bit guard, 2 64-bit guard), STS and LBSTM of a
+       namespace, called after ``pm_set_ns``, which keeps LBSTM
+   * - ``pm_ns_fmt_readback(old_value, written_value)``
+     - the FMT value read after a write, which is ``old_value`` when the
+       write is ignored
+   * - ``pm_crc64_start()``, ``pm_crc64_byte(crc, data)``,
+       ``pm_crc64_final(crc)``
+     - the CRC-64 register after init, after one more byte, and with the
+       final XOR, for the backend model's generated PI
    * - ``pm_host_write32/8(addr, data)``, ``pm_host_read32/8(addr)``
      - host memory image, little endian; a write clears the don't-care mark
    * - ``pm_host_err_window(addr, len, on)``
@@ -156,7 +169,8 @@ the firmware (see `Firmware commands`_). Abort and
 Asynchronous Event Request follow the next section.
 
 I/O commands are checked in the order of doc/interface.rst: FUSE, NSID,
-PSDT, PRP1 alignment, LBA range, MDTS and then the type 1 ILBRT check. Flush
+PSDT, PRP1 alignment, LBA range, MDTS and then the type 1 initial reference
+tag check. Flush
 checks the NSID alone. Read, Write and Compare then walk their host buffer and
 run block by block in LBA order.
 
@@ -219,8 +233,8 @@ as the second status, as for PRP list groups. Reads of descriptors that the
 transfer never needs do not count.
 
 The host format of a block is data then metadata, with the metadata either in
-the data stream (extended) or at MPTR + i x ms. With PRACT 1, PI and 8 bytes
-of metadata, the host block is the data alone.
+the data stream (extended) or at MPTR + i x ms. With PRACT 1, PI and metadata
+of exactly the PI size (8 or 16 bytes), the host block is the data alone.
 
 Protection information
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -233,28 +247,44 @@ Protection information
      - PRACT 1
    * - Write
      - check the host PI per PRCHK, write as is
-     - generate the PI and insert it (ms 8) or overwrite it (ms above 8)
+     - generate the PI and insert it (ms equal to the PI size) or overwrite it
+       (ms above)
    * - Compare
      - check the host PI, compare the whole media block
      - generate the PI as for Write, then compare
    * - Read
      - check the media PI, pass
-     - check the media PI, strip it (ms 8) or pass it
+     - check the media PI, strip it (ms equal to the PI size) or pass it
    * - Write Zeroes
      - zero data and metadata
-     - zero data, generated PI (guard 0000h)
+     - zero data, PI generated over the zero bytes
 
-The guard is the T10-DIF CRC over the data bytes, plus the metadata before
-the PI when the PI is last. The reference tag of block i is ILBRT + i for
-types 1 and 2 and ILBRT for type 3. The application tag FFFFh (with reference
-tag FFFF_FFFFh for type 3) turns off every check of that block.
+Both formats run through the same code. The 16-bit guard format is taken as
+a PI of 8 bytes with a 2-byte guard, a 32-bit space and STS 0, and the 64-bit
+guard format as 16 bytes with an 8-byte guard and a 48-bit space. The
+reference tag width R is 32 or 48 - STS.
+
+- The guard is the T10-DIF CRC or CRC-64/NVME over the data bytes, plus the
+  metadata before the PI when the PI is last.
+- The command's tag field is CDW14, or for the 64-bit guard CDW3[15:0] above
+  CDW14. Its low R bits are the initial reference tag and the bits above them
+  the storage tag.
+- The reference tag of block i is the initial tag + i modulo 2^R for types 1
+  and 2 and the initial tag for type 3. Nothing is compared when R is 0.
+- The storage tag is compared under STC and PRCHK bit 1, on the bits set in
+  the low STS bits of LBSTM.
+- The application tag FFFFh turns off every check of that block for types 1
+  and 2, and for type 3 when the low R bits of the space are all ones too.
+- A 16-bit guard namespace ignores CDW3 and STC. The namespace's PIF and STS
+  take effect only with PI, so a PIT 0 namespace moves its metadata as is.
 
 Errors
 ~~~~~~
 
 The first failing block in LBA order decides the status. Within a block the
 order is Data Transfer Error, the media error (Unrecovered Read Error, Write
-Fault, Compare Failure), then the guard, application tag and reference tag.
+Fault, Compare Failure), then the guard, application tag, reference tag and
+storage tag (2h/88h).
 
 - A Data Transfer Error comes from an error window touching a host byte that
   the block moves, or a list entry that the block needs. Each run of
@@ -395,14 +425,22 @@ Not covered
   that hold or drop forwarded commands take them out of the scoreboard.
 - Controller registers, CSTS.CFS after fetch or CQE errors, and controller
   reset.
+- The PI format in the firmware model's Identify data. CNS 00h reports the
+  16-bit guard fields alone, and the NVM command set Identify Namespace with
+  ELBAF is not served.
 
 Self-test
 ---------
 
-``pln_model_selftest.c`` checks the 16-bit guard CRC against the T10 reference
-codewords and the 64-bit guard CRC against its catalogue value and the 4 KiB
-test cases of the NVM Command Set Specification (section 5.3.1.3.5), and runs hand-worked cases of every command, check and error above, including
-both outcomes of an Abort, the limits, event masking and the log matching. It is
-built and run by ``make model-selftest``, which ``make test`` runs ahead of the
-regression. It prints ``model: N passed, N failed``. The exit code is 0 only when
-nothing failed.
+``pln_model_selftest.c`` checks the 16-bit guard CRC against the T10
+reference codewords, and the 64-bit guard CRC against its check value and the
+4 KiB test cases of the NVM Command Set Specification (section 5.3.1.3.5). It
+then runs hand-worked cases of every command, check and error above in both
+PI formats, including both outcomes of an Abort, the limits, event masking,
+the log matching and the FMT write rule. The 64-bit guard cases use the
+specification's guards of 4 KiB blocks as known answers for an inserted PI
+and for Write Zeroes.
+
+It is built and run by ``make model-selftest``, which ``make test`` runs ahead
+of the regression, and prints ``model: N passed, N failed``. The exit code is
+0 only when nothing failed.
