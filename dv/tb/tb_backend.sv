@@ -41,6 +41,10 @@ module tb_backend #(
 );
   import tb_pkg::*;
 
+  import "DPI-C" function longint pm_crc64_start();
+  import "DPI-C" function longint pm_crc64_byte(input longint crc, input int data);
+  import "DPI-C" function longint pm_crc64_final(input longint crc);
+
   localparam int unsigned NumTags = 512;
   localparam int unsigned TagFlushAll = 'h1FF;
 
@@ -107,6 +111,11 @@ module tb_backend #(
   int unsigned fmt_ms[NumNs];
   int unsigned fmt_pit[NumNs];
   bit fmt_pi_first[NumNs];
+  bit fmt_pi64[NumNs];
+  int unsigned fmt_sts[NumNs];
+
+  // CRC-64 guards of zero bytes, key is the byte count
+  longint unsigned zero_guard[int unsigned];
 
   // MEDIA, key is {ns, lba, dword}
   bit [31:0] media[longint unsigned];
@@ -142,6 +151,8 @@ module tb_backend #(
       fmt_ms[n] = 0;
       fmt_pit[n] = 0;
       fmt_pi_first[n] = 0;
+      fmt_pi64[n] = 0;
+      fmt_sts[n] = 0;
     end
     foreach (desc_count[i]) desc_count[i] = 0;
   end
@@ -152,11 +163,33 @@ module tb_backend #(
   endfunction
 
   function automatic void set_format(int unsigned ns, bit lba4k, int unsigned ms, int unsigned pit,
-                                     bit pi_first);
+                                     bit pi_first, bit pi64 = 0, int unsigned sts = 0);
     fmt_lba4k[ns] = lba4k;
     fmt_ms[ns] = ms;
     fmt_pit[ns] = pit;
     fmt_pi_first[ns] = pi_first;
+    fmt_pi64[ns] = pi64;
+    fmt_sts[ns] = sts;
+  endfunction
+
+  function automatic int unsigned pi_bytes(int unsigned ns);
+    return fmt_pi64[ns] ? 16 : 8;
+  endfunction
+
+  // reference tag bits of the storage and reference space
+  function automatic longint unsigned ref_mask(int unsigned ns);
+    int unsigned width;
+    width = fmt_pi64[ns] ? 48 - fmt_sts[ns] : 32;
+    return (64'd1 << width) - 1;
+  endfunction
+
+  function automatic longint unsigned zero_crc64(int unsigned bytes);
+    longint unsigned crc;
+    if (zero_guard.exists(bytes)) return zero_guard[bytes];
+    crc = pm_crc64_start();
+    for (int unsigned i = 0; i < bytes; i++) crc = pm_crc64_byte(crc, 0);
+    zero_guard[bytes] = pm_crc64_final(crc);
+    return zero_guard[bytes];
   endfunction
 
   function automatic int unsigned block_bytes(int unsigned ns);
@@ -197,6 +230,7 @@ module tb_backend #(
   endfunction
 
   // Write Zeroes metadata: a generated PI with PRACT on a PI namespace, zero otherwise.
+  // The guard covers the zero bytes ahead of the PI.
   function automatic void write_zero_block(int unsigned tag, int unsigned index);
     int unsigned     ns;
     longint unsigned lba;
@@ -207,15 +241,49 @@ module tb_backend #(
     data_bytes = fmt_lba4k[ns] ? 4096 : 512;
     for (int unsigned offset = 0; offset < block_bytes(ns); offset += 4)
     media_write32(ns, lba, offset, 0);
-    if (cmds[tag].pract && fmt_pit[ns] != 0 && fmt_ms[ns] >= 8) begin
-      int unsigned reftag;
-      reftag = (fmt_pit[ns] == 3) ? cmds[tag].srtag[31:0] : cmds[tag].srtag[31:0] + index;
-      pi_offset = data_bytes + (fmt_pi_first[ns] ? 0 : fmt_ms[ns] - 8);
+    if (cmds[tag].pract && fmt_pit[ns] != 0 && fmt_ms[ns] >= pi_bytes(ns)) begin
+      bit              [ 7:0] pi   [16];
+      bit              [63:0] guard;
+      bit              [47:0] space;
+      longint unsigned        mask;
+      pi_offset = data_bytes + (fmt_pi_first[ns] ? 0 : fmt_ms[ns] - pi_bytes(ns));
+      mask = ref_mask(ns);
+      if (fmt_pit[ns] == 3) space = cmds[tag].srtag & mask;
+      else space = (cmds[tag].srtag + index) & mask;
+      if (fmt_pi64[ns]) space |= cmds[tag].srtag & ~mask;
+      guard = fmt_pi64[ns] ? zero_crc64(pi_offset) : 0;
+      foreach (pi[b]) pi[b] = 0;
+      if (fmt_pi64[ns]) begin
+        for (int b = 0; b < 8; b++) pi[b] = guard[63-8*b-:8];
+        pi[8] = cmds[tag].lbat[15:8];
+        pi[9] = cmds[tag].lbat[7:0];
+        for (int b = 0; b < 6; b++) pi[10+b] = space[47-8*b-:8];
+      end else begin
+        pi[2] = cmds[tag].lbat[15:8];
+        pi[3] = cmds[tag].lbat[7:0];
+        for (int b = 0; b < 4; b++) pi[4+b] = space[31-8*b-:8];
+      end
       // bytes are most significant first, dwords little endian
-      media_write32(ns, lba, pi_offset, {cmds[tag].lbat[7:0], cmds[tag].lbat[15:8], 16'h0000});
-      media_write32(ns, lba, pi_offset + 4, {reftag[7:0], reftag[15:8], reftag[23:16], reftag[31:24]
-                    });
+      for (int unsigned b = 0; b < pi_bytes(ns); b += 4)
+      media_write32(ns, lba, pi_offset + b, {pi[b+3], pi[b+2], pi[b+1], pi[b]});
     end
+  endfunction
+
+  // The PI format and STS of a data descriptor are those of its namespace,
+  // and a 16-bit guard command has no tag bits above CDW14.
+  function automatic void check_desc_format(int unsigned tag);
+    int unsigned ns;
+    int unsigned pif;
+    int unsigned sts;
+    ns  = desc_ns;
+    pif = (fmt_pit[ns] != 0 && fmt_pi64[ns]) ? 2 : 0;
+    sts = (fmt_pit[ns] != 0 && fmt_pi64[ns]) ? fmt_sts[ns] : 0;
+    if (desc_pif != pif || desc_sts != sts)
+      fail($sformatf("tag %0h ns %0d: descriptor PIF %0d STS %0d, expected %0d and %0d", tag, ns,
+                     desc_pif, desc_sts, pif, sts));
+    if (fmt_pit[ns] != 0 && !fmt_pi64[ns] && desc_srtag[47:32] != 0)
+      fail($sformatf("tag %0h ns %0d: tag field %h on a 16-bit guard namespace", tag, ns,
+                     desc_srtag));
   endfunction
 
   function automatic void finish(int unsigned tag, code_e code, int unsigned blk);
@@ -260,6 +328,7 @@ module tb_backend #(
       return;
     end
     if (op <= OP_FLUSH && desc_ns >= NumNs) fail($sformatf("descriptor ns %0d", desc_ns));
+    else if (op <= OP_WRITE_ZEROES) check_desc_format(tag);
     cmds[tag] = blank;
     cmds[tag].active = 1;
     cmds[tag].op = op;
