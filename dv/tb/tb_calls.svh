@@ -20,15 +20,31 @@ class host_calls;
 
   static task automatic set_namespace(int unsigned nsid, longint unsigned nsze, bit lba4k,
                                       int unsigned ms, bit ext, int unsigned pit, bit pi_first,
-                                      bit active = 1);
+                                      bit active = 1, int unsigned pif = 0, int unsigned sts = 0,
+                                      longint unsigned lbstm = 0);
     int unsigned n;
+    int unsigned fmt;
     n = nsid - 1;
+    fmt = (sts << 24) | (pif << 20) | (pi_first << 19) | (pit << 17) | (ext << 16) | (ms << 8) |
+        (lba4k << 1) | active;
+    if (pm_ns_fmt_readback(ns_fmt[n], fmt) != fmt)
+      tb_fail($sformatf("set_namespace: FMT %h of ns %0d is not a valid format", fmt, nsid));
+
+    // a released format leaves LBSTM alone unless an earlier one set it
+    if (pif != 0 || lbstm != 0 || ns_lbstm[n] != 0) begin
+      fw_write(MbNsLbstm + 8 * n, lbstm[31:0]);
+      fw_write(MbNsLbstm + 8 * n + 4, lbstm[47:32]);
+    end
     fw_write('h100 + 16 * n, nsze[31:0]);
     fw_write('h104 + 16 * n, nsze[63:32]);
-    fw_write('h108 + 16 * n,
-             (pi_first << 19) | (pit << 17) | (ext << 16) | (ms << 8) | (lba4k << 1) | active);
+    fw_write('h108 + 16 * n, fmt);
     pm_set_ns(nsid, nsze, lba4k, ms, ext, pit, pi_first, active);
-    u_be.set_format(n, lba4k, ms, pit, pi_first);
+    pm_set_ns_pi(nsid, pif, sts, lbstm);
+    u_be.set_format(n, lba4k, ms, pit, pi_first, pif == 2, sts);
+    ns_pif[n] = pif;
+    ns_sts[n] = sts;
+    ns_lbstm[n] = lbstm & 64'hFFFF_FFFF_FFFF;
+    ns_fmt[n] = fmt;
     ns_lba4k[n] = lba4k;
     ns_ms[n] = ms;
     ns_ext[n] = ext;
@@ -223,7 +239,7 @@ class host_calls;
       int unsigned blocks, output int unsigned key, input int unsigned offset = 'hFFFF_FFFF,
       input bit chain = 0, input int unsigned cdw12_extra = 0, input bit ring = 1,
       input int unsigned cdw14 = 0, input int unsigned cdw15 = 0, input bit host_pi = 0,
-      input int unsigned err_target = ErrNone);
+      input int unsigned err_target = ErrNone, input int unsigned cdw3 = 0);
     sqe_t            sqe;
     longint unsigned prp1;
     longint unsigned prp2;
@@ -236,6 +252,7 @@ class host_calls;
     sqe_init(sqe, opcode, nsid);
     if (opcode != pln_pkg::OPC_NVM_FLUSH) begin
       sqe_lba(sqe, slba, blocks);
+      sqe[3] = cdw3;
       sqe[12] |= cdw12_extra;
       sqe[14] = cdw14;
       sqe[15] = cdw15;
@@ -252,7 +269,7 @@ class host_calls;
         sqe_prp(sqe, prp1, prp2);
         cover_layout(opcode, prp1);
         if (host_pi && ns_ext[nsid-1] && ns_pit[nsid-1] != 0)
-          host_stream_pi(nsid, blocks, offset, cdw14, cdw15 & 'hFFFF);
+          host_stream_pi(nsid, blocks, offset, {cdw3[15:0], cdw14}, cdw15 & 'hFFFF);
         place_err_window(err_target);
       end
       if (needs_mptr(nsid, pract) && blocks * ns_ms[nsid-1] <= 65536) begin
@@ -348,7 +365,8 @@ class host_calls;
       int unsigned sqid, int unsigned opcode, int unsigned nsid, longint unsigned slba,
       int unsigned blocks, output int unsigned key, input int unsigned psdt = PsdtSglBuffer,
       input bit random_layout = 1, input int unsigned cdw12_extra = 0, input int unsigned cdw14 = 0,
-      input int unsigned cdw15 = 0, input bit host_pi = 0, input bit ring = 1);
+      input int unsigned cdw15 = 0, input bit host_pi = 0, input bit ring = 1,
+      input int unsigned cdw3 = 0);
     int unsigned     bytes;
     longint unsigned mptr;
     bit              pract;
@@ -358,8 +376,10 @@ class host_calls;
     void'(sgl_build(host_rng.chance(30) ? host_rng.range(1, 3) : 0));
     mptr = 0;
     if (needs_mptr(nsid, pract)) mptr = sgl_meta(psdt, blocks * ns_ms[nsid-1]);
-    if (host_pi && ns_pit[nsid-1] != 0) sgl_host_pi(nsid, blocks, cdw14, cdw15 & 'hFFFF);
-    sgl_submit(sqid, opcode, nsid, slba, blocks, psdt, key, mptr, cdw12_extra, cdw14, cdw15, ring);
+    if (host_pi && ns_pit[nsid-1] != 0)
+      sgl_host_pi(nsid, blocks, {cdw3[15:0], cdw14}, cdw15 & 'hFFFF);
+    sgl_submit(sqid, opcode, nsid, slba, blocks, psdt, key, mptr, cdw12_extra, cdw14, cdw15, ring,
+               cdw3);
   endtask
 
 endclass

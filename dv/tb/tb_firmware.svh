@@ -18,6 +18,7 @@ localparam int unsigned MbXferCtrl = 'h0DC;
 localparam int unsigned MbXferStatus = 'h0E0;
 localparam int unsigned MbXferBuflen = 'h0E4;
 localparam int unsigned MbErrorLog = 'h400;
+localparam int unsigned MbNsLbstm = 'h800;
 localparam int unsigned MbData = 'h1000;
 
 localparam int unsigned IrqFwd = 1;

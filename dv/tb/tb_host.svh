@@ -64,6 +64,10 @@ int unsigned ns_ms[NumNs];
 bit ns_ext[NumNs];
 int unsigned ns_pit[NumNs];
 bit ns_pi_first[NumNs];
+int unsigned ns_pif[NumNs];  // 0 16-bit guard, 2 64-bit guard
+int unsigned ns_sts[NumNs];
+longint unsigned ns_lbstm[NumNs];
+int unsigned ns_fmt[NumNs];  // FMT as last written
 longint unsigned ns_nsze[NumNs];
 
 tb_rng host_rng;
@@ -200,8 +204,10 @@ endtask
 // The firmware model programs the table, and the backend and the reference
 // model get the same format.
 task automatic set_namespace(int unsigned nsid, longint unsigned nsze, bit lba4k, int unsigned ms,
-                             bit ext, int unsigned pit, bit pi_first, bit active = 1);
-  host_calls::set_namespace(nsid, nsze, lba4k, ms, ext, pit, pi_first, active);
+                             bit ext, int unsigned pit, bit pi_first, bit active = 1,
+                             int unsigned pif = 0, int unsigned sts = 0,
+                             longint unsigned lbstm = 0);
+  host_calls::set_namespace(nsid, nsze, lba4k, ms, ext, pit, pi_first, active, pif, sts, lbstm);
 endtask
 
 function automatic int unsigned ns_data_bytes(int unsigned nsid);
@@ -653,21 +659,92 @@ function automatic void place_err_window(int unsigned target);
   endcase
 endfunction
 
+// PROTECTION INFORMATION
+// The 64-bit guard format has a 16-byte PI whose 48-bit space holds the
+// storage tag above a reference tag of 48 - STS bits. The 16-bit guard format
+// has an 8-byte PI and a 32-bit reference tag.
+function automatic int unsigned ns_pi_bytes(int unsigned nsid);
+  return (ns_pif[nsid-1] == 2) ? 16 : 8;
+endfunction
+
+// byte offset of the PI in a block of data and metadata
+function automatic int unsigned ns_pi_offset(int unsigned nsid);
+  int unsigned n;
+  n = nsid - 1;
+  return ns_data_bytes(nsid) + (ns_pi_first[n] ? 0 : ns_ms[n] - ns_pi_bytes(nsid));
+endfunction
+
+function automatic longint unsigned ns_ref_mask(int unsigned nsid);
+  int unsigned width;
+  width = (ns_pif[nsid-1] == 2) ? 48 - ns_sts[nsid-1] : 32;
+  return (64'd1 << width) - 1;
+endfunction
+
+// Space of block i of a command with tag field tag: the storage tag bits are
+// kept and the reference tag steps modulo 2^R.
+function automatic longint unsigned pi_space(int unsigned nsid, longint unsigned tag,
+                                             int unsigned i);
+  longint unsigned mask;
+  longint unsigned space;
+  mask  = ns_ref_mask(nsid);
+  space = (ns_pit[nsid-1] == 3) ? tag & mask : (tag + i) & mask;
+  if (ns_pif[nsid-1] == 2) space |= tag & ~mask & 64'hFFFF_FFFF_FFFF;
+  return space;
+endfunction
+
+// GUARD
+// CRC-16 here, CRC-64 from the reference model.
+function automatic longint unsigned guard_start(int unsigned nsid);
+  return (ns_pif[nsid-1] == 2) ? pm_crc64_start() : 0;
+endfunction
+
+function automatic longint unsigned guard_byte(int unsigned nsid, longint unsigned guard,
+                                               bit [7:0] data);
+  if (ns_pif[nsid-1] == 2) return pm_crc64_byte(guard, data);
+  return crc16_byte(guard[15:0], data);
+endfunction
+
+function automatic longint unsigned guard_final(int unsigned nsid, longint unsigned guard);
+  return (ns_pif[nsid-1] == 2) ? pm_crc64_final(guard) : guard;
+endfunction
+
+// PI bytes in media order, ns_pi_bytes of them
+function automatic void pi_pack(int unsigned nsid, longint unsigned guard, int unsigned apptag,
+                                longint unsigned space, output bit [7:0] pi[16]);
+  bit [63:0] value;
+  foreach (pi[b]) pi[b] = 0;
+  if (ns_pif[nsid-1] == 2) begin
+    value = guard;
+    for (int b = 0; b < 8; b++) pi[b] = value[63-8*b-:8];
+    pi[8] = apptag[15:8];
+    pi[9] = apptag[7:0];
+    value = space;
+    for (int b = 0; b < 6; b++) pi[10+b] = value[47-8*b-:8];
+  end else begin
+    pi[0] = guard[15:8];
+    pi[1] = guard[7:0];
+    pi[2] = apptag[15:8];
+    pi[3] = apptag[7:0];
+    value = space;
+    for (int b = 0; b < 4; b++) pi[4+b] = value[31-8*b-:8];
+  end
+endfunction
+
 // I/O COMMANDS
 // The host buffer holds data and, with extended LBAs, metadata. PRACT with
-// 8 bytes of PI metadata leaves the metadata to the controller. Separate
-// metadata goes to its own buffer at MPTR.
+// metadata of exactly the PI size leaves the metadata to the controller.
+// Separate metadata goes to its own buffer at MPTR.
 function automatic int unsigned host_block_bytes(int unsigned nsid, bit pract);
   int unsigned n;
   n = nsid - 1;
-  if (pract && ns_pit[n] != 0 && ns_ms[n] == 8) return ns_data_bytes(nsid);
+  if (pract && ns_pit[n] != 0 && ns_ms[n] == ns_pi_bytes(nsid)) return ns_data_bytes(nsid);
   return ns_host_bytes(nsid);
 endfunction
 
 function automatic bit needs_mptr(int unsigned nsid, bit pract);
   int unsigned n;
   n = nsid - 1;
-  return ns_ms[n] != 0 && !ns_ext[n] && !(pract && ns_pit[n] != 0 && ns_ms[n] == 8);
+  return ns_ms[n] != 0 && !ns_ext[n] && !(pract && ns_pit[n] != 0 && ns_ms[n] == ns_pi_bytes(nsid));
 endfunction
 
 task automatic io_command(int unsigned sqid, int unsigned opcode, int unsigned nsid,
@@ -675,46 +752,36 @@ task automatic io_command(int unsigned sqid, int unsigned opcode, int unsigned n
                           input int unsigned offset = 'hFFFF_FFFF, input bit chain = 0,
                           input int unsigned cdw12_extra = 0, input bit ring = 1,
                           input int unsigned cdw14 = 0, input int unsigned cdw15 = 0,
-                          input bit host_pi = 0, input int unsigned err_target = ErrNone);
-  host_calls::io_command(sqid, opcode, nsid, slba, blocks, key, offset, chain, cdw12_extra, ring, cdw14, cdw15, host_pi, err_target);
+                          input bit host_pi = 0, input int unsigned err_target = ErrNone,
+                          input int unsigned cdw3 = 0);
+  host_calls::io_command(sqid, opcode, nsid, slba, blocks, key, offset, chain, cdw12_extra, ring, cdw14, cdw15, host_pi, err_target, cdw3);
 endtask
 
 // Rewrites the PI of every block in the extended-LBA host stream of the last
 // build_prp, so that the block passes its checks (guard over the bytes before
-// the PI, application tag, reference tag reftag + i).
+// the PI, application tag, space from the tag field as in pi_space).
 function automatic longint unsigned stream_addr(int unsigned offset, int unsigned index);
   return last_data_pages[(offset+index)/4096] + (offset + index) % 4096;
 endfunction
 
 function automatic void host_stream_pi(int unsigned nsid, int unsigned blocks, int unsigned offset,
-                                       int unsigned reftag, int unsigned apptag);
+                                       longint unsigned tag, int unsigned apptag);
   int unsigned n;
   int unsigned bytes;
   int unsigned pi_offset;
   n = nsid - 1;
   bytes = ns_data_bytes(nsid) + ns_ms[n];
-  pi_offset = ns_data_bytes(nsid) + (ns_pi_first[n] ? 0 : ns_ms[n] - 8);
+  pi_offset = ns_pi_offset(nsid);
   for (int unsigned i = 0; i < blocks; i++) begin
-    bit [15:0]   guard;
-    bit [7:0]    pi[8];
-    int unsigned tag;
-    int unsigned base;
+    longint unsigned guard;
+    bit [7:0]        pi   [16];
+    int unsigned     base;
     base  = i * bytes;
-    guard = 0;
+    guard = guard_start(nsid);
     for (int unsigned b = 0; b < pi_offset; b++)
-    guard = crc16_byte(guard, u_mem.read8(stream_addr(offset, base + b)));
-    tag = (ns_pit[n] == 3) ? reftag : reftag + i;
-    pi = '{
-        guard[15:8],
-        guard[7:0],
-        apptag[15:8],
-        apptag[7:0],
-        tag[31:24],
-        tag[23:16],
-        tag[15:8],
-        tag[7:0]
-    };
-    for (int b = 0; b < 8; b++) begin
+    guard = guard_byte(nsid, guard, u_mem.read8(stream_addr(offset, base + b)));
+    pi_pack(nsid, guard_final(nsid, guard), apptag, pi_space(nsid, tag, i), pi);
+    for (int b = 0; b < ns_pi_bytes(nsid); b++) begin
       u_mem.write8(stream_addr(offset, base + pi_offset + b), pi[b]);
       pm_host_write8(stream_addr(offset, base + pi_offset + b), pi[b]);
     end
@@ -732,10 +799,10 @@ function automatic void media_error(int unsigned nsid, longint unsigned lba, int
   pm_media_error(nsid, lba, kind);
 endfunction
 
-// Media blocks with valid protection information (reference tag reftag,
-// application tag apptag) and random other metadata bytes.
+// Media blocks with valid protection information (space from the tag field
+// tag as in pi_space, application tag apptag) and random other metadata bytes.
 function automatic void media_fill_pi(int unsigned nsid, longint unsigned slba, int unsigned blocks,
-                                      int unsigned reftag, int unsigned apptag);
+                                      longint unsigned tag, int unsigned apptag);
   int unsigned n;
   int unsigned data_bytes;
   int unsigned bytes;
@@ -743,24 +810,17 @@ function automatic void media_fill_pi(int unsigned nsid, longint unsigned slba, 
   n = nsid - 1;
   data_bytes = ns_data_bytes(nsid);
   bytes = data_bytes + ns_ms[n];
-  pi_offset = data_bytes + (ns_pi_first[n] ? 0 : ns_ms[n] - 8);
+  pi_offset = ns_pi_offset(nsid);
   for (int unsigned i = 0; i < blocks; i++) begin
-    bit [7:0]    block[];
-    bit [15:0]   guard;
-    int unsigned tag;
+    bit              [7:0] block[];
+    bit              [7:0] pi   [16];
+    longint unsigned       guard;
     block = new[bytes];
     foreach (block[b]) block[b] = host_rng.next32();
-    guard = 0;
-    for (int unsigned b = 0; b < pi_offset; b++) guard = crc16_byte(guard, block[b]);
-    tag = (ns_pit[n] == 3) ? reftag : reftag + i;
-    block[pi_offset] = guard[15:8];
-    block[pi_offset+1] = guard[7:0];
-    block[pi_offset+2] = apptag[15:8];
-    block[pi_offset+3] = apptag[7:0];
-    block[pi_offset+4] = tag[31:24];
-    block[pi_offset+5] = tag[23:16];
-    block[pi_offset+6] = tag[15:8];
-    block[pi_offset+7] = tag[7:0];
+    guard = guard_start(nsid);
+    for (int unsigned b = 0; b < pi_offset; b++) guard = guard_byte(nsid, guard, block[b]);
+    pi_pack(nsid, guard_final(nsid, guard), apptag, pi_space(nsid, tag, i), pi);
+    for (int unsigned b = 0; b < ns_pi_bytes(nsid); b++) block[pi_offset+b] = pi[b];
     for (int unsigned offset = 0; offset < bytes; offset += 4) begin
       int unsigned data;
       data = {block[offset+3], block[offset+2], block[offset+1], block[offset]};

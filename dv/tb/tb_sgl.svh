@@ -212,10 +212,12 @@ task automatic sgl_submit(int unsigned sqid, int unsigned opcode, int unsigned n
                           longint unsigned slba, int unsigned blocks, int unsigned psdt,
                           output int unsigned key, input longint unsigned mptr = 0,
                           input int unsigned cdw12_extra = 0, input int unsigned cdw14 = 0,
-                          input int unsigned cdw15 = 0, input bit ring = 1);
+                          input int unsigned cdw15 = 0, input bit ring = 1,
+                          input int unsigned cdw3 = 0);
   sqe_t sqe;
   sqe_init(sqe, opcode, nsid);
   sqe[0] |= psdt << 14;
+  sqe[3] = cdw3;
   sqe_lba(sqe, slba, blocks);
   sqe[12] |= cdw12_extra;
   sqe[14] = cdw14;
@@ -240,13 +242,15 @@ task automatic sgl_io(int unsigned sqid, int unsigned opcode, int unsigned nsid,
                       longint unsigned slba, int unsigned blocks, output int unsigned key,
                       input int unsigned psdt = PsdtSglBuffer, input bit random_layout = 1,
                       input int unsigned cdw12_extra = 0, input int unsigned cdw14 = 0,
-                      input int unsigned cdw15 = 0, input bit host_pi = 0, input bit ring = 1);
-  host_calls::sgl_io(sqid, opcode, nsid, slba, blocks, key, psdt, random_layout, cdw12_extra, cdw14, cdw15, host_pi, ring);
+                      input int unsigned cdw15 = 0, input bit host_pi = 0, input bit ring = 1,
+                      input int unsigned cdw3 = 0);
+  host_calls::sgl_io(sqid, opcode, nsid, slba, blocks, key, psdt, random_layout, cdw12_extra, cdw14, cdw15, host_pi, ring, cdw3);
 endtask
 
 // Valid PI in the host buffer of the last build: in the data stream with
-// extended LBAs, else in the separate buffer at sgl_meta_base.
-function automatic void sgl_host_pi(int unsigned nsid, int unsigned blocks, int unsigned reftag,
+// extended LBAs, else in the separate buffer at sgl_meta_base. The space
+// comes from the tag field tag as in pi_space.
+function automatic void sgl_host_pi(int unsigned nsid, int unsigned blocks, longint unsigned tag,
                                     int unsigned apptag);
   int unsigned n;
   int unsigned data_bytes;
@@ -256,23 +260,20 @@ function automatic void sgl_host_pi(int unsigned nsid, int unsigned blocks, int 
   n = nsid - 1;
   data_bytes = ns_data_bytes(nsid);
   ms = ns_ms[n];
-  pi_offset = data_bytes + (ns_pi_first[n] ? 0 : ms - 8);
+  pi_offset = ns_pi_offset(nsid);
   stride = ns_ext[n] ? data_bytes + ms : data_bytes;
   for (int unsigned i = 0; i < blocks; i++) begin
-    bit [15:0]   guard;
-    bit [7:0]    pi    [8];
-    int unsigned tag;
-    guard = 0;
+    longint unsigned       guard;
+    bit              [7:0] pi   [16];
+    guard = guard_start(nsid);
     for (int unsigned b = 0; b < pi_offset; b++) begin
       longint unsigned addr;
       if (b < data_bytes || ns_ext[n]) addr = sgl_stream_addr(i * stride + b);
       else addr = sgl_meta_base + i * ms + (b - data_bytes);
-      guard = crc16_byte(guard, u_mem.read8(addr));
+      guard = guard_byte(nsid, guard, u_mem.read8(addr));
     end
-    tag = (ns_pit[n] == 3) ? reftag : reftag + i;
-    pi = '{guard[15:8], guard[7:0], apptag[15:8], apptag[7:0], tag[31:24], tag[23:16], tag[15:8],
-           tag[7:0]};
-    for (int b = 0; b < 8; b++) begin
+    pi_pack(nsid, guard_final(nsid, guard), apptag, pi_space(nsid, tag, i), pi);
+    for (int b = 0; b < ns_pi_bytes(nsid); b++) begin
       longint unsigned addr;
       if (ns_ext[n]) addr = sgl_stream_addr(i * stride + pi_offset + b);
       else addr = sgl_meta_base + i * ms + (pi_offset - data_bytes) + b;
