@@ -98,7 +98,9 @@
 #define PLN_MB_NSZE_HI(n)    (PLN_MB_NS_BASE + PLN_MB_NS_STRIDE * (unsigned)(n) + 0x4u)
 #define PLN_MB_NS_FMT(n)     (PLN_MB_NS_BASE + PLN_MB_NS_STRIDE * (unsigned)(n) + 0x8u)
 
-/* FMT fields. A write with an unsupported MS, or with PI and MS below 8, is ignored. */
+/* FMT fields. A write with an unsupported MS, with PI and MS below the PI size,
+ * with PIF 01b or 11b, with PIF 00b and STS not 0, or with PIF 10b and STS above
+ * 48 is ignored. */
 #define PLN_MB_FMT_ACTIVE    (1u << 0)
 #define PLN_MB_FMT_LBA4K     (1u << 1)
 #define PLN_MB_FMT_MS_SHIFT  8
@@ -107,6 +109,24 @@
 #define PLN_MB_FMT_PIT_SHIFT 17
 #define PLN_MB_FMT_PIT_MASK  0x3u
 #define PLN_MB_FMT_PIFIRST   (1u << 19)
+#define PLN_MB_FMT_PIF_SHIFT 20
+#define PLN_MB_FMT_PIF_MASK  0x3u
+#define PLN_MB_FMT_STS_SHIFT 24
+#define PLN_MB_FMT_STS_MASK  0x7Fu
+
+/* PIF codes and their PI sizes in bytes */
+#define PLN_PIF_GUARD16      0x0u
+#define PLN_PIF_GUARD64      0x2u
+#define PLN_PI_SIZE_GUARD16  8u
+#define PLN_PI_SIZE_GUARD64  16u
+#define PLN_STS_MAX          48u
+
+/* Logical Block Storage Tag Mask, 48 bits, the high dword holds bits 47:32 in [15:0] */
+#define PLN_MB_LBSTM_BASE    0x0800u
+#define PLN_MB_LBSTM_STRIDE  0x8u
+#define PLN_MB_LBSTM_LO(n)   (PLN_MB_LBSTM_BASE + PLN_MB_LBSTM_STRIDE * (unsigned)(n) + 0x0u)
+#define PLN_MB_LBSTM_HI(n)   (PLN_MB_LBSTM_BASE + PLN_MB_LBSTM_STRIDE * (unsigned)(n) + 0x4u)
+#define PLN_MB_LBSTM_HI_MASK 0xFFFFu
 
 /* Interrupt, epoch and reset handshake. IRQ_STATUS and RESET_CAUSE are write-one-to-clear. */
 #define PLN_MB_IRQ_STATUS    0x0008u

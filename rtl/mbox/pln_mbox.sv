@@ -129,17 +129,21 @@ module pln_mbox
   endfunction
 
   logic wr_ns;
+  logic wr_stm;
   logic wr_data_area;
   logic wr_full_word;
   logic rd_ns;
+  logic rd_stm;
   logic rd_sqe;
   logic rd_log;
   logic rd_data_area;
 
   assign wr_ns        = wr_addr[13:8] == 6'h01;
+  assign wr_stm       = wr_addr[13:7] == 7'h10;
   assign wr_data_area = wr_addr[13:12] == 2'b01;
   assign wr_full_word = wr_strb == 4'hF;
   assign rd_ns        = rd_addr[13:8] == 6'h01;
+  assign rd_stm       = rd_addr[13:7] == 7'h10;
   assign rd_sqe       = rd_addr[13:6] == 8'h02;
   assign rd_log       = rd_addr[13:10] == 4'b0001;
   assign rd_data_area = rd_addr[13:12] == 2'b01;
@@ -309,9 +313,11 @@ module pln_mbox
       .clk    (clk),
       .rst_n  (rst_n),
       .wr     (wr_plain && wr_ns),
+      .wr_stm (wr_plain && wr_stm),
       .wr_word(wr_addr[7:2]),
       .wr_data(wr_data),
       .wr_mask(wr_mask),
+      .rd_stm (rd_stm),
       .rd_word(rd_addr[7:2]),
       .rd_data(ns_rd_data),
       .ns_fmt (mbox_if.ns_fmt)
@@ -444,7 +450,7 @@ module pln_mbox
     rd_value = '0;
     if (rd_state == R_DONE) begin
       rd_value = rd_hold;
-    end else if (rd_ns) begin
+    end else if (rd_ns || rd_stm) begin
       rd_value = ns_rd_data;
     end else begin
       case ({
