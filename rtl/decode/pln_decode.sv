@@ -48,31 +48,35 @@ module pln_decode
 
   // Raw command fields carried down the pipeline.
   typedef struct packed {
-    logic [CtxW-1:0] ctx;
-    logic [QidW-1:0] sqid;
-    logic [15:0]     cid;
-    route_e          route;
-    logic            aer;         // ROUTE_ERR: Asynchronous Event Request, else Abort
-    status_t         status;      // ROUTE_CPL, or the first early failure of an I/O command
-    logic            early_fail;
-    logic            mdts_fail;
-    logic            ilbrt_fail;  // type 1 reference tag not the low SLBA bits
-    logic            check_lba;
-    be_op_e          op;
-    logic            data;        // dispatch to pln_xfer
-    qop_e            qop;
-    feat_e           feat;
-    logic            set;         // Set Features
-    logic            pract;
-    logic [2:0]      prchk;
-    logic [NsW-1:0]  ns;
-    err_loc_e        loc;         // field of a failed check
-    logic [63:0]     prp1;
-    logic [31:0]     cdw10;
-    logic [31:0]     cdw11;
-    logic [31:0]     cdw12;
-    logic [31:0]     cdw14;
-    logic [31:0]     cdw15;
+    logic [CtxW-1:0]   ctx;
+    logic [QidW-1:0]   sqid;
+    logic [15:0]       cid;
+    route_e            route;
+    logic              aer;          // ROUTE_ERR: Asynchronous Event Request, else Abort
+    status_t           status;       // ROUTE_CPL, or the first early failure of an I/O command
+    logic              early_fail;
+    logic              mdts_fail;
+    logic              reftag_fail;  // type 1 reference tag not the low SLBA bits
+    logic              check_lba;
+    be_op_e            op;
+    logic              data;         // dispatch to pln_xfer
+    qop_e              qop;
+    feat_e             feat;
+    logic              set;          // Set Features
+    logic              pract;
+    logic [2:0]        prchk;
+    logic              stc;
+    logic [1:0]        pif;
+    logic [5:0]        sts;
+    logic [NsW-1:0]    ns;
+    err_loc_e          loc;          // field of a failed check
+    logic [63:0]       prp1;
+    logic [31:0]       cdw10;
+    logic [31:0]       cdw11;
+    logic [31:0]       cdw12;
+    logic [SrTagW-1:0] srtag;        // tag field, CDW3 bits 15:0 above CDW14
+    logic [SrTagW-1:0] ref_diff;     // reference tag bits that differ from SLBA
+    logic [31:0]       cdw15;
   } cmd_t;
 
   logic clr;
@@ -124,21 +128,26 @@ module pln_decode
   assign s1_go = s1_valid && (s1_written || ctx_if.ent_wr_ready) && s2_free;
 
   // STAGE 1: CLASSIFY AND EARLY CHECKS
-  logic    [    7:0] fid;
-  logic    [NsW-1:0] ns_idx;
-  logic              ns_in_range;
+  logic    [       7:0] fid;
+  logic    [   NsW-1:0] ns_idx;
+  logic                 ns_in_range;
   // Metadata layout fields of the format are only used by pln_xfer.
   /* verilator lint_off UNUSEDSIGNAL */
-  ns_fmt_t           fmt;
+  ns_fmt_t              fmt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              ns_ok;
-  logic              io_rw;
-  logic              io_wz;
-  logic              io_flush;
-  logic              fuse_fail;
-  logic              psdt_fail;
-  logic              prp_fail;
-  cmd_t              s1_cmd;
+  logic                 ns_ok;
+  logic                 io_rw;
+  logic                 io_wz;
+  logic                 io_flush;
+  logic                 fuse_fail;
+  logic                 psdt_fail;
+  logic                 prp_fail;
+  logic                 pi_on;
+  logic                 pi64;
+  logic    [SrTagW-1:0] srtag;
+  logic    [SrTagW-1:0] ref_mask;
+  logic                 ref_check;
+  cmd_t                 s1_cmd;
 
   assign fid = s1_sqe.cdw10[7:0];
   assign ns_idx = NsW'(s1_sqe.nsid - 32'd1);
@@ -159,7 +168,16 @@ module pln_decode
     if (io_rw) ctx_if.ent_wr_sqe.rsvd2[QidW-1:0] = s1_sqid;
   end
   assign psdt_fail = (s1_sqe.psdt == 2'b11);
-  assign prp_fail  = (s1_sqe.dptr1[1:0] != 2'b00);
+  assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
+
+  // TAG FIELD
+  // The 64-bit guard format extends CDW14 with CDW3 bits 15:0. The format
+  // fields of a namespace without PI have no effect.
+  assign pi_on = fmt.pit != 2'd0;
+  assign pi64 = pi_on && fmt.pi64;
+  assign srtag = pi64 ? {s1_sqe.rsvd2[47:32], s1_sqe.cdw14} : SrTagW'(s1_sqe.cdw14);
+  assign ref_mask = pi_ref_mask(pi64, fmt.sts);
+  assign ref_check = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26];
 
   always_comb begin
     s1_cmd        = '0;
@@ -176,10 +194,13 @@ module pln_decode
     s1_cmd.cdw10  = s1_sqe.cdw10;
     s1_cmd.cdw11  = s1_sqe.cdw11;
     s1_cmd.cdw12  = s1_sqe.cdw12;
-    s1_cmd.cdw14  = s1_sqe.cdw14;
+    s1_cmd.srtag  = srtag;
     s1_cmd.cdw15  = s1_sqe.cdw15;
-    s1_cmd.pract  = (fmt.pit != 2'd0) && s1_sqe.cdw12[29];
-    s1_cmd.prchk  = (fmt.pit != 2'd0) ? s1_sqe.cdw12[28:26] : 3'b000;
+    s1_cmd.pract  = pi_on && s1_sqe.cdw12[29];
+    s1_cmd.prchk  = pi_on ? s1_sqe.cdw12[28:26] : 3'b000;
+    s1_cmd.stc    = pi64 && (fmt.sts != '0) && s1_sqe.cdw12[24];
+    s1_cmd.pif    = pi64 ? PifGuard64 : PifGuard16;
+    s1_cmd.sts    = pi64 ? fmt.sts : '0;
 
     if (s1_deleting) begin
       s1_cmd.status = ST_ABORT_SQ_DELETED;
@@ -285,8 +306,8 @@ module pln_decode
       end
       s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
           (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
-      s1_cmd.ilbrt_fail = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26] &&
-          (s1_sqe.cdw14 != s1_sqe.cdw10);
+      // The 48-bit compare is reduced in stage 2.
+      if (ref_check) s1_cmd.ref_diff = (srtag ^ {s1_sqe.cdw11[15:0], s1_sqe.cdw10}) & ref_mask;
     end else begin
       s1_cmd.route = ROUTE_FWD;
     end
@@ -302,6 +323,7 @@ module pln_decode
   logic s3_free;
   logic s4_free;
   logic lba_fail;
+  cmd_t s2_next;
   cmd_t s3_final;
 
   assign s3_go   = s3_valid && s4_free;
@@ -321,9 +343,14 @@ module pln_decode
     end
   end
 
+  always_comb begin
+    s2_next = s2_cmd;
+    s2_next.reftag_fail = s2_cmd.ref_diff != '0;
+  end
+
   always_ff @(posedge clk) begin
     if (s1_go) s2_cmd <= s1_cmd;
-    if (s2_go) s3_cmd <= s2_cmd;
+    if (s2_go) s3_cmd <= s2_next;
   end
 
   pln_decode_range u_range (
@@ -379,7 +406,7 @@ module pln_decode
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_FIELD;
         s3_final.loc    = LOC_CDW12;
-      end else if (s3_cmd.ilbrt_fail) begin
+      end else if (s3_cmd.reftag_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_PI;
         s3_final.loc    = LOC_CDW14;
@@ -604,8 +631,11 @@ module pln_decode
       desc.nlb        = s4_cmd.cdw12[15:0];
       desc.fua        = s4_cmd.cdw12[30];
       desc.pract      = s4_cmd.pract;
+      desc.pif        = s4_cmd.pif;
+      desc.sts        = s4_cmd.sts;
       desc.tags.prchk = s4_cmd.prchk;
-      desc.tags.srtag = SrTagW'(s4_cmd.cdw14);
+      desc.tags.stc   = s4_cmd.stc;
+      desc.tags.srtag = s4_cmd.srtag;
       desc.tags.lbat  = s4_cmd.cdw15[15:0];
       desc.tags.lbatm = s4_cmd.cdw15[31:16];
     end
