@@ -61,10 +61,11 @@ module pln_ctx_state
         ST_GUARD_CHECK.sc: return 3'd2;
         ST_APPTAG_CHECK.sc: return 3'd3;
         ST_REFTAG_CHECK.sc: return 3'd4;
-        default: return 3'd5;
+        ST_STAG_CHECK.sc: return 3'd5;
+        default: return 3'd6;
       endcase
     end
-    return 3'd5;
+    return 3'd6;
   endfunction
 
   // EVENT ARBITER
