@@ -215,8 +215,9 @@ module fv_ctx_state
       if (status.sc == ST_GUARD_CHECK.sc) return 3'd2;
       if (status.sc == ST_APPTAG_CHECK.sc) return 3'd3;
       if (status.sc == ST_REFTAG_CHECK.sc) return 3'd4;
+      if (status.sc == ST_STAG_CHECK.sc) return 3'd5;
     end
-    return 3'd5;
+    return 3'd6;
   endfunction
 
   row_t     ram_row [NumCtx];
