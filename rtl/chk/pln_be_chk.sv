@@ -6,6 +6,10 @@ module pln_be_chk
     input logic               rst_n,
     input logic               live,
     input logic               be_desc_valid,
+    input logic [        2:0] be_desc_op,
+    input logic [ SrTagW-1:0] be_desc_srtag,
+    input logic [        1:0] be_desc_pif,
+    input logic [        5:0] be_desc_sts,
     input logic               be_credit_valid,
     input logic               be_wr_valid,
     input logic               be_rd_ready,
@@ -40,6 +44,18 @@ module pln_be_chk
   assert property (disable iff (!rst_n) be_abort_req && be_abort_ack |=> !stale);
   a_stale_once :
   assert property (disable iff (!rst_n) !stale |=> !stale);
+
+  // DESCRIPTOR PI FIELDS
+  a_desc_pif :
+  assert property (disable iff (!rst_n) be_desc_valid |-> be_desc_pif inside {PifGuard16, PifGuard64});
+  a_desc_guard16 :
+  assert property (disable iff (!rst_n) be_desc_valid && be_desc_pif == PifGuard16 |->
+      be_desc_sts == '0 && be_desc_srtag[SrTagW-1:32] == '0);
+  a_desc_sts :
+  assert property (disable iff (!rst_n) be_desc_valid |-> 32'(be_desc_sts) <= MaxSts);
+  a_desc_no_data :
+  assert property (disable iff (!rst_n) be_desc_valid && be_desc_op inside {BE_OP_FLUSH, BE_OP_FLUSH_ALL,
+      BE_OP_CANCEL} |-> be_desc_pif == PifGuard16 && be_desc_srtag == '0);
 
 endmodule
 

@@ -73,8 +73,37 @@ module pln_ctx_state_chk
   assign mev_idx = CtxIdxW'(mev.ctx);
   assign cpl_idx = CtxIdxW'(cpl_req.ctx);
 
+  // First failing block and its status
+  status_t [NumCtx-1:0]           want_status;
+  logic    [NumCtx-1:0][BlkW-1:0] want_blk;
+
   function automatic logic is_error(input status_t status);
     return status.sct != SCT_GENERIC || status.sc != 8'h00;
+  endfunction
+
+  // Order of the errors within one block: transfer and SGL, media, then the
+  // guard, application, reference and storage tag checks.
+  function automatic int unsigned order_of(input status_t status);
+    if (status.sct == SCT_MEDIA) begin
+      if (status.sc == ST_STAG_CHECK.sc) return 5;
+      if (status.sc == ST_REFTAG_CHECK.sc) return 4;
+      if (status.sc == ST_APPTAG_CHECK.sc) return 3;
+      if (status.sc == ST_GUARD_CHECK.sc) return 2;
+      if (status.sc inside {ST_WRITE_FAULT.sc, ST_UNRECOVERED_READ.sc, ST_COMPARE_FAILURE.sc})
+        return 1;
+      return 6;
+    end
+    if (status.sct == SCT_GENERIC && status.sc inside {ST_DATA_XFER_ERROR.sc, ST_SGL_SEG_INVALID.sc,
+        ST_SGL_DATA_LEN_INVALID.sc, ST_SGL_META_LEN_INVALID.sc, ST_SGL_TYPE_INVALID.sc})
+      return 0;
+    return 6;
+  endfunction
+
+  function automatic logic first_error(input ctx_ev_t ev, input logic failed_before,
+                                       input status_t status, input logic [BlkW-1:0] blk);
+    if (!is_error(ev.status)) return 1'b0;
+    if (!failed_before || ev.blk < blk) return 1'b1;
+    return (ev.blk == blk) && (order_of(ev.status) < order_of(status));
   endfunction
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
@@ -99,10 +128,18 @@ module pln_ctx_state_chk
         if (xev_valid && xev_ready && 32'(xev.ctx) == c) begin
           sent_xfer[c] <= 1'b1;
           if (is_error(xev.status)) failed[c] <= 1'b1;
+          if (first_error(xev, failed[c], want_status[c], want_blk[c])) begin
+            want_status[c] <= xev.status;
+            want_blk[c]    <= xev.blk;
+          end
         end
         if (mev_valid && mev_ready && 32'(mev.ctx) == c) begin
           sent_media[c] <= 1'b1;
           if (is_error(mev.status)) failed[c] <= 1'b1;
+          if (first_error(mev, failed[c], want_status[c], want_blk[c])) begin
+            want_status[c] <= mev.status;
+            want_blk[c]    <= mev.blk;
+          end
         end
         if (cpl_valid && cpl_ready && 32'(cpl_req.ctx) == c) armed[c] <= 1'b0;
         age[c] <= (parts_done[c] && !(cpl_valid && cpl_ready && 32'(cpl_req.ctx) == c) &&
@@ -128,6 +165,8 @@ module pln_ctx_state_chk
   assert property (cpl_valid |-> cpl_req.sqid == sqid[cpl_idx] && cpl_req.cid == cid[cpl_idx]);
   a_cpl_status :
   assert property (cpl_valid |-> is_error(cpl_req.status) == failed[cpl_idx]);
+  a_cpl_first_error :
+  assert property (cpl_valid && failed[cpl_idx] |-> cpl_req.status == want_status[cpl_idx]);
 
 endmodule
 
