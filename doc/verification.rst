@@ -1315,8 +1315,11 @@ that never runs in simulation is excluded.
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
    * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
-   * - ``rtl/pi/pln_pi_engine.sv`` 68 to 97
+   * - ``rtl/pi/pln_pi_engine.sv`` 82 to 111
      - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
+       parameters
+   * - ``rtl/pi/pln_pi_crc64.sv`` 27 to 56
+     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC-64 mask
        parameters
 
 Formal

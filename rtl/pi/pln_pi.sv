@@ -20,10 +20,9 @@ module pln_pi
     logic [BeatsW-1:0] in_beats;   // read from staging
     logic [BeatsW-1:0] all_beats;  // through the engine
     logic [BeatsW-1:0] out_beats;  // sent out
-    logic [BeatsW-1:0] lo_beat;
-    logic [1:0]        lo_dw;
-    logic [BeatsW-1:0] hi_beat;
-    logic [1:0]        hi_dw;
+    logic [BeatsW-1:0] lo_beat;    // first beat of the PI
+    logic [BeatsW-1:0] hi_beat;    // last beat of the PI
+    logic [1:0]        pi_dw;
     logic              gen;
     logic              check;
     logic              prot;
@@ -86,15 +85,19 @@ module pln_pi
   feed_t              geo;
   logic  [BeatsW-1:0] data_beats;
   logic  [       2:0] meta_beats;
+  logic  [       6:0] pi_size;
   logic  [       6:0] pi_off;
+  logic               pi_split;
   logic  [BeatsW-1:0] pi_beat;
   logic  [BeatsW-1:0] staged_beats;
 
   assign data_beats = (job.mbox_beats != '0) ? BeatsW'(job.mbox_beats) :
       job.lba4k ? BeatsW'(256) : BeatsW'(32);
   assign meta_beats = 3'((job.ms + 7'd15) >> 4);
-  assign pi_off = (job.pi_first || (job.op == PI_OP_INSERT)) ? 7'd0 : job.ms - 7'd8;
+  assign pi_size = job.pi64 ? 7'd16 : 7'd8;
+  assign pi_off = (job.pi_first || (job.op == PI_OP_INSERT)) ? 7'd0 : job.ms - pi_size;
   assign pi_beat = data_beats + BeatsW'(pi_off >> 4);
+  assign pi_split = job.pi64 ? (pi_off[3:2] != 2'd0) : (pi_off[3:2] == 2'd3);
 
   always_comb begin
     geo.job = job;
@@ -102,9 +105,8 @@ module pln_pi
     geo.check = (job.op == PI_OP_CHECK) || (job.op == PI_OP_STRIP);
     geo.prot = (job.op != PI_OP_NONE) && !job.nodata && !job.discard;
     geo.lo_beat = pi_beat;
-    geo.lo_dw = pi_off[3:2];
-    geo.hi_beat = pi_beat + BeatsW'(pi_off[3:2] == 2'd3);
-    geo.hi_dw = pi_off[3:2] + 2'd1;
+    geo.hi_beat = pi_beat + BeatsW'(pi_split);
+    geo.pi_dw = pi_off[3:2];
     if (job.nodata) begin
       geo.in_beats  = '0;
       geo.all_beats = BeatsW'(1);
@@ -192,23 +194,25 @@ module pln_pi
     else if (load) beat <= beat_last ? '0 : beat + 1'b1;
   end
 
-  logic              s0_valid;
-  logic  [DataW-1:0] s0_data;
-  logic              s0_first;
-  logic              s0_last;
-  logic  [      2:0] s0_cover;
-  logic              s0_lo;
-  logic              s0_hi;
-  logic  [      1:0] s0_lo_dw;
-  logic  [      1:0] s0_hi_dw;
-  logic              s0_gen;
-  logic              s0_check;
-  logic  [      1:0] s0_pit;
-  logic  [      2:0] s0_prchk;
-  logic  [     31:0] s0_reftag;
-  logic  [     15:0] s0_lbat;
-  logic  [     15:0] s0_lbatm;
-  user_t             s0_user;
+  logic               s0_valid;
+  logic  [ DataW-1:0] s0_data;
+  logic               s0_first;
+  logic               s0_last;
+  logic  [       2:0] s0_cover;
+  logic               s0_lo;
+  logic               s0_hi;
+  logic  [       1:0] s0_pi_dw;
+  logic               s0_gen;
+  logic               s0_check;
+  logic               s0_pi64;
+  logic  [       1:0] s0_pit;
+  logic  [       2:0] s0_prchk;
+  logic  [       5:0] s0_sts;
+  logic  [SrTagW-1:0] s0_srtag;
+  logic  [SrTagW-1:0] s0_stag_mask;
+  logic  [      15:0] s0_lbat;
+  logic  [      15:0] s0_lbatm;
+  user_t              s0_user;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) s0_valid <= 1'b0;
@@ -220,19 +224,21 @@ module pln_pi
       s0_data  <= from_stage ? stage_if.rd_data : '0;
       s0_first <= (beat == '0);
       s0_last  <= beat_last;
-      s0_lo_dw  <= feed.lo_dw;
-      s0_hi_dw  <= feed.hi_dw;
-      s0_gen    <= feed.gen;
-      s0_check  <= feed.check;
-      s0_pit    <= feed.job.pit;
-      s0_prchk  <= feed.job.prchk;
-      s0_reftag <= feed.job.srtag[31:0];
+      s0_pi_dw <= feed.pi_dw;
+      s0_gen <= feed.gen;
+      s0_check <= feed.check;
+      s0_pi64 <= feed.job.pi64;
+      s0_pit <= feed.job.pit;
+      s0_prchk <= feed.job.prchk;
+      s0_sts <= feed.job.sts;
+      s0_srtag <= feed.job.srtag;
+      s0_stag_mask <= feed.job.stag_mask;
       s0_lbat   <= feed.job.lbat;
       s0_lbatm  <= feed.job.lbatm;
       s0_lo    <= feed.prot && (beat == feed.lo_beat);
       s0_hi    <= feed.prot && (beat == feed.hi_beat);
       if (!feed.prot || (beat > feed.lo_beat)) s0_cover <= 3'd0;
-      else if (beat == feed.lo_beat) s0_cover <= {1'b0, feed.lo_dw};
+      else if (beat == feed.lo_beat) s0_cover <= {1'b0, feed.pi_dw};
       else s0_cover <= 3'd4;
       s0_user <= '{
           chan: feed.job.chan,
@@ -260,34 +266,36 @@ module pln_pi
   pln_pi_engine #(
       .UserW(UserW)
   ) u_engine (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clr       (init),
-      .en        (en),
-      .in_valid  (s0_valid),
-      .in_data   (s0_data),
-      .in_first  (s0_first),
-      .in_last   (s0_last),
-      .in_cover  (s0_cover),
-      .in_lo     (s0_lo),
-      .in_lo_dw  (s0_lo_dw),
-      .in_hi     (s0_hi),
-      .in_hi_dw  (s0_hi_dw),
-      .in_gen    (s0_gen),
-      .in_check  (s0_check),
-      .in_pit    (s0_pit),
-      .in_prchk  (s0_prchk),
-      .in_reftag (s0_reftag),
-      .in_lbat   (s0_lbat),
-      .in_lbatm  (s0_lbatm),
-      .in_user   (s0_user),
-      .out_valid (e_valid),
-      .out_data  (e_data),
-      .out_first (e_first),
-      .out_last  (e_last),
-      .out_user  (e_user),
-      .out_status(e_status),
-      .busy      (e_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (init),
+      .en          (en),
+      .in_valid    (s0_valid),
+      .in_data     (s0_data),
+      .in_first    (s0_first),
+      .in_last     (s0_last),
+      .in_cover    (s0_cover),
+      .in_lo       (s0_lo),
+      .in_hi       (s0_hi),
+      .in_pi_dw    (s0_pi_dw),
+      .in_gen      (s0_gen),
+      .in_check    (s0_check),
+      .in_pi64     (s0_pi64),
+      .in_pit      (s0_pit),
+      .in_prchk    (s0_prchk),
+      .in_sts      (s0_sts),
+      .in_srtag    (s0_srtag),
+      .in_stag_mask(s0_stag_mask),
+      .in_lbat     (s0_lbat),
+      .in_lbatm    (s0_lbatm),
+      .in_user     (s0_user),
+      .out_valid   (e_valid),
+      .out_data    (e_data),
+      .out_first   (e_first),
+      .out_last    (e_last),
+      .out_user    (e_user),
+      .out_status  (e_status),
+      .busy        (e_busy)
   );
 
   // WRITE DROP
