@@ -9,6 +9,8 @@ rtl/common/pln_skid.sv
 rtl/chk/pln_fifo_chk.sv
 rtl/chk/pln_skid_chk.sv
 rtl/chk/pln_pi_chk.sv
+rtl/pi/pln_pi_crc64.sv
 rtl/pi/pln_pi_engine.sv
 rtl/pi/pln_pi.sv
+dv/model/pln_model_crc.c
 dv/unit/pi/tb_pi.sv

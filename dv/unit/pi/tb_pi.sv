@@ -45,6 +45,18 @@ module tb_pi;
     return crc;
   endfunction
 
+  import "DPI-C" function longint pm_crc64_start();
+  import "DPI-C" function longint pm_crc64_byte(input longint crc, input int data);
+  import "DPI-C" function longint pm_crc64_final(input longint crc);
+
+  // CRC-64/NVME from the C reference model, one byte per call.
+  function automatic logic [63:0] ref_crc64(input byte unsigned bytes[$], input int unsigned count);
+    longint crc;
+    crc = pm_crc64_start();
+    for (int unsigned i = 0; i < count; i++) crc = pm_crc64_byte(crc, int'(bytes[i]));
+    return 64'(pm_crc64_final(crc));
+  endfunction
+
   class block_c;
     pi_job_t      job;
     byte unsigned staged     [$];  // bytes in staging, padded to whole beats
@@ -52,6 +64,8 @@ module tb_pi;
     byte unsigned out_bytes  [$];
     logic         out_err;
     logic         sent;
+    int unsigned  pi_dw;
+    logic         escape;
     pi_res_t      res;
   endclass
 
@@ -70,6 +84,13 @@ module tb_pi;
   int unsigned               seen_drop;
   int unsigned               seen_err;
   int unsigned               seen_discard;
+  int unsigned               seen_stag;
+  int unsigned               seen_guard64;
+  int unsigned               seen_escape64;
+  int unsigned               seen_insert64;
+  int unsigned               seen_strip64;
+  int unsigned               seen_ovwr64;
+  int unsigned               seen_dw64          [4];
   int unsigned               out_beats_total;
 
   task automatic check(input logic ok, input string what);
@@ -93,26 +114,37 @@ module tb_pi;
     bytes[at+7] = reftag[7:0];
   endfunction
 
+  function automatic void put_pi64(ref byte unsigned bytes[$], input int unsigned at,
+                                   input logic [63:0] guard, input logic [15:0] app,
+                                   input logic [SrTagW-1:0] space);
+    for (int unsigned i = 0; i < 8; i++) bytes[at+i] = guard[63-8*i-:8];
+    bytes[at+8] = app[15:8];
+    bytes[at+9] = app[7:0];
+    for (int unsigned i = 0; i < 6; i++) bytes[at+10+i] = space[47-8*i-:8];
+  endfunction
+
   // One random job with its staged block, expected output and expected result.
   function automatic block_c make_job(input int unsigned n);
-    block_c              blk;
-    int unsigned         data_len;
-    int unsigned         ms;
-    int unsigned         pi_at;
-    int unsigned         len;
-    int unsigned         pick;
-    logic         [15:0] guard;
-    logic         [15:0] app;
-    logic         [31:0] reftag;
-    logic         [15:0] app_seen;
-    logic         [31:0] ref_seen;
-    logic         [15:0] guard_seen;
-    logic         [15:0] crc;
-    logic                escape;
-    logic                dropped;
-    logic                fail;
-    status_t             status;
-    byte unsigned        media      [$];
+    block_c                    blk;
+    int unsigned               data_len;
+    int unsigned               ms;
+    int unsigned               pi_size;
+    int unsigned               pi_at;
+    int unsigned               len;
+    int unsigned               pick;
+    logic         [      63:0] guard;
+    logic         [      15:0] app;
+    logic         [SrTagW-1:0] space;
+    logic         [SrTagW-1:0] ref_mask;
+    logic         [      15:0] app_seen;
+    logic         [SrTagW-1:0] space_seen;
+    logic         [      63:0] guard_seen;
+    logic         [      63:0] crc;
+    logic                      escape;
+    logic                      dropped;
+    logic                      fail;
+    status_t                   status;
+    byte unsigned              media      [$];
 
     blk = new();
     blk.job = '0;
@@ -125,9 +157,25 @@ module tb_pi;
     blk.job.pit = 2'($urandom_range(1, 3));
     blk.job.pi_first = 1'($urandom_range(0, 1));
     blk.job.prchk = 3'($urandom);
-    blk.job.srtag = {16'h0000, 32'($urandom)};
     blk.job.lbat = 16'($urandom);
     blk.job.lbatm = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
+    blk.job.pi64 = 1'($urandom_range(0, 1));
+    if (blk.job.pi64) begin
+      case ($urandom_range(0, 5))
+        0: blk.job.sts = 6'd0;
+        1: blk.job.sts = 6'd48;
+        default: blk.job.sts = 6'($urandom_range(1, 47));
+      endcase
+      blk.job.srtag = {16'($urandom), 32'($urandom)};
+      // storage tag bits under a random mask, or no storage tag check
+      ref_mask = pi_ref_mask(1'b1, blk.job.sts);
+      if ($urandom_range(0, 2) != 0) blk.job.stag_mask = {16'($urandom), 32'($urandom)} & ~ref_mask;
+    end else begin
+      blk.job.sts   = 6'd0;
+      blk.job.srtag = {16'h0000, 32'($urandom)};
+      ref_mask      = pi_ref_mask(1'b0, 6'd0);
+    end
+    pi_size = blk.job.pi64 ? 16 : 8;
     data_len = blk.job.lba4k ? 4096 : 512;
 
     pick = $urandom_range(0, 9);
@@ -145,40 +193,58 @@ module tb_pi;
     end
     case (blk.job.op)
       PI_OP_NONE: ms = ($urandom_range(0, 1) == 0) ? 0 : 4 * $urandom_range(2, 16);
-      PI_OP_INSERT, PI_OP_STRIP: ms = 8;
-      PI_OP_OVWR: ms = 4 * $urandom_range(3, 16);
-      default: ms = 4 * $urandom_range(2, 16);
+      PI_OP_INSERT, PI_OP_STRIP: ms = pi_size;
+      PI_OP_OVWR: ms = 4 * $urandom_range(pi_size / 4 + 1, 16);
+      default: ms = 4 * $urandom_range(pi_size / 4, 16);
     endcase
     blk.job.ms = 7'(ms);
-    if (blk.job.op == PI_OP_NONE) blk.job.pit = 2'd0;
-    pi_at = data_len + ((blk.job.pi_first || ms == 8) ? 0 : ms - 8);
+    if (blk.job.op == PI_OP_NONE) begin
+      blk.job.pit = 2'd0;
+      blk.job.pi64 = 1'b0;
+      blk.job.sts = 6'd0;
+      blk.job.stag_mask = '0;
+      blk.job.srtag[47:32] = '0;
+      ref_mask = pi_ref_mask(1'b0, 6'd0);
+      pi_size = 8;
+    end
+    pi_at = data_len + ((blk.job.pi_first || ms <= pi_size) ? 0 : ms - pi_size);
 
     // media image of the block, with a PI that is mostly right
     for (int unsigned i = 0; i < data_len + ms; i++) media.push_back(8'($urandom));
-    crc = ref_crc(media, blk.job.pi_first ? data_len : pi_at);
+    crc = blk.job.pi64 ? ref_crc64(media, pi_at) : 64'(ref_crc(media, pi_at));
     guard = crc;
     app = blk.job.lbat ^ (16'($urandom) & ~blk.job.lbatm);
-    reftag = blk.job.srtag[31:0];
+    space = (blk.job.srtag & (ref_mask | blk.job.stag_mask)) |
+        ({16'($urandom), 32'($urandom)} & ~(ref_mask | blk.job.stag_mask));
+    if (!blk.job.pi64) space[47:32] = '0;
     case ($urandom_range(
-        0, 11
+        0, 13
     ))
-      0: guard = guard ^ 16'(1 << $urandom_range(0, 15));
+      0: guard = guard ^ (64'(1) << $urandom_range(0, blk.job.pi64 ? 63 : 15));
       1: app = app ^ blk.job.lbatm ^ 16'h0001;
-      2: reftag = reftag ^ 32'(1 << $urandom_range(0, 31));
+      2: space = space ^ (48'(1) << $urandom_range(0, blk.job.pi64 ? 47 : 31));
       3: app = 16'hFFFF;
       4: begin
-        app = 16'hFFFF;
-        reftag = 32'hFFFF_FFFF;
+        app   = 16'hFFFF;
+        space = space | ref_mask;
         guard = ~guard;
       end
       5: begin
-        guard  = ~guard;
-        reftag = ~reftag;
+        guard = ~guard;
+        space = space ^ ref_mask;
+      end
+      6: space = space ^ blk.job.stag_mask;
+      7: begin
+        space = space ^ blk.job.stag_mask ^ 48'(ref_mask & ~(ref_mask << 1));
+        app   = app ^ blk.job.lbatm;
       end
       default: ;
     endcase
-    if (blk.job.op != PI_OP_NONE && blk.job.op != PI_OP_INSERT)
-      put_pi(media, pi_at, guard, app, reftag);
+    if (!blk.job.pi64) guard[63:16] = '0;
+    if (blk.job.op != PI_OP_NONE && blk.job.op != PI_OP_INSERT) begin
+      if (blk.job.pi64) put_pi64(media, pi_at, guard, app, space);
+      else put_pi(media, pi_at, guard[15:0], app, space[31:0]);
+    end
 
     // staged bytes and expected output
     blk.out_bytes = {};
@@ -197,8 +263,8 @@ module tb_pi;
     case (blk.job.op)
       PI_OP_INSERT, PI_OP_OVWR: begin
         blk.out_bytes = media;
-        put_pi(blk.out_bytes, pi_at, ref_crc(media, blk.job.pi_first && ms > 8 ? data_len : pi_at),
-               blk.job.lbat, blk.job.srtag[31:0]);
+        if (blk.job.pi64) put_pi64(blk.out_bytes, pi_at, crc, blk.job.lbat, blk.job.srtag);
+        else put_pi(blk.out_bytes, pi_at, crc[15:0], blk.job.lbat, blk.job.srtag[31:0]);
       end
       PI_OP_STRIP: begin
         for (int unsigned i = 0; i < data_len; i++) blk.out_bytes.push_back(media[i]);
@@ -208,19 +274,29 @@ module tb_pi;
     if (blk.job.nodata) blk.out_bytes = {};
 
     // expected status
-    guard_seen = {media[pi_at], media[pi_at+1]};
-    app_seen = {media[pi_at+2], media[pi_at+3]};
-    ref_seen = {media[pi_at+4], media[pi_at+5], media[pi_at+6], media[pi_at+7]};
-    escape = (blk.job.pit == 2'd3) ? (app_seen == 16'hFFFF && ref_seen == 32'hFFFF_FFFF) :
-        (app_seen == 16'hFFFF);
+    if (blk.job.pi64) begin
+      for (int unsigned i = 0; i < 8; i++) guard_seen[63-8*i-:8] = media[pi_at+i];
+      app_seen = {media[pi_at+8], media[pi_at+9]};
+      for (int unsigned i = 0; i < 6; i++) space_seen[47-8*i-:8] = media[pi_at+10+i];
+    end else begin
+      guard_seen = {48'h0, media[pi_at], media[pi_at+1]};
+      app_seen = {media[pi_at+2], media[pi_at+3]};
+      space_seen = {16'h0, media[pi_at+4], media[pi_at+5], media[pi_at+6], media[pi_at+7]};
+    end
+    escape = (app_seen == 16'hFFFF) &&
+        ((blk.job.pit != 2'd3) || ((space_seen & ref_mask) == ref_mask));
     status = ST_SUCCESS;
     if (!blk.job.nodata && (blk.job.op == PI_OP_CHECK || blk.job.op == PI_OP_STRIP) && !escape) begin
       if (blk.job.prchk[2] && guard_seen != crc) status = ST_GUARD_CHECK;
       else if (blk.job.prchk[1] && ((app_seen ^ blk.job.lbat) & blk.job.lbatm) != 0)
         status = ST_APPTAG_CHECK;
-      else if (blk.job.prchk[0] && ref_seen != blk.job.srtag[31:0]) status = ST_REFTAG_CHECK;
+      else if (blk.job.prchk[0] && ((space_seen ^ blk.job.srtag) & ref_mask) != 0)
+        status = ST_REFTAG_CHECK;
+      else if (((space_seen ^ blk.job.srtag) & blk.job.stag_mask) != 0) status = ST_STAG_CHECK;
     end
     fail = (status != ST_SUCCESS);
+    blk.pi_dw  = ((pi_at - data_len) / 4) % 4;
+    blk.escape = escape;
 
     // write drop
     dropped = blk.job.to_media && drop_model[blk.job.chan] && !blk.job.first;
@@ -387,6 +463,16 @@ module tb_pi;
           if (blk.res.status == ST_REFTAG_CHECK) seen_ref++;
           if (blk.res.dropped) seen_drop++;
           if (blk.job.discard) seen_discard++;
+          if (blk.res.status == ST_STAG_CHECK) seen_stag++;
+          if (blk.job.pi64 && !blk.res.dropped && !blk.job.nodata) begin
+            if (blk.res.status == ST_GUARD_CHECK) seen_guard64++;
+            if (blk.escape && blk.job.pit == 2'd3 && blk.job.op inside {PI_OP_CHECK, PI_OP_STRIP})
+              seen_escape64++;
+            if (blk.job.op == PI_OP_INSERT) seen_insert64++;
+            if (blk.job.op == PI_OP_STRIP) seen_strip64++;
+            if (blk.job.op == PI_OP_OVWR) seen_ovwr64++;
+            if (blk.job.op inside {PI_OP_CHECK, PI_OP_OVWR}) seen_dw64[blk.pi_dw]++;
+          end
           if (blk.out_err && blk.sent) seen_err++;
         end
       end
@@ -403,6 +489,10 @@ module tb_pi;
     int unsigned  cycles;
     int unsigned  start;
     int unsigned  beats;
+    int unsigned  seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
 
     passed = 0;
     failed = 0;
@@ -414,6 +504,13 @@ module tb_pi;
     seen_drop = 0;
     seen_err = 0;
     seen_discard = 0;
+    seen_stag = 0;
+    seen_guard64 = 0;
+    seen_escape64 = 0;
+    seen_insert64 = 0;
+    seen_strip64 = 0;
+    seen_ovwr64 = 0;
+    seen_dw64 = '{default: 0};
     out_beats_total = 0;
     job_go = 1'b0;
     full_speed = 1'b0;
@@ -424,6 +521,10 @@ module tb_pi;
     // known answer of the reference: CRC-16/T10-DIF of "123456789" is D0DBh
     kat = {8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
     check(ref_crc(kat, 9) == 16'hD0DB, "reference CRC known answer");
+    check(ref_crc64(kat, 9) == 64'hAE8B_1486_0A79_9888, "reference CRC-64 known answer");
+    kat = {};
+    for (int unsigned i = 0; i < 4096; i++) kat.push_back(8'h00);
+    check(ref_crc64(kat, 4096) == 64'h6482_D367_EB22_B64E, "reference CRC-64 of a zero block");
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -460,6 +561,25 @@ module tb_pi;
           seen_drop,
           seen_err,
           seen_discard
+          ));
+    $display("pi: 64-bit guard blocks: storage %0d guard %0d escape %0d insert %0d strip %0d overwrite %0d offsets %0d %0d %0d %0d",
+             seen_stag, seen_guard64, seen_escape64, seen_insert64, seen_strip64, seen_ovwr64,
+             seen_dw64[0], seen_dw64[1], seen_dw64[2], seen_dw64[3]);
+    check(seen_stag != 0 && seen_guard64 != 0 && seen_escape64 != 0 && seen_insert64 != 0 &&
+            seen_strip64 != 0 && seen_ovwr64 != 0 && seen_dw64[0] != 0 && seen_dw64[1] != 0 &&
+            seen_dw64[2] != 0 && seen_dw64[3] != 0,
+          $sformatf(
+          "every 64-bit guard case seen: storage %0d guard %0d escape %0d insert %0d strip %0d overwrite %0d dword offsets %0d %0d %0d %0d",
+          seen_stag,
+          seen_guard64,
+          seen_escape64,
+          seen_insert64,
+          seen_strip64,
+          seen_ovwr64,
+          seen_dw64[0],
+          seen_dw64[1],
+          seen_dw64[2],
+          seen_dw64[3]
           ));
 
     // throughput: 512-byte pass-through blocks back to back
