@@ -407,6 +407,12 @@ void pm_set_ns_pi(int nsid, int pif, int sts, long long lbstm)
 
   if (nsid < 1 || nsid > PM_MAX_NS)
     return;
+  /* The FMT register ignores these formats, and a wider STS would leave a
+     negative reference tag width. */
+  if (!((pif == 0 && sts == 0) || (pif == 2 && sts >= 0 && sts <= 48))) {
+    fprintf(stderr, "pln_model: pm_set_ns_pi ignores PIF %d with STS %d\n", pif, sts);
+    return;
+  }
   ns = &pm.ns[nsid];
   ns->pif = pif;
   ns->sts = sts;

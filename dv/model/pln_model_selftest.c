@@ -1358,6 +1358,9 @@ static void test_guard64_checks(void)
   expect("g64 storage masked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
   host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5b00000011ull, 0);
   expect("g64 storage mask bit", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0288);
+  pm_set_ns_pi(1, 2, 49, 0);
+  pm_set_ns_pi(1, 1, 0, 0);
+  expect("g64 bad format kept out", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0288);
 
   /* Type 1 initial tag: the low 32 bits against SLBA, the storage tag is free. */
   expect("g64 initial tag", write64(16, 2, 7, 1, 0x5a5a00000011ull, 0x42, 0xffff), 0x4181);
