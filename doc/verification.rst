@@ -357,8 +357,10 @@ Rules
   the test name (``formal_<proof>`` for a proof) and the reason. A listed run
   that fails is reported with its reason and does not fail its target, and a
   listed run that passes is reported so that its line can be removed. A new
-  test that fails stays in the regression and gets a line here. The list
-  holds no entry at commit ``69b083d``.
+  test that fails stays in the regression and gets a line here. The
+  regression, ``make formal`` and ``make coverage`` read the list through
+  ``dv/known_issues.sh``, and a line without a reason or a name listed
+  twice stops each of them.
 
 Test plan
 ---------

@@ -16,6 +16,13 @@ if [ ! -f "$list" ]; then
   exit 2
 fi
 
+# shellcheck source=dv/known_issues.sh
+. dv/known_issues.sh
+if ! known_issues >"$out/known_issues.txt"; then
+  echo "coverage: dv/known_issues.list does not parse" >&2
+  exit 2
+fi
+
 # Every exclusion must name a file, a line or range, and a reason.
 if [ -f "$exclusions" ] &&
   grep -v '^\s*\(#\|$\)' "$exclusions" | grep -Evq '^rtl/[^ ]+:[0-9]+(-[0-9]+)? +[^ ]'; then
@@ -70,17 +77,13 @@ verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat"
 # branches. Continuous assignments carry no point unless they hold a ?: arm.
 report() {
   awk -v target=$target -v brief="${2:-}" -v exclusions="$exclusions" -v missed="${3:-/dev/null}" \
-    -v known="dv/known_issues.list" '
+    -v known="$out/known_issues.txt" '
     BEGIN {
       # A cover point listed as a known issue (cover_<point>) is reported but
       # does not fail the target.
       while ((getline line < known) > 0) {
-        if (line !~ /^cover_/) continue
-        name = line
-        sub(/ .*/, "", name)
-        reason = line
-        sub(/^[^ ]+ */, "", reason)
-        known_cover[substr(name, 7)] = reason
+        split(line, entry, "\t")
+        if (entry[1] ~ /^cover_/) known_cover[substr(entry[1], 7)] = entry[2]
       }
       while ((getline line < exclusions) > 0) {
         if (line ~ /^[ \t]*(#|$)/) continue

@@ -4,7 +4,6 @@ set -u
 cd "$(dirname "$0")/.."
 
 list=${1:-dv/tests.list}
-known=dv/known_issues.list
 lists=${FILELIST_DIR:-rtl}
 tb_list=${TB_FILELIST:-dv/tb/tb.f}
 out=${REGRESS_OUT:-build/tb/regress}
@@ -18,6 +17,13 @@ if [ -z "${SIM:-}" ]; then
 fi
 if [ ! -f "$list" ]; then
   echo "regress: no test list $list" >&2
+  echo "0 passed, 1 failed"
+  exit 2
+fi
+# shellcheck source=dv/known_issues.sh
+. dv/known_issues.sh
+if ! known_load; then
+  echo "regress: dv/known_issues.list does not parse" >&2
   echo "0 passed, 1 failed"
   exit 2
 fi
@@ -39,10 +45,6 @@ model_lib() {
 read -r -a sim_cmd <<<"$SIM"
 verilator=0
 [ "$(basename "${sim_cmd[0]}")" = verilator ] && verilator=1
-
-known_reason() {
-  [ -f "$known" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known"
-}
 
 # One build per file list when the simulator compiles ahead of the run. A
 # build is redone when its options or any source changed since its stamp.

@@ -5,14 +5,12 @@ cd "$(dirname "$0")"
 root=$(cd ../.. && pwd)
 
 list=${1:-proofs.list}
-known=$root/dv/known_issues.list
 out=$root/${FORMAL_OUT:-build/formal}
 jobs=${JOBS:-3}
 limit=${FORMAL_TIMEOUT:-240}
 
-known_reason() {
-  [ -f "$known" ] && awk -v n="$1" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known"
-}
+# shellcheck source=dv/known_issues.sh
+. "$root/dv/known_issues.sh"
 
 # TOOLS
 missing=0
@@ -22,6 +20,10 @@ for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla timeout; do
     missing=1
   fi
 done
+if ! known_load; then
+  echo "formal: dv/known_issues.list does not parse" >&2
+  missing=1
+fi
 if [ $missing -ne 0 ] || [ ! -f "$list" ]; then
   [ -f "$list" ] || echo "formal: no proof list $list" >&2
   echo "0 passed, 1 failed"
