@@ -143,8 +143,13 @@ descriptors:
   stop the writing at the marked block, and Compare reports the first block
   that differs.
 - Write Zeroes writes zero data and, with PRACT on a PI namespace, the
-  generated PI. A write fault stops it at the marked block, which is
-  reported as Write Fault. Flush and flush-all return success.
+  generated PI of the descriptor's format. The 16-bit guard of zero bytes is
+  0000h. The 64-bit guard is the CRC-64 of the zero bytes ahead of the PI,
+  computed once per length through the reference model's CRC calls. The
+  space holds the storage tag bits of ``be_desc_srtag`` above the reference
+  tag, which steps modulo 2^(48 - ``be_desc_sts``). A write fault stops it at
+  the marked block, which is reported as Write Fault. Flush and flush-all
+  return success.
 - Compare reports a block marked with an unrecovered read error as
   Unrecovered Read Error. Media that was never written reads as zeros.
 - Cancel drops blocks not yet on the wire, lets a block on the wire finish,
@@ -162,7 +167,10 @@ descriptors:
 - ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
   write data ready, so a test can slow the write path alone.
 
-Checks: one descriptor per tag until its status, no credit beyond the
+Checks: one descriptor per tag until its status, ``be_desc_pif`` and
+``be_desc_sts`` of a Read, Write, Compare or Write Zeroes equal to the
+namespace's format (both 0 without PI), no tag bits above bit 31 on a
+16-bit guard namespace, no credit beyond the
 command's blocks or for a tag without a read, no write data for a tag
 without a write, after its last block or after a cancel, and nothing on
 the descriptor, credit or write ports during an abort.
@@ -170,9 +178,11 @@ the descriptor, credit or write ports during an abort.
 Firmware
 ~~~~~~~~
 
-The firmware model programs the namespace table through ``s_fw`` (NSZE and
-FMT of each namespace). The same format goes to the backend and to the
-reference model (``pm_set_ns``). One process then serves the mailbox as
+The firmware model programs the namespace table through ``s_fw`` (NSZE, FMT
+and, for a 64-bit guard format or a nonzero mask, the two LBSTM dwords of
+each namespace). The same format goes to the backend and to the reference
+model (``pm_set_ns``, ``pm_set_ns_pi``), and a format that the model's
+``pm_ns_fmt_readback`` would refuse fails the test. One process then serves the mailbox as
 firmware would. It enables the FWD and RESET interrupts, and on ``fw_irq``
 (or a poll every 200 cycles) it clears IRQ_STATUS, answers a reset cause,
 and pops forwarded commands (FWD_HEAD, the 16 dwords of FWD_SQE, FWD_POP).
@@ -253,6 +263,13 @@ deletes I/O queues, and submits commands:
   segment breaks and bad descriptors after the end of the transfer, which
   the controller must never use. A test breaks a built SGL by rewriting one
   descriptor or placing an error window on it.
+- PI that the host buffer or the media must hold (``host_stream_pi``,
+  ``sgl_host_pi``, ``media_fill_pi``) is built in the namespace's format
+  from the command's tag field, which is CDW14 with CDW3 bits 15:0 above it
+  for the 64-bit guard. ``io_command`` and ``sgl_io`` take CDW3 as ``cdw3``
+  and STC in ``cdw12_extra``. The 16-bit guard CRC is the testbench's own,
+  and the 64-bit guard CRC comes from the reference model's byte-serial
+  calls, so the testbench holds no second CRC-64.
 
 Reference model
 ---------------
@@ -487,6 +504,11 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
    * - ``pi_corner``
      - Type 2 write with a mismatching reference tag and LBATM clearing bits,
        Type 1 ILBRT not equal to SLBA, guard over metadata before a last PI
+   * - ``pi64_smoke``
+     - one 64-bit guard Type 1 namespace of 4 KiB blocks with 16 bytes of
+       extended metadata and STS 16: Write with PRACT, Read with PRACT and
+       without it under PRCHK 7 and STC, and Write Zeroes with PRACT read back
+       with every check
    * - ``cc_reset_traffic``
      - CC.EN cleared while the backend holds every status, with at least 200
        commands holding a context in the large build and all 32 in the small
@@ -539,10 +561,14 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - 8 rounds, each giving four namespaces a new format (512 or 4,096 data
        bytes, metadata 0 or 8 to 64 bytes, extended or separate, PI type 0
        to 3, first or last), then 24 random Reads, Writes, Compares and
-       Write Zeroes with random PRACT, PRCHK, tags and buffers. Some host
-       blocks and media blocks are spoiled, some commands reach the transfer
-       limit, and FMT writes with a size that is not allowed must be ignored.
-       Host memory and media are checked after every round
+       Write Zeroes with random PRACT, PRCHK, tags and buffers. In 40% of
+       the formats the guard is 64 bits, with 16 to 64 bytes of metadata, STS
+       0 to 48, a random LBSTM, random STC and storage tags, and random CDW3
+       bits that the format ignores. Some host
+       blocks and media blocks are spoiled, some carry another storage tag,
+       some commands reach the transfer limit, and FMT writes with a size,
+       PIF or STS that is not allowed must be ignored. LBSTM must read back
+       as written. Host memory and media are checked after every round
    * - ``meet_sq_doorbell``, ``meet_cq_doorbell``, ``meet_msix_table``,
        ``meet_msix_function``, ``meet_delete_sq``, ``meet_fw_cpl_reset``,
        ``meet_fw_cpl_delete_sq``, ``meet_fw_xfer_reset``
@@ -925,7 +951,8 @@ checked.
 ``ns_format_sweep`` takes ``+rounds=N`` and ``+commands=N`` (per round).
 For debugging, ``+sweep_combo=N`` fixes the format (bit 0 for 4,096-byte
 data, bits 2:1 for the PI type, bit 3 for extended LBAs, bit 4 for PI first),
-``+sweep_ms=N`` the metadata size and ``+sweep_opcode=N`` the opcode, and
+``+sweep_ms=N`` the metadata size, ``+sweep_pif=N`` the PI format (0 or 2),
+``+sweep_sts=N`` the STS and ``+sweep_opcode=N`` the opcode, and
 ``+sweep_no_wr_err`` clears PRCHK on Writes and Compares without PRACT, so
 that no block fails its check on the way to the media.
 
