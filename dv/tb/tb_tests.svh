@@ -28,6 +28,7 @@
 `include "test_bind_stress.svh"
 `include "test_cover_close.svh"
 `include "test_walk.svh"
+`include "test_pi64.svh"
 `include "test_pi64_smoke.svh"
 
 // TEST SELECTION
@@ -176,6 +177,14 @@ initial begin
     "walk_w2_reload": fork test_walk_w2_reload(); join
     "walk_w3_list_end": fork test_walk_w3_list_end(); join
     "walk_w4_meta": fork test_walk_w4_meta(); join
+    "pi64_formats": fork test_pi64_formats(); join
+    "pi64_g1": fork test_pi64_g1(); join
+    "pi64_prchk": fork test_pi64_prchk(); join
+    "pi64_sts": fork test_pi64_sts(); join
+    "pi64_disable": fork test_pi64_disable(); join
+    "pi64_mixed": fork test_pi64_mixed(); join
+    "perf_read_pi64": fork test_perf_pi64(0); join
+    "perf_write_pi64": fork test_perf_pi64(1); join
     "pi64_smoke": fork test_pi64_smoke(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase

@@ -92,3 +92,44 @@ task automatic test_perf_stream(bit write, bit pi);
            test_name, total, stop - start, rate, rate * 100.0 / 16.0);
   if (rate < 0.85 * 16.0) tb_fail($sformatf("%.2f bytes per cycle, target 13.6", rate));
 endtask
+
+// The same stream on a 64-bit guard namespace with 16 bytes of Type 1 PI,
+// stripped on reads and checked and passed on writes.
+task automatic test_perf_pi64(bit write);
+  int unsigned     total;
+  int unsigned     per_queue;
+  int unsigned     submitted [5];
+  longint unsigned start;
+  longint unsigned stop;
+  int unsigned     queues;
+  real             rate;
+  int unsigned     cdw12;
+  bring_up();
+  pi64_namespace(1, 1 << 20, 1, 16, 1, 1, 0, 2, 0, 0);
+  queues = (NumIoq < 4) ? NumIoq : 4;
+  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 16);
+  perf_settings(300);
+  total = plusarg_int("commands", 200);
+  per_queue = 32 / queues;
+  cdw12 = write ? (32'h7 << 26) : ((32'h1 << 29) | (32'h7 << 26));
+  if (!write) pi64_media_pi(1, 0, total, 0, 16'h1234);
+  foreach (submitted[q]) submitted[q] = 0;
+  start = cycle;
+  for (int unsigned i = 0; i < total; i++) begin
+    int unsigned key;
+    int unsigned q;
+    q = 1 + i % queues;
+    while (submitted[q] - cq_reaped[q] >= per_queue) @(posedge clk);
+    pi64_prepare(write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, 1, i, 1, cdw12, i,
+                 16'h1234, 16'hFFFF, 1);
+    if (write) pi64_host_pi(1, 1, i, 16'h1234);
+    pi64_submit(q, key);
+    submitted[q]++;
+  end
+  wait_idle();
+  stop = cycle;
+  rate = real'(total) * 4096.0 / real'(stop - start);
+  $display("measure: %s %0d commands %0d cycles %.2f bytes per cycle, %.1f%% of 16 (target 85%%)",
+           test_name, total, stop - start, rate, rate * 100.0 / 16.0);
+  if (rate < 0.85 * 16.0) tb_fail($sformatf("%.2f bytes per cycle, target 13.6", rate));
+endtask
