@@ -814,6 +814,13 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - an error response 76 bytes before the end of block 3 of an 8-block
        Read and Write, with data blocks of 374, 416 and 512 bytes, three a
        segment and all in one segment
+   * - ``sgl_prec``
+     - 32 alternating 8-block Reads and Writes, each with an error response
+       inside a data block of block 1 to 6 and a descriptor type fault in a
+       later data block that starts in the same block, with data blocks of
+       96 to 160 bytes, 1 to 6 a segment and random host latency. The SGL
+       status must win whichever comes first (interface specification,
+       Status precedence)
    * - ``sgl_cc_reset``
      - CC.EN cleared with up to 100 SGL Reads and Writes in flight on chains
        of short data blocks at 100 to 400 cycles of host latency, checked as
@@ -2028,7 +2035,6 @@ Not covered
 - ``mbox_get_log`` checks the error log entries it reads only for the queue,
   identifier, status and parameter error location of the failed commands.
   The error unit's own tests cover the rest of each entry.
-- No test puts a data window error and an SGL fault in one block.
 - The specification gives Command Sequence Error of a Delete I/O SQ during a
   shutdown with DNR set, and ``shutdown_delete_sq`` still accepts either
   value.

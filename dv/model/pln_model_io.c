@@ -335,18 +335,24 @@ static struct block_span block_span(const struct io_cmd *cmd, int index)
 }
 
 /* The status a block gets from a lost part of its host span, or
- * PM_SUCCESS. The data stream decides before the metadata stream. */
+ * PM_SUCCESS. The data stream decides before the metadata stream, except
+ * that an SGL error of either wins over a failed descriptor read. */
 static int span_lost(const struct io_cmd *cmd, int index, int group)
 {
   struct block_span span = block_span(cmd, index);
   size_t data_loss = group ? cmd->data.loss_group : cmd->data.loss_exact;
   size_t meta_loss = group ? cmd->meta.loss_group : cmd->meta.loss_exact;
+  int data_status = PM_SUCCESS;
+  int meta_status = PM_SUCCESS;
 
   if (data_loss != NO_LOSS && data_loss < span.data_pos + (size_t)cmd->host_data)
-    return group ? cmd->data.group_status : cmd->data.exact_status;
+    data_status = group ? cmd->data.group_status : cmd->data.exact_status;
   if (meta_loss != NO_LOSS && meta_loss < span.meta_pos + (size_t)cmd->host_meta)
-    return group ? cmd->meta.group_status : cmd->meta.exact_status;
-  return PM_SUCCESS;
+    meta_status = group ? cmd->meta.group_status : cmd->meta.exact_status;
+  if (data_status == PM_SUCCESS ||
+      (data_status == PM_DATA_XFER_ERROR && meta_status != PM_SUCCESS))
+    return meta_status;
+  return data_status;
 }
 
 /* Window hits of a block's host bytes. Every contiguous run [a, b) of them
@@ -534,6 +540,7 @@ static void do_read(struct io_cmd *cmd, struct io_result *result)
     int status;
 
     pm_media_get(cmd->nsid, lba, block, cmd->media_bytes);
+    /* an SGL fault of the block wins over an error response of its data */
     if (lost)
       status = lost;
     else if (window == WINDOW_HIT)
@@ -589,6 +596,7 @@ static void do_write(struct io_cmd *cmd, struct io_result *result, int compare)
     if (!cmd->pract)
       pi_status = pi_check(cmd, block, index);
 
+    /* an SGL fault of the block wins over an error response of its data */
     if (span_lost(cmd, index, 0)) {
       status = span_lost(cmd, index, 0);
     } else if (span_window(cmd, index) == WINDOW_HIT) {

@@ -16,6 +16,7 @@
 `include "test_doorbell.svh"
 `include "test_shutdown_cancel.svh"
 `include "test_sgl.svh"
+`include "test_sgl_prec.svh"
 `include "test_mbox_smoke.svh"
 `include "test_err.svh"
 `include "test_mbox.svh"
@@ -114,6 +115,7 @@ initial begin
     "sgl_data_window": fork test_sgl_data_window(); join
     "sgl_cc_reset": fork test_sgl_cc_reset(); join
     "sgl_r3": fork test_sgl_r3(); join
+    "sgl_prec": fork test_sgl_prec(); join
     "perf_sgl_read": fork test_perf_sgl(0); join
     "perf_sgl_write": fork test_perf_sgl(1); join
     "abort_states": fork test_abort_states(); join
