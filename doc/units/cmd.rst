@@ -160,9 +160,11 @@ every two cycles. The stages are:
 
 #. Entry register. ``ent_wr`` writes the entry to the entry RAM. The opcode is
    classified, the namespace format is read from ``mbox_if.ns_fmt`` and the
-   early checks are made.
+   early checks are made. The tag field is formed and its reference tag bits
+   are compared with SLBA bit by bit.
 #. Low 32 bits of SLBA + NLB. Only bits 15:0 are added, and bits 31:16 are
-   chosen between SLBA and SLBA + 1 by the carry out of them.
+   chosen between SLBA and SLBA + 1 by the carry out of them. The 48 compare
+   bits of the reference tag are reduced to one flag.
 #. High 32 bits with carry, low-half compare against NSZE.
 #. Route stage. The final status is chosen at the end of stage 3. The route
    stage holds the command until every handshake it needs is done.
@@ -204,10 +206,22 @@ skipped.
      - NLB >= 256 (512-byte format) or NLB >= 32 (4 KiB format), zero based
      - Invalid Field in Command
      - Read, Write, Compare
+   * - 7
+     - PI type 1, PRCHK bit 0, and ((tag field xor SLBA[47:0]) and
+       ``pi_ref_mask``) != 0
+     - Invalid Protection Information
+     - Read, Write, Compare, Write Zeroes
 
 The transfer size counts data bytes only, not metadata. Any other opcode on
 an I/O queue completes with Invalid Command Opcode. When the namespace has
 PI type 0, PRACT and PRCHK are sent as zero in the descriptor.
+
+The tag field is 48 bits wide. For the 64-bit guard format it is CDW3 bits
+15:0 above CDW14, and otherwise CDW14 zero-extended. ``pi_ref_mask`` of the
+package selects the reference tag bits, which are the low 32 bits for the
+16-bit guard and the low 48 - STS bits for the 64-bit guard. With STS 48 the
+mask is 0 and check 7 never fails. PIF and STS of a namespace with PI type 0
+are ignored, so such a namespace is decoded as the 16-bit guard format.
 
 Routing
 ~~~~~~~
@@ -241,9 +255,26 @@ set, and the CQE still gets DW0 0 (``doc/units/err.rst``).
 
 The descriptor and the dispatch to ``pln_xfer`` are queued in the cycle the
 arm is accepted, so neither leaves before ``pln_ctx`` has the arm. The
-descriptor tag is the context. For Flush only op, tag and ns are set. For the
-others SLBA is CDW11:CDW10, NLB CDW12[15:0], FUA CDW12[30], PRACT CDW12[29],
-PRCHK CDW12[28:26], ILBRT CDW14, LBAT CDW15[15:0] and LBATM CDW15[31:16].
+descriptor tag is the context. For Flush only op, tag and ns are set. The
+others carry these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``slba``, ``nlb``, ``fua``
+     - CDW11:CDW10, CDW12[15:0], CDW12[30]
+   * - ``pract``, ``tags.prchk``
+     - CDW12[29], CDW12[28:26], both 0 with PI type 0
+   * - ``tags.stc``
+     - CDW12[24] on a 64-bit guard namespace with STS above 0, else 0
+   * - ``tags.srtag``
+     - the 48-bit tag field
+   * - ``pif``, ``sts``
+     - 10b and STS for the 64-bit guard format, 0 and 0 otherwise
+   * - ``tags.lbat``, ``tags.lbatm``
+     - CDW15[15:0], CDW15[31:16]
 
 At the end of stage 3 every command of an I/O SQ is compared with the armed
 aborts of ``pln_err``. A match turns it into a completion with Command Abort
@@ -252,6 +283,13 @@ SQ Deletion, and pulses ``dec_hit``. Each command of an I/O SQ that leaves
 stage 3 also pulses ``dec_pass``, flagged when it joins the channel wait
 queue. The entry stored for a Read, Write or Compare carries its SQID in the
 low bits of CDW2, a reserved field, for the compare in the channel binder.
+CDW3 is stored unchanged, because the binder takes bits 47:32 of the tag
+field from it.
+
+``pln_decode_chk`` checks that the descriptor PIF is 00b or 10b, that a 16-bit
+guard descriptor has STS 0, tag field bits 47:32 at 0 and STC clear, that STS
+is at most 48, that STC is set only with STS above 0, and that a Flush
+descriptor carries no PI fields.
 
 A queue operation leaves the route stage when ``qop_ready`` is seen and its
 context and CID go into a four-entry table. Results arrive in order and
@@ -395,7 +433,7 @@ lower, or if its block is equal and its rank is lower:
    * - Rank
      - Status
    * - 0
-     - Data Transfer Error
+     - Data Transfer Error and the SGL errors
    * - 1
      - Write Fault, Unrecovered Read Error, Compare Failure
    * - 2
@@ -405,6 +443,8 @@ lower, or if its block is equal and its rank is lower:
    * - 4
      - End-to-end Reference Tag Check Error
    * - 5
+     - End-to-end Storage Tag Check Error
+   * - 6
      - any other error
 
 Success is any status with SCT 0 and SC 00h. Its block number is ignored. An
@@ -414,6 +454,10 @@ the queue has room for it and for the events already in the pipeline, so a
 slow ``ctx_ready`` holds back events, never a completion in flight. The
 request of a failed command carries its first failing block to the error log
 in ``dw0`` with ``dw0_detail`` set.
+
+``pln_ctx_state_chk`` keeps its own first failing block and status for every
+context, ordered by the table above, and checks that a failed completion
+carries that status.
 
 Verification notes
 ------------------

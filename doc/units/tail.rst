@@ -294,6 +294,27 @@ drain until then. A rising ``ctrl_if.shutdown`` sets RESET_CAUSE.SHN. The
 acknowledgement does not wait for a running transfer, because the drain
 already waits for ``xfer_idle`` and ``dma_idle``.
 
+Namespace table
+~~~~~~~~~~~~~~~
+
+``pln_mbox_ns`` holds NSZE, the FMT word and the 48-bit LBSTM of each
+namespace in flops. The LBSTM pair of namespace n sits at 0x800 + 8n, apart
+from the 16-byte namespace rows, so that every released offset is unchanged.
+NSZE and LBSTM writes are always taken under the byte enables. A FMT write is
+first merged with the stored word under its byte enables and then taken or
+ignored whole. It is ignored when any of these holds:
+
+- MS is neither 0 nor a multiple of 4 from 8 to 64;
+- PIT is not 0 and MS is below the PI size (8 bytes for PIF 00b, 16 for
+  PIF 10b);
+- PIF is 01b or 11b;
+- PIF is 00b and STS is not 0;
+- PIF is 10b and STS is above 48.
+
+Every stored field reads back as written. ``mbox_if.ns_fmt`` gives ``pi64``
+for PIF 10b, STS in 6 bits and the whole LBSTM. The units that use them apply
+the PIT 0 rule and take only the low STS bits of the mask.
+
 Assertions
 ~~~~~~~~~~
 
@@ -305,7 +326,11 @@ that a completion is accepted only for a held context, that every request on
 sent, which gives exactly one completion per forwarded context, and that a
 transfer job is offered only for a held context while the controller runs.
 It also holds the completion, the job, the staging window, the entry read
-and the event injection stable until taken. The staging checker adds that a
+and the event injection stable until taken. For the namespace table it
+applies the FMT write rules to every FMT write on its own, and checks that an
+ignored write leaves the row unchanged, that a taken write sets every field
+and leaves NSZE and LBSTM alone, and that no row ever holds a format that the
+rules refuse. The staging checker adds that a
 transfer writes only region pages and only after a transfer start since the
 last ``init_req``, and that region reads free no page.
 
@@ -313,4 +338,6 @@ C header
 --------
 
 ``sw/pln_regs.h`` gives the offsets and fields of BAR0 (controller registers,
-doorbells, MSI-X table and PBA) and of the mailbox registers above.
+doorbells, MSI-X table and PBA) and of the mailbox registers above, including
+the FMT fields PIF and STS, the PIF codes with their PI sizes and the LBSTM
+offsets.
