@@ -502,4 +502,37 @@ package pln_pkg;
     return lba4k ? 13'd4096 : 13'd512;
   endfunction
 
+  // SGL DESCRIPTORS
+  localparam logic [1:0] PsdtPrp = 2'b00;
+
+  localparam logic [3:0] SglTypeData = 4'h0;
+  localparam logic [3:0] SglTypeBucket = 4'h1;
+  localparam logic [3:0] SglTypeSegment = 4'h2;
+  localparam logic [3:0] SglTypeLast = 4'h3;
+
+  typedef struct packed {
+    logic [3:0]       kind;
+    logic [3:0]       sub;
+    logic [23:0]      rsvd;
+    logic [31:0]      len;
+    logic [AddrW-1:0] addr;
+  } sgl_desc_t;
+
+  // Failures of the walk engine's descriptor decode and MPTR descriptor check
+  typedef enum logic [1:0] {
+    WALK_FAIL_XFER,
+    WALK_FAIL_TYPE,
+    WALK_FAIL_SEG,
+    WALK_FAIL_META_LEN
+  } walk_fail_e;
+
+  function automatic status_t walk_fail_status(input walk_fail_e code);
+    case (code)
+      WALK_FAIL_TYPE: return ST_SGL_TYPE_INVALID;
+      WALK_FAIL_SEG: return ST_SGL_SEG_INVALID;
+      WALK_FAIL_META_LEN: return ST_SGL_META_LEN_INVALID;
+      default: return ST_DATA_XFER_ERROR;
+    endcase
+  endfunction
+
 endpackage

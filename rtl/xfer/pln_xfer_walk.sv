@@ -65,7 +65,6 @@ module pln_xfer_walk
   localparam int unsigned PageHalfW = PageNumW / 2;
   localparam int unsigned RingQw = 2 * RingRows;
   localparam logic [LenW-1:0] PageBytes = LenW'(4096);
-  localparam logic [1:0] PsdtPrp = 2'b00;
 
   // WALK ROW
   // Every field below is written by the load, the clear and the write stage

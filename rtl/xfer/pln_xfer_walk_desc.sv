@@ -49,54 +49,25 @@ module pln_xfer_walk_desc
   localparam int unsigned QwordW = 64;
   localparam int unsigned DescW = 28;  // descriptors of one segment
   localparam logic [31:0] PageBytes = 32'd4096;
-  localparam logic [1:0] PsdtPrp = 2'b00;
-
-  localparam logic [3:0] TypeData = 4'h0;
-  localparam logic [3:0] TypeBucket = 4'h1;
-  localparam logic [3:0] TypeSegment = 4'h2;
-  localparam logic [3:0] TypeLast = 4'h3;
-
-  typedef enum logic [1:0] {
-    FAIL_XFER,
-    FAIL_TYPE,
-    FAIL_SEG
-  } fail_e;
-
-  // SGL descriptor
-  typedef struct packed {
-    logic [3:0]       kind;
-    logic [3:0]       sub;
-    logic [23:0]      rsvd;
-    logic [31:0]      len;
-    logic [AddrW-1:0] addr;
-  } desc_t;
-
-  function automatic status_t fail_status(input fail_e code);
-    case (code)
-      FAIL_TYPE: return ST_SGL_TYPE_INVALID;
-      FAIL_SEG:  return ST_SGL_SEG_INVALID;
-      default:   return ST_DATA_XFER_ERROR;
-    endcase
-  endfunction
 
   // ROWS
-  logic  [NumChan-1:0][   QwW-1:0] rd_q;
-  logic  [NumChan-1:0]             dec_busy;  // a ring read is on its way to the decode
-  logic  [NumChan-1:0][ DescW-1:0] seg_left;  // descriptors of the segment not yet decoded
-  logic  [NumChan-1:0]             seg_one;  // seg_left is one, kept off the decode path
-  logic  [NumChan-1:0]             seg_odd;
-  logic  [NumChan-1:0]             seg_first;  // the next row gives only the high qword
-  logic  [NumChan-1:0]             seg_last;
-  logic  [NumChan-1:0]             done;
-  logic  [NumChan-1:0][QwordW-1:0] held;
-  logic  [NumChan-1:0]             held_err;
-  fail_e [NumChan-1:0]             nd_code;
+  logic       [NumChan-1:0][   QwW-1:0] rd_q;
+  logic       [NumChan-1:0]             dec_busy;  // a ring read is on its way to the decode
+  logic       [NumChan-1:0][ DescW-1:0] seg_left;  // descriptors of the segment not yet decoded
+  logic       [NumChan-1:0]             seg_one;  // seg_left is one, kept off the decode path
+  logic       [NumChan-1:0]             seg_odd;
+  logic       [NumChan-1:0]             seg_first;  // the next row gives only the high qword
+  logic       [NumChan-1:0]             seg_last;
+  logic       [NumChan-1:0]             done;
+  logic       [NumChan-1:0][QwordW-1:0] held;
+  logic       [NumChan-1:0]             held_err;
+  walk_fail_e [NumChan-1:0]             nd_code;
 
   // RING READ REQUESTS
-  logic  [NumChan-1:0]             head_full;
-  logic  [NumChan-1:0]             head_entry;
-  logic  [NumChan-1:0]             head_skip;
-  logic  [NumChan-1:0]             ring_req;
+  logic       [NumChan-1:0]             head_full;
+  logic       [NumChan-1:0]             head_entry;
+  logic       [NumChan-1:0]             head_skip;
+  logic       [NumChan-1:0]             ring_req;
 
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
@@ -111,7 +82,7 @@ module pln_xfer_walk_desc
         ring_req[c] = prp_list[c] && !nd_valid[c] && !dec_busy[c] && head_full[c] && head_entry[c];
         list_end[c] = list_lost[c] && !head_full[c] && !dec_busy[c] && !nd_valid[c];
       end
-      nd_status[c] = fail_status(nd_code[c]);
+      nd_status[c] = walk_fail_status(nd_code[c]);
     end
   end
 
@@ -230,26 +201,26 @@ module pln_xfer_walk_desc
   // DECODE
   // An odd segment puts each descriptor in the high qword of one row and the
   // low qword of the next, so the high qword of every row is held.
-  logic              dec_sgl;
-  logic              dec_hold;  // the row only fills the held qword
+  logic                   dec_sgl;
+  logic                   dec_hold;  // the row only fills the held qword
   // Reserved bytes 12 to 14 of a descriptor are not checked.
   // verilator lint_off UNUSEDSIGNAL
-  desc_t             raw;
+  sgl_desc_t              raw;
   // verilator lint_on UNUSEDSIGNAL
-  logic              raw_err;
-  logic              raw_data;
-  logic              raw_seg;
-  logic              raw_seg_ok;
-  logic              dec_fail;
-  fail_e             dec_code;
-  logic  [AddrW-1:0] prp_page_addr;
+  logic                   raw_err;
+  logic                   raw_data;
+  logic                   raw_seg;
+  logic                   raw_seg_ok;
+  logic                   dec_fail;
+  walk_fail_e             dec_code;
+  logic       [AddrW-1:0] prp_page_addr;
 
   assign dec_sgl = dq_sgl;
   assign dec_hold = !dq_load && dq_odd && dq_first;
   assign raw = (!dq_load && dq_odd) ? {dq_data[QwordW-1:0], dq_held} : dq_data;
   assign raw_err = dq_err || (!dq_load && dq_odd && dq_held_err);
-  assign raw_data = (raw.kind == TypeData) || ((raw.kind == TypeBucket) && !dq_write);
-  assign raw_seg = (raw.kind == TypeSegment) || (raw.kind == TypeLast);
+  assign raw_data = (raw.kind == SglTypeData) || ((raw.kind == SglTypeBucket) && !dq_write);
+  assign raw_seg = (raw.kind == SglTypeSegment) || (raw.kind == SglTypeLast);
   assign raw_seg_ok = (raw.len != '0) && (raw.len[3:0] == 4'h0) &&
       (dq_load || (dq_one && !dq_last));
   assign prp_page_addr = dq_load ? {dq_data[2*AddrW-1:AddrW+12], 12'h000} :
@@ -257,12 +228,12 @@ module pln_xfer_walk_desc
 
   always_comb begin
     dec_fail = 1'b1;
-    dec_code = FAIL_TYPE;
-    if (raw_err) dec_code = FAIL_XFER;
-    else if (raw.sub != 4'h0) dec_code = FAIL_TYPE;
+    dec_code = WALK_FAIL_TYPE;
+    if (raw_err) dec_code = WALK_FAIL_XFER;
+    else if (raw.sub != 4'h0) dec_code = WALK_FAIL_TYPE;
     else if (raw_data) dec_fail = 1'b0;
     else if (raw_seg && raw_seg_ok) dec_fail = 1'b0;
-    else if (raw_seg) dec_code = FAIL_SEG;
+    else if (raw_seg) dec_code = WALK_FAIL_SEG;
   end
 
   // ROWS
@@ -310,7 +281,7 @@ module pln_xfer_walk_desc
         nd_seg[c]    <= 1'b0;
         nd_bucket[c] <= 1'b0;
         nd_err[c]    <= 1'b0;
-        nd_code[c]   <= FAIL_XFER;
+        nd_code[c]   <= WALK_FAIL_XFER;
       end else begin
         if (nd_take[c] || seg_take[c]) nd_valid[c] <= 1'b0;
         if (dec_here && !dec_sgl) begin
@@ -328,7 +299,7 @@ module pln_xfer_walk_desc
             seg_one[c]  <= (seg_left[c] == DescW'(2));
           end
           nd_seg[c]    <= raw_seg;
-          nd_bucket[c] <= (raw.kind == TypeBucket);
+          nd_bucket[c] <= (raw.kind == SglTypeBucket);
           nd_err[c]    <= dec_fail;
           nd_code[c]   <= dec_code;
           if (dec_fail) begin
@@ -342,7 +313,7 @@ module pln_xfer_walk_desc
             seg_one[c]   <= (raw.len[31:4] == DescW'(1));
             seg_odd[c]   <= raw.addr[3];
             seg_first[c] <= raw.addr[3];
-            seg_last[c]  <= (raw.kind == TypeLast);
+            seg_last[c]  <= (raw.kind == SglTypeLast);
           end
         end
       end

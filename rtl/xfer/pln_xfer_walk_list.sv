@@ -77,26 +77,7 @@ module pln_xfer_walk_list
   localparam int unsigned QwordsPage = 512;
   localparam int unsigned MaxBeats = 4;  // beats of one list read
   localparam logic [7:0] LastBeat = 8'(BeatsPage - 1);
-  localparam logic [1:0] PsdtPrp = 2'b00;
   localparam logic [1:0] PsdtMetaDesc = 2'b10;
-
-  localparam logic [3:0] TypeData = 4'h0;
-
-  // Failure codes of the MPTR descriptor
-  typedef enum logic [1:0] {
-    FAIL_XFER,
-    FAIL_TYPE,
-    FAIL_META_LEN
-  } fail_e;
-
-  // SGL descriptor
-  typedef struct packed {
-    logic [3:0]       kind;
-    logic [3:0]       sub;
-    logic [23:0]      rsvd;
-    logic [31:0]      len;
-    logic [AddrW-1:0] addr;
-  } desc_t;
 
   typedef enum logic [1:0] {
     PL_IDLE,
@@ -104,14 +85,6 @@ module pln_xfer_walk_list
     PL_RUN,
     PL_WAIT
   } plan_state_e;
-
-  function automatic status_t fail_status(input fail_e code);
-    case (code)
-      FAIL_TYPE: return ST_SGL_TYPE_INVALID;
-      FAIL_META_LEN: return ST_SGL_META_LEN_INVALID;
-      default: return ST_DATA_XFER_ERROR;
-    endcase
-  endfunction
 
   // PLANNER ROWS
   plan_state_e [NumChan-1:0] pl_state;
@@ -140,7 +113,7 @@ module pln_xfer_walk_list
   logic [NumChan-1:0] md_err;
   logic [NumChan-1:0] m_ready;
   logic [NumChan-1:0] m_fail;
-  fail_e [NumChan-1:0] m_code;
+  walk_fail_e [NumChan-1:0] m_code;
 
   // PER CHANNEL REQUESTS
   logic [NumChan-1:0][RowW:0] free_rows;
@@ -177,7 +150,7 @@ module pln_xfer_walk_list
       list_lost[c] = lerr[c] && (outstanding[c] == '0);
       meta_ready[c] = !md_mode[c] || m_ready[c];
       meta_fail[c] = m_fail[c];
-      meta_status[c] = fail_status(m_code[c]);
+      meta_status[c] = walk_fail_status(m_code[c]);
     end
   end
 
@@ -258,32 +231,32 @@ module pln_xfer_walk_list
   // that the previous beat left, so four beats of one list may follow each
   // other. The high qword at offset 4088 is the next list pointer whenever
   // more than one entry is still to come.
-  logic  [  ChanW-1:0] rc;
-  logic                r_valid;
-  logic  [NumChan-1:0] left_zero;
-  logic  [NumChan-1:0] left_one;
-  logic  [NumChan-1:0] left_two;
-  logic  [NumChan-1:0] beat_last;
-  logic  [NumChan-1:0] lo_entry;
-  logic  [NumChan-1:0] hi_entry;
-  logic  [NumChan-1:0] hi_chain;
-  logic                r_md;
-  logic                r_md_first;
-  logic                r_md_last;
+  logic      [  ChanW-1:0] rc;
+  logic                    r_valid;
+  logic      [NumChan-1:0] left_zero;
+  logic      [NumChan-1:0] left_one;
+  logic      [NumChan-1:0] left_two;
+  logic      [NumChan-1:0] beat_last;
+  logic      [NumChan-1:0] lo_entry;
+  logic      [NumChan-1:0] hi_entry;
+  logic      [NumChan-1:0] hi_chain;
+  logic                    r_md;
+  logic                    r_md_first;
+  logic                    r_md_last;
   // verilator lint_off UNUSEDSIGNAL
-  desc_t               md_desc;
+  sgl_desc_t               md_desc;
   // verilator lint_on UNUSEDSIGNAL
   // The chain pointer is qword aligned.
   // verilator lint_off UNUSEDSIGNAL
-  logic  [  AddrW-1:0] chain_addr;
+  logic      [  AddrW-1:0] chain_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   // The beat is registered at the input, because its channel comes straight
   // from the return FIFO of pln_dma and selects the counts of the row.
-  logic  [NumChan-1:0] lrsp_valid;
-  logic  [  ChanW-1:0] lrsp_chan;
-  logic  [  DataW-1:0] lrsp_data;
-  logic                lrsp_err;
+  logic      [NumChan-1:0] lrsp_valid;
+  logic      [  ChanW-1:0] lrsp_chan;
+  logic      [  DataW-1:0] lrsp_data;
+  logic                    lrsp_err;
 
   always_ff @(posedge clk) begin
     if (!rst_n) lrsp_valid <= '0;
@@ -328,8 +301,8 @@ module pln_xfer_walk_list
   // A descriptor in two beats has its address in the high qword of the
   // first and its length and type in the low qword of the second, so both
   // beats are read with their qwords swapped.
-  assign md_desc = md_two[rc] ? desc_t'({lrsp_data[QwordW-1:0], lrsp_data[DataW-1:QwordW]}) :
-      desc_t'(lrsp_data);
+  assign md_desc = md_two[rc] ? sgl_desc_t'({lrsp_data[QwordW-1:0], lrsp_data[DataW-1:QwordW]}) :
+      sgl_desc_t'(lrsp_data);
   assign md_load = r_valid && r_md && (r_md_first || !md_two[rc]);
   assign md_chan = rc;
   assign md_addr = md_desc.addr;
@@ -390,7 +363,7 @@ module pln_xfer_walk_list
     end
     part_chan <= chk_chan;
     part_len <= chk_len;
-    part_bad_type <= (chk_type != TypeData) || (chk_sub != 4'h0);
+    part_bad_type <= (chk_type != SglTypeData) || (chk_sub != 4'h0);
     part_err <= chk_err;
     part_low <= ProdW'(chk_blocks) * ProdW'(chk_ms[3:2]);
     part_high <= ProdW'(chk_blocks) * ProdW'(chk_ms[5:4]);
@@ -539,7 +512,7 @@ module pln_xfer_walk_list
         md_err[c]     <= 1'b0;
         m_ready[c]    <= 1'b0;
         m_fail[c]     <= 1'b0;
-        m_code[c]     <= FAIL_XFER;
+        m_code[c]     <= WALK_FAIL_XFER;
       end else if (load[c]) begin
         prp_list[c] <= (ld_psdt == PsdtPrp) && (ld_entries > EntW'(1));
         r_beat[c] <= ld_prp2[11:4];
@@ -593,13 +566,13 @@ module pln_xfer_walk_list
         if (cmp_valid && (cmp_chan == ChanW'(c))) begin
           if (cmp_err) begin
             m_fail[c] <= 1'b1;
-            m_code[c] <= FAIL_XFER;
+            m_code[c] <= WALK_FAIL_XFER;
           end else if (cmp_bad_type) begin
             m_fail[c] <= 1'b1;
-            m_code[c] <= FAIL_TYPE;
+            m_code[c] <= WALK_FAIL_TYPE;
           end else if (cmp_len < 32'(cmp_total)) begin
             m_fail[c] <= 1'b1;
-            m_code[c] <= FAIL_META_LEN;
+            m_code[c] <= WALK_FAIL_META_LEN;
           end else begin
             m_ready[c] <= 1'b1;
           end
