@@ -506,9 +506,6 @@ module pln_xfer_walk
     w_emit          <= k_emit;
     w_addr          <= k_addr;
     w_old           <= c_row;
-    w_page_low_inc  <= c_page[PageHalfW-1:0] + 1'b1;
-    w_page_high_inc <= c_page[PageNumW-1:PageHalfW] + 1'b1;
-    w_page_carry    <= (c_page[PageHalfW-1:0] == '1);
     w_cut           <= k_cut;
     w_last          <= k_last;
     w_drop          <= k_drop;
@@ -522,6 +519,11 @@ module pln_xfer_walk
     w_dlen          <= c_dlen;
     w_dlen_high_dec <= c_dlen[31:LenW] - 1'b1;
     w_fill_start    <= c_row.in_meta ? c_row.m_rem : c_row.rem + LenW'(c_meta_bytes);
+  end
+
+  always_ff @(posedge clk) begin
+    {w_page_carry, w_page_low_inc} <= {1'b0, c_page[PageHalfW-1:0]} + 1'b1;
+    w_page_high_inc <= c_page[PageNumW-1:PageHalfW] + 1'b1;
   end
 
   // NEXT PAGE
