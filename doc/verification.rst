@@ -922,6 +922,61 @@ the model first, and the error log is read after every dozen failures. In
 one round of seven k is the block count and the command must succeed.
 Writes are watched on ``be_wr`` as in W1.
 
+64-bit guard format
+~~~~~~~~~~~~~~~~~~~
+
+These tests build their host and media PI with their own CRC-64/NVME and tag
+rules, in ``dv/tests/test_pi64.svh``. Every directed command also states the
+status that its case needs, and the test fails when the model expects another
+one, so a case that stops reaching its check is seen. PI that the controller
+generates (PRACT 1 and Write Zeroes) is read from the backend media and
+compared with the same rules. Host memory and media are compared with the
+model after every format change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``pi64_formats``
+     - 13 rounds of metadata sizes 16 to 64 bytes in steps of 4, each on four
+       namespaces with the PI first and last, extended and separate, 512 and
+       4,096-byte blocks, Types 1 to 3 and STS 0, 8, 16 and 40: Write, Read,
+       Compare and Write Zeroes with PRACT 0 and 1, a Compare with one wrong
+       byte, and a read of Write Zeroes without PI that must fail its guard
+   * - ``pi64_g1``
+     - plan review case G1: Type 1 Writes and Reads with PRACT 1 on 4 KiB
+       blocks and 16 bytes of metadata, extended and separate, 64-bit guard
+       namespaces (insert and strip) beside 16-bit guard ones (overwrite and
+       pass), two to twelve blocks through PRP2 as a page, a PRP list, a
+       chained list and SGLs with PSDT 01b and 10b, on two queues at once
+   * - ``pi64_prchk``
+     - every PRCHK value with STC 0 and 1 against a wrong guard, application
+       tag, reference tag, storage tag and all four, on reads and writes of
+       four formats (STS 8 to 47), differences inside and outside LBATM and
+       LBSTM, and a Type 2 write whose first reference tag is wrong while
+       LBATM hides a wrong application tag
+   * - ``pi64_sts``
+     - STS 0, 1, 16, 32, 47 and 48 with generated and host storage tags
+       checked under LBSTM, STC 0 and PRCHK 101b that skip the check, a
+       reference tag that wraps to 0 inside a command (Type 1 from SLBA
+       2^R - 2, Type 2 from all ones), and the Type 1 decode check on the low
+       R bits of SLBA only
+   * - ``pi64_disable``
+     - application tag FFFFh on Types 1 and 2, and on Type 3 with the
+       reference bits all ones and a storage tag that is not, or one bit
+       short, with STS 0, 16 and 48 and a 16-bit guard Type 3 beside them,
+       reads and writes under PRCHK 0 and 7
+   * - ``pi64_mixed``
+     - four rounds of 60 random commands on one queue over namespaces of both
+       guard formats, random metadata, PI position, STS and LBSTM, with
+       random PRACT, PRCHK, STC, masks and faults, PRP and SGL layouts, and
+       random CDW2 and CDW3 bits that must be ignored, seeds 306 and 309
+   * - ``perf_read_pi64``, ``perf_write_pi64``
+     - ``perf_read_pi`` and ``perf_write_pi`` on a 64-bit guard namespace
+       with 16 bytes of Type 1 PI, stripped on reads and checked and passed
+       on writes, at least 85% of 16 bytes a cycle
+
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
