@@ -32,10 +32,13 @@ module pln_ctx_chk
 );
 
   localparam int unsigned NumCtx = NumIoCtx + NumAdmCtx;
+  localparam int unsigned CtxSpan = 1 << CtxW;  // every value of a context field
 
   // CONTEXTS HANDED OUT
-  logic [NumCtx-1:0] taken;
-  logic              rel_fire;
+  // The flags cover every context number, so an out-of-range one is caught by
+  // the range checks below and not dropped by the index.
+  logic [CtxSpan-1:0] taken;
+  logic               rel_fire;
 
   assign rel_fire = rel_valid && rel_ready;
 
@@ -88,7 +91,7 @@ module pln_ctx_chk
 
   // A completion names a context that is handed out and has no completion
   // sent since it was handed out, as the proof of pln_cpl assumes.
-  logic [NumCtx-1:0] cpl_sent;
+  logic [CtxSpan-1:0] cpl_sent;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
