@@ -11,6 +11,7 @@ module pln_xfer_walk_chk
     input logic                            halt,
     input logic [NumChan-1:0]              busy,
     input logic [NumChan-1:0]              load,
+    input logic [   BlkW-1:0]              ld_nblk,
     input logic [NumChan-1:0]              release_chan,
     input logic [NumChan-1:0]              row_clear,
     input logic [NumChan-1:0]              sgl,
@@ -18,6 +19,7 @@ module pln_xfer_walk_chk
     input logic [NumChan-1:0]              stop,          // the stop that the engine obeys
     input logic [NumChan-1:0]              list_stop,
     input logic [NumChan-1:0]              sgl_stop,
+    input logic [NumChan-1:0][   BlkW-1:0] blk_left,
     // PIPELINE
     input logic [NumChan-1:0]              cut_req,
     input logic [NumChan-1:0]              pick,
@@ -71,7 +73,9 @@ module pln_xfer_walk_chk
     input logic                            nd_plan_take,  // a segment pointer goes to the planner
     input logic [  ChanW-1:0]              nd_plan_chan,
     input logic                            md_load,
-    input logic [  ChanW-1:0]              md_chan
+    input logic [  ChanW-1:0]              md_chan,
+    input logic                            md_len_beat,   // the MPTR beat that holds the length
+    input logic [  ChanW-1:0]              md_len_chan
 );
 
   localparam int unsigned NumStage = 4;  // pick, state read, cut, write
@@ -142,6 +146,8 @@ module pln_xfer_walk_chk
   logic [NumChan-1:0]            fill_owed;
   logic [NumChan-1:0]            failed;
   logic [NumChan-1:0]            fill_owed_q;
+  logic [NumChan-1:0][ BlkW-1:0] loaded_nblk;
+  logic [NumChan-1:0]            data_stop;
 
   // A block's host reads have started once one of its segments has left the
   // queue for a read, so segments are counted from the load.
@@ -152,8 +158,11 @@ module pln_xfer_walk_chk
   logic [NumChan-1:0][SeqW-1:0] seq_open;  // first segment of the open block
   logic [NumChan-1:0]           blk_read;
 
+  // A data stop that the SGL stop passes over shows as list_stop without
+  // sgl_stop, because the two differ in nothing else.
   always_comb begin
     for (int unsigned c = 0; c < NumChan; c++) begin
+      data_stop[c] = list_stop[c] && !sgl_stop[c];
       blk_read[c] = blk_open[c] && ((seq_written[c] - seq_read[c]) < (seq_written[c] - seq_open[c]));
     end
   end
@@ -193,6 +202,7 @@ module pln_xfer_walk_chk
       end
 
       fill_owed_q[c] <= fill_owed[c];
+      if (load[c]) loaded_nblk[c] <= ld_nblk;
       if (wb_here[c] && wb_data) data_next[c] <= wb_addr + AddrW'(wb_cut);
       if (wb_here[c] && wb_meta) meta_next[c] <= wb_addr + AddrW'(wb_cut);
       if (wb_here[c] && wb_data && !wb_skip) data_last[c] <= wb_addr;
@@ -231,6 +241,10 @@ module pln_xfer_walk_chk
     assert property (wq_here[c] |-> !stale[c]);
     a_emit_fresh :
     assert property (emit[c] |-> !release_chan[c] && !init);
+    a_load_not_clear :
+    assert property (!(load[c] && row_clear[c]));
+    a_meta_blocks_loaded :
+    assert property (md_len_beat && (md_len_chan == ChanW'(c)) |-> blk_left[c] == loaded_nblk[c]);
     a_cleared_idle :
     assert property (cleared[c] |-> !cut_req[c] && !emit[c] && !seg_open[c] && !seg_blk[c] &&
                      !list_fail[c]);
@@ -290,7 +304,7 @@ module pln_xfer_walk_chk
     c_kill_in_pipe :
     cover property (in_stage[c] && !wb_here[c] && row_event[c]);
     c_sgl_open_stopped :
-    cover property (sgl[c] && write[c] && blk_read[c] && !failed[c] && sgl_stop[c] && emit[c]);
+    cover property (sgl[c] && write[c] && blk_read[c] && !failed[c] && data_stop[c] && emit[c]);
     c_filler :
     cover property (wq_here[c] && fill_owed[c]);
   end
@@ -323,6 +337,7 @@ bind pln_xfer pln_xfer_walk_chk #(
     .halt        (ctrl_if.halt),
     .busy        (busy),
     .load        (load),
+    .ld_nblk     (u_walk.ld_nblk),
     .release_chan(release_chan),
     .row_clear   (u_walk.row_clear),
     .sgl         (u_walk.sgl),
@@ -330,6 +345,7 @@ bind pln_xfer pln_xfer_walk_chk #(
     .stop        (u_walk.stop),
     .list_stop   (list_stop),
     .sgl_stop    (sgl_stop),
+    .blk_left    (u_walk.blk_left),
     .cut_req     (u_walk.cut_req),
     .pick        (u_walk.pick),
     .pick_valid  (u_walk.pick_valid),
@@ -379,5 +395,7 @@ bind pln_xfer pln_xfer_walk_chk #(
     .nd_plan_take(u_walk.u_list.plan_seg),
     .nd_plan_chan(u_walk.u_list.plan_chan),
     .md_load     (u_walk.md_load),
-    .md_chan     (u_walk.md_chan)
+    .md_chan     (u_walk.md_chan),
+    .md_len_beat (u_walk.u_list.r_valid && u_walk.u_list.r_md && u_walk.u_list.r_md_last),
+    .md_len_chan (u_walk.u_list.rc)
 );
