@@ -234,9 +234,9 @@ module pln_bar
   // READS
   // Register reads are answered in the first cycle, window reads when the
   // read data comes back.
-  assign rd_area  = area_of(rd_addr[13:10]);
+  assign rd_area = area_of(rd_addr[13:10]);
   assign rd_ready = (rd_area != AREA_WIN) || (rd_win_wait && intr_if.win_rvalid);
-  assign rd_data  = rd_win_wait ? intr_if.win_rdata : reg_rdata;
+  assign rd_data = rd_win_wait ? intr_if.win_rdata : reg_rdata;
 
   always_comb begin
     reg_rdata = '0;

@@ -425,9 +425,7 @@ module pln_dma_rd_issue_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || init);
-
-  a_last_small :
+  default disable iff (!rst_n || init); a_last_small :
   assert property (busy |-> last_small == ({1'b0, end_pos} <= {({1'b0, pos[12:7]} + 7'd1), 7'd0}));
   a_last_large :
   assert property (busy |-> last_large == ({1'b0, end_pos} <= {({1'b0, pos[12:8]} + 6'd1), 8'd0}));

@@ -11,7 +11,7 @@ module pln_stage_chk
     input logic [PageW-1:0] link_page,
     input logic             rd_free,
     input logic [PageW-1:0] rd_free_page,
-    input logic             free_at_cursor,  // the freed page is under its channel's write cursor
+    input logic             free_at_cursor,   // the freed page is under its channel's write cursor
     input logic             act_discard,
     input logic             dw_fire,
     input logic [ChanW-1:0] dw_chan,
@@ -43,17 +43,17 @@ module pln_stage_chk
   localparam int unsigned HistDepth = 8;  // host read blocks of a channel in flight
   localparam int unsigned HistW = $clog2(HistDepth);
 
-  logic        [DataPages-1:0] reserved;
-  int unsigned                 written      [NumChan];
-  int unsigned                 requested    [NumChan];
-  logic        [  NumChan-1:0] err_open;
-  logic        [HistDepth-1:0] err_hist     [NumChan];  // error bit per host read block
-  logic        [    HistW-1:0] dw_in_blocks [NumChan];
-  logic        [    HistW-1:0] dw_out_blocks[NumChan];
-  logic                        dw_err_model;
-  logic                        dw_out_err;
-  logic                        region_open;  // a mailbox transfer started since the last init
-  logic        [  NumChan-1:0] region_blk;  // a region block is on its way to its block event
+  logic [DataPages-1:0] reserved;
+  int unsigned written[NumChan];
+  int unsigned requested[NumChan];
+  logic [NumChan-1:0] err_open;
+  logic [HistDepth-1:0] err_hist[NumChan];  // error bit per host read block
+  logic [HistW-1:0] dw_in_blocks[NumChan];
+  logic [HistW-1:0] dw_out_blocks[NumChan];
+  logic dw_err_model;
+  logic dw_out_err;
+  logic region_open;  // a mailbox transfer started since the last init
+  logic [NumChan-1:0] region_blk;  // a region block is on its way to its block event
 
   assign dw_err_model = dw_err || err_open[dw_chan];
   assign dw_out_err   = err_hist[dw_blk_chan][dw_out_blocks[dw_blk_chan]];
@@ -125,8 +125,7 @@ module pln_stage_chk
   // A discard comes only after every written block of the channel was read,
   // and the reader frees the page under a write cursor only while it discards.
   a_discard_unwritten :
-  assert property (rq_fire && rq_fire_discard |->
-                   written[rq_fire_chan] == requested[rq_fire_chan]);
+  assert property (rq_fire && rq_fire_discard |-> written[rq_fire_chan] == requested[rq_fire_chan]);
   a_free_cursor :
   assert property (rd_free |-> free_at_cursor == act_discard);
 

@@ -56,17 +56,17 @@ module pln_axil_slave #(
   logic [31:0] r_data;
 
   assign aw_take = s_awvalid && aw_ready;
-  assign w_take  = s_wvalid && w_ready;
-  assign b_take  = b_valid && s_bready;
+  assign w_take = s_wvalid && w_ready;
+  assign b_take = b_valid && s_bready;
   assign ar_take = s_arvalid && ar_ready;
-  assign r_take  = r_valid && s_rready;
+  assign r_take = r_valid && s_rready;
 
   // READY FLOPS
   // Each ready is a flop loaded with the next empty state of its holding
   // register. It is cleared by reset, so it is low in the release cycle too,
   // and no path runs from rst_n to the ports.
   assign aw_full_next = (aw_full || aw_take) && !b_take;
-  assign w_full_next  = (w_full || w_take) && !b_take;
+  assign w_full_next = (w_full || w_take) && !b_take;
   assign ar_full_next = (ar_full || ar_take) && !r_take;
 
   always_ff @(posedge clk) begin

@@ -240,8 +240,9 @@ module pln_intr
   assign ready_vec = pend & ~vmask & {NumVec{fn_open}};
 
   // The window has the RAM first, so a table write is never read stale.
-  assign take = offer_valid && vec_bit(ready_vec, offer_vec) && (send_state == SEND_IDLE)
-              && !win_fire && !ctrl_if.halt;
+  assign take = offer_valid && vec_bit(
+      ready_vec, offer_vec
+  ) && (send_state == SEND_IDLE) && !win_fire && !ctrl_if.halt;
 
   pln_group_pick #(
       .Num(NumVec)
@@ -436,7 +437,9 @@ module pln_intr
   always_ff @(posedge clk) begin
     if (intr_if.ivc_valid) begin
       ivc_ok <= ivc_hit;
-      ivc_cd <= intr_if.ivc_write ? intr_if.ivc_cd : (ivc_hit && vec_bit(coal_dis, VW'(intr_if.ivc_vec)));
+      ivc_cd <= intr_if.ivc_write ? intr_if.ivc_cd : (ivc_hit && vec_bit(
+          coal_dis, VW'(intr_if.ivc_vec)
+      ));
     end
   end
 

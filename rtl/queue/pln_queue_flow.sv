@@ -57,23 +57,23 @@ module pln_queue_flow
 
   localparam int unsigned NumRows = 1 << RowW;
 
-  credit_t [NumQ-1:0] credit;
-  logic [  NumQ-1:0] credit_sel;  // one-hot CQ row of the P2 op
-  logic [  NumQ-1:0] credit_sel_p3;
-  credit_t           credit_read;
-  logic              credit_wr;
-  credit_t           credit_new;
-  logic [       2:0] adm_limit_q;
-  logic              claim_wrap;
+  credit_t [  NumQ-1:0] credit;
+  logic    [  NumQ-1:0] credit_sel;  // one-hot CQ row of the P2 op
+  logic    [  NumQ-1:0] credit_sel_p3;
+  credit_t              credit_read;
+  logic                 credit_wr;
+  credit_t              credit_new;
+  logic    [       2:0] adm_limit_q;
+  logic                 claim_wrap;
 
-  idx_t              c_head;
-  logic [   QIdxW:0] c_to_end;
-  logic [   QIdxW:0] c_addr_low;
-  logic [       7:0] c_tail_low;  // CQ tail bits of the CQE address
-  idx_t              c_fetch;
-  logic [BaseW-1:12] c_base;
-  logic [  VecW-1:0] c_iv;
-  logic              c_ien;
+  idx_t                 c_head;
+  logic    [   QIdxW:0] c_to_end;
+  logic    [   QIdxW:0] c_addr_low;
+  logic    [       7:0] c_tail_low;  // CQ tail bits of the CQE address
+  idx_t                 c_fetch;
+  logic    [BaseW-1:12] c_base;
+  logic    [  VecW-1:0] c_iv;
+  logic                 c_ien;
 
   // HELPERS
   `include "pln_queue_helpers.svh"

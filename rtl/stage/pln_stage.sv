@@ -423,7 +423,7 @@ module pln_stage
   // verilator lint_off UNUSEDSIGNAL
   logic               out_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic [  DataW-1:0] bank_rdata    [StageBanks];
+  logic [  DataW-1:0] bank_rdata                                                  [StageBanks];
 
   assign stage_if.rd_req_ready = init_done && !rq_valid;
   // A discarded block was never written. Its pages are freed one a cycle
@@ -431,8 +431,7 @@ module pln_stage
   // walk waits while the channel links pages, because it could otherwise
   // pass the chain's tail and follow a stale link.
   assign act_last = (act_left == LeftW'(1));
-  assign rd_issue_ok = act && !act_discard &&
-      ((out_count + OutCntW'(rd_q)) < OutCntW'(OutDepth));
+  assign rd_issue_ok = act && !act_discard && ((out_count + OutCntW'(rd_q)) < OutCntW'(OutDepth));
   assign rd_step = rd_issue ||
       (act && act_discard && !((link_left != '0) && (link_chan == act_chan)));
   assign rd_start = rq_valid && (!act || (rd_step && act_last));
