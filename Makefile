@@ -9,13 +9,13 @@ BUILD_DIR := build
 # and a default in a unique case is kept on purpose for unknown selects.
 SLANG_WARN := -Wextra -Wno-useless-cast -Wno-case-redundant-default --error-limit=50 -Werror
 
-.PHONY: all lint test perf elab ci $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint lint-format test perf elab ci $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab formal mutants coverage
 
 ci: lint test elab formal mutants coverage
 
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) lint-format
 
 $(BUILDS:%=lint-%): lint-%:
 	verilator --lint-only -Wall --assert rtl/lint.vlt -f rtl/pln_$*.f --top-module pln_top
@@ -23,6 +23,13 @@ $(BUILDS:%=lint-%): lint-%:
 	slang -f rtl/pln_$*.f -f rtl/pln_chk.f --top pln_top -q
 	verilator --lint-only --assert -Wno-fatal -Werror-IMPLICIT -Werror-PINMISSING rtl/lint.vlt \
 	  -f rtl/pln_$*.f -f rtl/pln_chk.f --top-module pln_top
+
+# Every RTL file must be as the formatter leaves it with its default settings.
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@bad=$$(find rtl -name '*.sv' | sort | while read -r file; do \
+	  verible-verilog-format "$$file" 2>/dev/null | cmp -s "$$file" - || echo "$$file"; done); \
+	if [ -n "$$bad" ]; then echo "lint: not formatted:"; echo "$$bad"; exit 1; fi
 
 test: model-selftest
 	dv/regress.sh
