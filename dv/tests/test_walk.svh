@@ -161,6 +161,35 @@ task automatic walk_pages_free(int unsigned nsid, longint unsigned slba, int uns
   walk_wait_all(keys, 400000);
 endtask
 
+// STAGING PAGES
+// Once every command has ended, each of the 112 data pages of staging must be
+// back in the free list, within a short drain of the block pipe. A page that
+// a failed command kept never returns.
+localparam int unsigned WalkDataPages = pln_pkg::NumPages - pln_pkg::MboxPages;
+localparam int unsigned WalkDrainCycles = 2000;
+
+task automatic walk_staging_check(string what);
+`ifdef PLN_NETLIST
+  tb_fail($sformatf("%s: the staging check needs the free list of pln_stage", what));
+`else
+  int unsigned waited;
+  wait_idle();
+  waited = 0;
+  while (dut.u_stage.free_count != WalkDataPages && waited < WalkDrainCycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (dut.u_stage.free_count != WalkDataPages)
+    tb_fail($sformatf(
+            "%s: %0d of %0d staging pages free %0d cycles after the commands ended",
+            what,
+            dut.u_stage.free_count,
+            WalkDataPages,
+            WalkDrainCycles
+            ));
+`endif
+endtask
+
 // W1 STOP RULES
 localparam int unsigned WalkDataErr = 0;  // SLVERR on a data line of a write
 localparam int unsigned WalkGuard = 1;  // guard error of a write
@@ -382,6 +411,7 @@ task automatic walk_stop_rounds(bit write, int unsigned rounds);
                    2 + round % 2, key);
     walk_stop_end(key, write, $sformatf("round %0d kind %0d", round, kind));
     if (stream) walk_stream_stop();
+    walk_staging_check($sformatf("round %0d kind %0d", round, kind));
     lba[nsid] += blocks;
     errors++;
     if (errors == 12) begin
