@@ -193,3 +193,38 @@ first release as well as on the engine.
        register of the channel, outside the row. Only the cut takes it, and
        it charges the error to the block whose bytes need that descriptor.
      - ``walk_w4_meta``
+
+The W1 and W2 tests were also run on copies of the RTL that carry the fault
+of their row, on both builds. Each copy ran once with the bound checkers
+and once without them, so that the testbench's own checks are seen to
+catch the fault and not only an assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 36
+
+   * - #
+     - Fault
+     - Result
+   * - W1
+     - An SGL channel stops at once on a data error or on the failure of
+       its SGL, as a PRP channel does (``sgl_stop`` of ``pln_xfer_chan``
+       follows the data stop and the list failure).
+     - ``walk_w1_write`` and ``walk_w1_read`` failed. The first failing
+       command was still open after its 100,000 cycles, and then the
+       testbench watchdog expired. With the checkers, ``a_sgl_open_kept``
+       (write) and ``a_sgl_fill_kept`` (read) failed first.
+   * - W1
+     - The walk engine obeys ``list_stop`` on SGL channels too.
+     - ``walk_w1_write`` failed as above, and with the checkers on
+       ``a_sgl_open_kept``. ``walk_w1_read`` passed, because a Read raises
+       no data stop, so the two stops never differ on it.
+   * - W2
+     - The write stage is left out of ``in_pipe``, so a channel can be
+       picked again from a request formed before its write-back.
+     - ``walk_w2_r3_held``, ``walk_w2_many`` and ``walk_w2_reload`` failed
+       on completions with Data SGL Length Invalid where the model expects
+       success, and on backend write data for a tag with no write
+       outstanding or past its last block. With the checkers,
+       ``a_req_after_write`` failed first. ``unit_xfer_walk`` failed on
+       segments written after the end of their command.
