@@ -37,6 +37,7 @@ module pln_xfer
   ns_fmt_t                                 ld_fmt;
   pi_op_e                                  ld_op;
   pi_tags_t                                ld_tags;
+  logic     [   SrTagW-1:0]                ld_stag_mask;
   logic     [BlkPagesW-1:0]                ld_pages;
   logic     [    AddrW-1:0]                ld_prp1;
   logic     [    AddrW-1:0]                ld_prp2;
@@ -221,6 +222,7 @@ module pln_xfer
       .ld_fmt       (ld_fmt),
       .ld_op        (ld_op),
       .ld_tags      (ld_tags),
+      .ld_stag_mask (ld_stag_mask),
       .ld_pages     (ld_pages),
       .ld_prp1      (ld_prp1),
       .ld_prp2      (ld_prp2),
@@ -259,6 +261,7 @@ module pln_xfer
         .ld_fmt       (ld_fmt),
         .ld_op        (ld_op),
         .ld_tags      (ld_tags),
+        .ld_stag_mask (ld_stag_mask),
         .ld_pages     (ld_pages),
         .ld_abort     (ld_abort),
         .ld_mbox      (ld_mbox),

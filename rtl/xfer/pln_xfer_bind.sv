@@ -41,6 +41,7 @@ module pln_xfer_bind
     output ns_fmt_t                            ld_fmt,
     output pi_op_e                             ld_op,
     output pi_tags_t                           ld_tags,
+    output logic     [   SrTagW-1:0]           ld_stag_mask,
     output logic     [BlkPagesW-1:0]           ld_pages,
     output logic     [    AddrW-1:0]           ld_prp1,
     output logic     [    AddrW-1:0]           ld_prp2,
@@ -216,6 +217,8 @@ module pln_xfer_bind
   logic    [      7:0] opc;
   logic    [ BlkW-1:0] nlb;
   logic    [      3:0] prinfo;  // PRACT, then PRCHK
+  logic                stc;
+  logic    [     15:0] cdw3_low;  // tag field bits 47:32 of the 64-bit guard format
   logic    [     31:0] cdw14;
   logic    [     31:0] cdw15;
   logic    [AddrW-1:0] dptr1;
@@ -226,12 +229,15 @@ module pln_xfer_bind
   logic    [ QidW-1:0] entry_sqid;
   logic    [     15:0] entry_cid;
 
-  // Decode keeps the SQID of a data command in CDW2 of its stored entry.
+  // Decode keeps the SQID of a data command in CDW2 of its stored entry, and
+  // leaves CDW3 as the host wrote it.
   always_ff @(posedge clk) begin
     if (xrd_rvalid) begin
       opc        <= xrd_sqe.opc;
       nlb        <= xrd_sqe.cdw12[BlkW-1:0];
       prinfo     <= xrd_sqe.cdw12[29:26];
+      stc        <= xrd_sqe.cdw12[24];
+      cdw3_low   <= xrd_sqe.rsvd2[47:32];
       cdw14      <= xrd_sqe.cdw14;
       cdw15      <= xrd_sqe.cdw15;
       dptr1      <= xrd_sqe.dptr1;
@@ -248,6 +254,7 @@ module pln_xfer_bind
   logic          is_write;
   logic          pi_on;
   logic          pract;
+  logic   [ 6:0] pi_bytes;
   pi_op_e        op_next;
   logic          host_meta;
   logic   [ 6:0] ms_host;
@@ -260,13 +267,14 @@ module pln_xfer_bind
   assign is_write = (opc == OPC_NVM_WRITE) || (opc == OPC_NVM_COMPARE);
   assign pi_on = (fmt.pit != 2'd0) && (fmt.ms != '0);
   assign pract = prinfo[3];
+  assign pi_bytes = fmt.pi64 ? 7'd16 : 7'd8;
 
   always_comb begin
     op_next = PI_OP_NONE;
     if (pi_on) begin
       if (!pract) op_next = PI_OP_CHECK;
-      else if (is_write) op_next = (fmt.ms == 7'd8) ? PI_OP_INSERT : PI_OP_OVWR;
-      else op_next = (fmt.ms == 7'd8) ? PI_OP_STRIP : PI_OP_CHECK;
+      else if (is_write) op_next = (fmt.ms == pi_bytes) ? PI_OP_INSERT : PI_OP_OVWR;
+      else op_next = (fmt.ms == pi_bytes) ? PI_OP_STRIP : PI_OP_CHECK;
     end
   end
 
@@ -277,6 +285,18 @@ module pln_xfer_bind
   assign media_bytes = data_bytes + 13'(fmt.ms);
   assign stage_bytes = is_write ? host_bytes : media_bytes;
   assign ext_meta    = fmt.ext ? ms_host[6:2] : '0;
+
+  // TAGS
+  // LBSTM selects storage tag bits from bit 0 up, while the storage tag sits
+  // in the top STS bits of the tag field. The mask is moved up here, once per
+  // command, so the block path only ANDs it.
+  logic              stag_on;
+  logic [SrTagW-1:0] stag_mask;
+  logic [SrTagW-1:0] tag_field;
+
+  assign stag_on   = pi_on && fmt.pi64 && (fmt.sts != '0) && stc && prinfo[1];
+  assign stag_mask = stag_on ? SrTagW'({fmt.lbstm, SrTagW'(0)} >> fmt.sts) : '0;
+  assign tag_field = fmt.pi64 ? {cdw3_low, cdw14} : SrTagW'(cdw14);
 
   // PRP STREAM LENGTH
   // The entry count is ceil(T / 4096) - 1 = (T - 1) >> 12 with
@@ -330,6 +350,7 @@ module pln_xfer_bind
   ns_fmt_t                  field_fmt;
   pi_op_e                   field_op;
   pi_tags_t                 field_tags;
+  logic     [   SrTagW-1:0] field_stag_mask;
   logic     [BlkPagesW-1:0] field_pages;
   logic     [    AddrW-1:0] field_prp1;
   logic     [    AddrW-1:0] field_prp2;
@@ -358,6 +379,7 @@ module pln_xfer_bind
       field_fmt        <= '0;
       field_op         <= PI_OP_NONE;
       field_tags       <= '0;
+      field_stag_mask  <= '0;
       field_pages      <= '0;
       field_mptr       <= '0;
       field_prp_bytes  <= job_len;
@@ -369,8 +391,9 @@ module pln_xfer_bind
       field_fmt        <= fmt;
       field_op         <= op_next;
       field_tags.prchk <= pi_on ? prinfo[2:0] : 3'b000;
-      field_tags.stc   <= 1'b0;
-      field_tags.srtag <= SrTagW'(cdw14);
+      field_tags.stc   <= pi_on && stc;
+      field_tags.srtag <= tag_field;
+      field_stag_mask  <= stag_mask;
       field_tags.lbat  <= cdw15[15:0];
       field_tags.lbatm <= cdw15[31:16];
       field_pages      <= BlkPagesW'((stage_bytes + 13'd255) >> 8);
@@ -420,6 +443,7 @@ module pln_xfer_bind
     ld_fmt        <= field_fmt;
     ld_op         <= field_op;
     ld_tags       <= field_tags;
+    ld_stag_mask  <= field_stag_mask;
     ld_pages      <= field_pages;
     ld_prp1       <= field_prp1;
     ld_prp2       <= field_prp2;

@@ -20,7 +20,11 @@ module pln_xfer_chan
     input  ns_fmt_t                  ld_fmt,
     // verilator lint_on UNUSEDSIGNAL
     input  pi_op_e                   ld_op,
+    // The binder folds the storage tag check bit into ld_stag_mask.
+    // verilator lint_off UNUSEDSIGNAL
     input  pi_tags_t                 ld_tags,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     [   SrTagW-1:0] ld_stag_mask,
     input  logic     [BlkPagesW-1:0] ld_pages,
     input  logic                     ld_mbox,
     input  logic     [     LenW-1:0] ld_mbox_bytes,
@@ -95,11 +99,15 @@ module pln_xfer_chan
   logic    [       6:0] ms;
   logic    [       1:0] pit;
   logic                 pi_first;
+  logic                 pi64;
+  logic    [       5:0] sts;
   pi_op_e               op;
   logic    [       2:0] prchk;
   logic    [      15:0] lbat;
   logic    [      15:0] lbatm;
   logic    [SrTagW-1:0] srtag;
+  logic    [SrTagW-1:0] stag_mask;
+  logic    [SrTagW-1:0] ref_mask;
   logic    [AheadW-1:0] ahead;
   logic    [       8:0] mbox_beats;
 
@@ -190,9 +198,12 @@ module pln_xfer_chan
     job.ms = ms;
     job.pit = pit;
     job.pi_first = pi_first;
+    job.pi64 = pi64;
+    job.sts = sts;
     job.op = op;
     job.prchk = prchk;
     job.srtag = srtag;
+    job.stag_mask = stag_mask;
     job.lbat = lbat;
     job.lbatm = lbatm;
     job.mbox_beats = mbox ? mbox_beats : '0;
@@ -240,6 +251,8 @@ module pln_xfer_chan
   assign res_fail = res_valid && !res_dropped && (res_status != ST_SUCCESS);
 
   // COMMAND REGISTERS
+  assign ref_mask = pi_ref_mask(pi64, sts);
+
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
       busy       <= 1'b0;
@@ -252,11 +265,14 @@ module pln_xfer_chan
       ms         <= '0;
       pit        <= '0;
       pi_first   <= 1'b0;
+      pi64       <= 1'b0;
+      sts        <= '0;
       op         <= PI_OP_NONE;
       prchk      <= '0;
       lbat       <= '0;
       lbatm      <= '0;
       srtag      <= '0;
+      stag_mask  <= '0;
       ahead      <= '0;
       mbox       <= 1'b0;
       mbox_beats <= '0;
@@ -271,18 +287,22 @@ module pln_xfer_chan
       ms         <= ld_fmt.ms;
       pit        <= ld_fmt.pit;
       pi_first   <= ld_fmt.pi_first;
+      pi64       <= ld_fmt.pi64;
+      sts        <= ld_fmt.sts;
       op         <= ld_op;
       prchk      <= ld_tags.prchk;
       lbat       <= ld_tags.lbat;
       lbatm      <= ld_tags.lbatm;
       srtag      <= ld_tags.srtag;
+      stag_mask  <= ld_stag_mask;
       ahead      <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
       mbox       <= ld_mbox;
       mbox_beats <= 9'((ld_mbox_bytes + LenW'(15)) >> 4);
     end else begin
       if (xev_take) busy <= 1'b0;
-      // reference tags advance per block for types 1 and 2
-      if (job_take && (pit != 2'd3)) srtag[31:0] <= srtag[31:0] + 1'b1;
+      // The reference tag wraps within its R bits, and the storage tag above
+      // it never changes.
+      if (job_take && (pit != 2'd3)) srtag <= (srtag & ~ref_mask) | ((srtag + 1'b1) & ref_mask);
     end
   end
 
