@@ -2,34 +2,40 @@
 module pln_xfer_bind_chk
   import pln_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            init,
-    input logic                            halt,
-    input logic [NumChan-1:0]              busy,
-    input logic [        1:0][NumChan-1:0] req_chan,
-    input logic [NumChan-1:0]              read_chan,
-    input logic [NumChan-1:0]              entry_chan,
-    input logic [NumChan-1:0]              field_chan,
-    input logic [NumChan-1:0]              ld_chan,
-    input logic [        1:0]              req_mbox,
-    input logic                            read_mbox,
-    input logic                            entry_mbox,
-    input logic                            field_mbox,
-    input logic                            ld_mbox,
-    input logic [NumChan-1:0]              pick,
-    input logic                            grab,
-    input logic                            take,
-    input logic                            xrd_valid,
-    input logic                            xrd_rvalid,
-    input logic                            q_valid,
-    input logic                            q_pop,
-    input logic                            mjob_valid,
-    input logic                            mjob_ready,
-    input logic [NumChan-1:0]              load,
-    input logic                            pop,
-    input logic                            hit_valid,
-    input logic                            ld_abort
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                init,
+    input logic                                halt,
+    input logic     [NumChan-1:0]              busy,
+    input logic     [        1:0][NumChan-1:0] req_chan,
+    input logic     [NumChan-1:0]              read_chan,
+    input logic     [NumChan-1:0]              entry_chan,
+    input logic     [NumChan-1:0]              field_chan,
+    input logic     [NumChan-1:0]              ld_chan,
+    input logic     [        1:0]              req_mbox,
+    input logic                                read_mbox,
+    input logic                                entry_mbox,
+    input logic                                field_mbox,
+    input logic                                ld_mbox,
+    input logic     [NumChan-1:0]              pick,
+    input logic                                grab,
+    input logic                                take,
+    input logic                                xrd_valid,
+    input logic                                xrd_rvalid,
+    input logic                                q_valid,
+    input logic                                q_pop,
+    input logic                                mjob_valid,
+    input logic                                mjob_ready,
+    input logic     [NumChan-1:0]              load,
+    input ns_fmt_t                             ld_fmt,
+    input pi_op_e                              ld_op,
+    input pi_tags_t                            ld_tags,
+    input logic     [ SrTagW-1:0]              ld_stag_mask,
+    input logic     [   LenW-1:0]              ld_prp_bytes,
+    input logic     [        6:0]              ld_meta_bytes,
+    input logic                                pop,
+    input logic                                hit_valid,
+    input logic                                ld_abort
 );
 
   default clocking cb @(posedge clk);
@@ -106,6 +112,38 @@ module pln_xfer_bind_chk
   a_pop_load :
   assert property (pop == ((load != '0) && !ld_mbox));
 
+  // PROTECTION FIELDS AT THE LOAD
+  logic              cmd_load;
+  logic [       6:0] pi_size;
+  logic [  LenW-1:0] data_size;
+  logic              stag_check;
+  logic [SrTagW-1:0] want_stag_mask;
+
+  assign cmd_load = (load != '0) && !ld_mbox;
+  assign pi_size = ld_fmt.pi64 ? 7'd16 : 7'd8;
+  assign data_size = ld_fmt.lba4k ? LenW'(4096) : LenW'(512);
+  assign stag_check = ld_fmt.pi64 && (ld_fmt.sts != '0) && ld_tags.stc && ld_tags.prchk[1];
+
+  // Bit k of the storage tag sits at bit 48 - STS + k of the tag field.
+  always_comb begin
+    want_stag_mask = '0;
+    for (int unsigned k = 0; k < SrTagW; k++) begin
+      if (stag_check && (k < 32'(ld_fmt.sts))) begin
+        want_stag_mask[SrTagW-32'(ld_fmt.sts)+k] = ld_fmt.lbstm[k];
+      end
+    end
+  end
+
+  a_pi_size_ops :
+  assert property (cmd_load && ((ld_op == PI_OP_INSERT) || (ld_op == PI_OP_STRIP)) |->
+                   (ld_fmt.ms == pi_size) && (ld_meta_bytes == '0) && (ld_prp_bytes == data_size));
+  a_pi_size_ovwr :
+  assert property (cmd_load && (ld_op == PI_OP_OVWR) |-> ld_fmt.ms != pi_size);
+  a_stag_mask :
+  assert property (cmd_load |-> ld_stag_mask == want_stag_mask);
+  a_tag_field_16 :
+  assert property (cmd_load && !ld_fmt.pi64 |-> ld_tags.srtag[SrTagW-1:32] == '0);
+
   c_back_to_back :
   cover property (load != '0 ##1 load != '0);
   c_free_reuse :
@@ -114,32 +152,38 @@ module pln_xfer_bind_chk
 endmodule
 
 bind pln_xfer_bind pln_xfer_bind_chk u_pln_xfer_bind_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init      (init),
-    .halt      (halt),
-    .busy      (busy),
-    .req_chan  (req_chan),
-    .read_chan (read_chan),
-    .entry_chan(entry_chan),
-    .field_chan(field_chan),
-    .ld_chan   (ld_chan),
-    .req_mbox  (req_mbox),
-    .read_mbox (read_mbox),
-    .entry_mbox(entry_mbox),
-    .field_mbox(field_mbox),
-    .ld_mbox   (ld_mbox),
-    .pick      (pick),
-    .grab      (grab),
-    .take      (take),
-    .xrd_valid (xrd_valid),
-    .xrd_rvalid(xrd_rvalid),
-    .q_valid   (q_valid),
-    .q_pop     (q_pop),
-    .mjob_valid(mjob_valid),
-    .mjob_ready(mjob_ready),
-    .load      (load),
-    .pop       (pop),
-    .hit_valid (hit_valid),
-    .ld_abort  (ld_abort)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init         (init),
+    .halt         (halt),
+    .busy         (busy),
+    .req_chan     (req_chan),
+    .read_chan    (read_chan),
+    .entry_chan   (entry_chan),
+    .field_chan   (field_chan),
+    .ld_chan      (ld_chan),
+    .req_mbox     (req_mbox),
+    .read_mbox    (read_mbox),
+    .entry_mbox   (entry_mbox),
+    .field_mbox   (field_mbox),
+    .ld_mbox      (ld_mbox),
+    .pick         (pick),
+    .grab         (grab),
+    .take         (take),
+    .xrd_valid    (xrd_valid),
+    .xrd_rvalid   (xrd_rvalid),
+    .q_valid      (q_valid),
+    .q_pop        (q_pop),
+    .mjob_valid   (mjob_valid),
+    .mjob_ready   (mjob_ready),
+    .load         (load),
+    .ld_fmt       (ld_fmt),
+    .ld_op        (ld_op),
+    .ld_tags      (ld_tags),
+    .ld_stag_mask (ld_stag_mask),
+    .ld_prp_bytes (ld_prp_bytes),
+    .ld_meta_bytes(ld_meta_bytes),
+    .pop          (pop),
+    .hit_valid    (hit_valid),
+    .ld_abort     (ld_abort)
 );

@@ -1,32 +1,36 @@
-// Ordering of the block counters of one DMA channel.
+// Ordering of the block counters and the block tags of one DMA channel.
 module pln_xfer_chan_chk
   import pln_pkg::*;
 #(
     localparam int unsigned CntW = BlkW + 1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               init,
-    input logic               busy,
-    input logic               write,
-    input logic    [CntW-1:0] seg_cnt,
-    input logic               seg_open,
-    input logic    [CntW-1:0] rsv_cnt,
-    input logic    [CntW-1:0] cred_cnt,
-    input logic    [CntW-1:0] stg_cnt,
-    input logic    [CntW-1:0] job_cnt,
-    input logic    [CntW-1:0] res_cnt,
-    input logic    [CntW-1:0] total,
-    input logic               stg_blk,
-    input logic               stg_err,
-    input logic               job_take,
-    input pi_job_t            job,
-    input logic               res_valid,
-    input logic               rsv_grant,
-    input logic               rsv_pend,
-    input logic               list_failed,
-    input logic               fail_partial,
-    input logic    [CntW-1:0] fail_blk
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  init,
+    input logic                  load,
+    input ns_fmt_t               ld_fmt,
+    input pi_tags_t              ld_tags,
+    input logic     [SrTagW-1:0] ld_stag_mask,
+    input logic                  busy,
+    input logic                  write,
+    input logic     [  CntW-1:0] seg_cnt,
+    input logic                  seg_open,
+    input logic     [  CntW-1:0] rsv_cnt,
+    input logic     [  CntW-1:0] cred_cnt,
+    input logic     [  CntW-1:0] stg_cnt,
+    input logic     [  CntW-1:0] job_cnt,
+    input logic     [  CntW-1:0] res_cnt,
+    input logic     [  CntW-1:0] total,
+    input logic                  stg_blk,
+    input logic                  stg_err,
+    input logic                  job_take,
+    input pi_job_t               job,
+    input logic                  res_valid,
+    input logic                  rsv_grant,
+    input logic                  rsv_pend,
+    input logic                  list_failed,
+    input logic                  fail_partial,
+    input logic     [  CntW-1:0] fail_blk
 );
 
   // MODEL
@@ -49,6 +53,32 @@ module pln_xfer_chan_chk
     end else if (stg_err && !err_seen) begin
       err_seen <= 1'b1;
       err_blk  <= stg_cnt;
+    end
+  end
+
+  // The format and tags of the bound command, and the tag field of its
+  // blocks counted from the load.
+  ns_fmt_t              cmd_fmt;
+  logic    [SrTagW-1:0] cmd_srtag;
+  logic    [SrTagW-1:0] cmd_stag_mask;
+  logic    [SrTagW-1:0] ref_bits;
+  logic    [SrTagW-1:0] want_srtag;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      cmd_fmt       <= ld_fmt;
+      cmd_srtag     <= ld_tags.srtag;
+      cmd_stag_mask <= ld_stag_mask;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < SrTagW; k++) begin
+      ref_bits[k] = cmd_fmt.pi64 ? (k < SrTagW - 32'(cmd_fmt.sts)) : (k < 32);
+    end
+    want_srtag = cmd_srtag;
+    if (cmd_fmt.pit != 2'd3) begin
+      want_srtag = (cmd_srtag & ~ref_bits) | ((cmd_srtag + SrTagW'(job_cnt)) & ref_bits);
     end
   end
 
@@ -80,6 +110,15 @@ module pln_xfer_chan_chk
   assert property (stg_err |-> stg_blk && write);
   a_err_blk_flagged :
   assert property (job_take && err_seen && (job_cnt == err_blk) |-> job.flag && !job.nodata);
+  a_job_format :
+  assert property (job_take |-> (job.pi64 == cmd_fmt.pi64) && (job.sts == cmd_fmt.sts) &&
+                   (job.ms == cmd_fmt.ms) && (job.pit == cmd_fmt.pit));
+  a_job_stag_mask :
+  assert property (job_take |-> job.stag_mask == cmd_stag_mask);
+  a_job_storage_tag :
+  assert property (job_take |-> (job.srtag & ~ref_bits) == (cmd_srtag & ~ref_bits));
+  a_job_ref_tag :
+  assert property (job_take |-> job.srtag == want_srtag);
   a_flag_after_err :
   assert property (job_take && job.flag && !job.nodata |-> (err_seen && (job_cnt == err_blk)) ||
                    (list_failed && fail_partial && (job_cnt == fail_blk)));
@@ -90,6 +129,10 @@ bind pln_xfer_chan pln_xfer_chan_chk u_pln_xfer_chan_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .init        (init),
+    .load        (load),
+    .ld_fmt      (ld_fmt),
+    .ld_tags     (ld_tags),
+    .ld_stag_mask(ld_stag_mask),
     .busy        (busy),
     .write       (write),
     .seg_cnt     (seg_cnt),
