@@ -866,6 +866,10 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - the unit testbenches of ``pln_xfer``: PRP commands, SGL commands and
        the share of host reads among channels, seeds 1 and 2 (transfer engine
        notes)
+   * - ``unit_xfer_walk``
+     - the unit testbench of the walk engine alone, with channels released
+       and initialised while they are in its pipeline, seeds 1 and 2
+       (transfer engine notes)
    * - ``walk_w1_write``, ``walk_w1_read``
      - walk engine case W1, see below
    * - ``walk_w2_r3_held``

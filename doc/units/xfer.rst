@@ -807,6 +807,19 @@ a lost beat inside and beyond the used part of a segment, an SGL longer than
 the transfer, Bit Buckets in reads, random chains, and a start skip forced on
 the engine's load input (``u_walk.ld_skip``) while channel 0 alone is loaded.
 
+``dv/unit/xfer_walk/tb_xfer_walk.sv`` drives ``pln_xfer_walk`` alone, with
+the walk checker instantiated on it, a behavioural list ring, list reads
+answered after a random latency and segment queues emptied at random. It
+loads PRP commands (one page, two pages and lists without a chain) and
+SGL commands whose SGL1 is one data block, with and without a separate
+metadata buffer, raises stops at random, and predicts every segment from
+its own walk of the cut rules. A third of the commands are released while
+their channel is in the pipeline, at the write stage or before it, and
+``init`` falls at random while no list beat is on its way. The testbench
+checks that no segment of a released or initialised channel is written
+after the cycle of the release, and fails when no release met a channel at
+the write stage or before it.
+
 ``dv/unit/xfer_fair/tb_xfer_fair.sv`` checks the share of host reads. Eight
 writes and eight reads of 24 blocks of 512 bytes with separate metadata run
 while host requests, credits and jobs are taken in every cycle. A write
