@@ -915,6 +915,9 @@ write must have had reads of a later block started. ``walk_w1_read`` runs
 the descriptor faults on Reads. Both end with sixteen 4 KiB-block commands
 on every channel, which need more staging pages than there are and so stall
 if a failed command kept pages. Every command has 100,000 cycles to complete.
+After every round, once the controller is idle, all 112 data pages of
+staging must be back in the free list of ``pln_stage`` within 2,000 cycles.
+No port shows the free pages, so the testbench reads the list's count.
 
 ``walk_w4_meta`` places a bad descriptor (Keyed, Transport, reserved,
 vendor, a nonzero subtype, a Bit Bucket in a Write, or a segment
@@ -1681,6 +1684,9 @@ have gone to host reads.
        before it
      - ``a_write_fresh``, ``a_queue_fresh``, ``a_emit_fresh``,
        ``a_cleared_idle``
+   * - no load and row clear of one channel in one cycle, and the row's
+       block count still the loaded one when the MPTR length is checked
+     - ``a_load_not_clear``, ``a_meta_blocks_loaded``
    * - no segment queue overflows, and every counted segment is written
      - ``a_emit_room``, ``a_count_bound``, ``a_emit_written``,
        ``a_written_counted``, ``a_segment_shape``
@@ -1703,7 +1709,9 @@ A block that has only queued segments may still stop, because its pages
 are freed as a discarded block. Cover properties mark back-to-back picks of
 different channels, four picks in a row, a full segment queue, a clear in
 the cycle of a write-back, a release while the channel is in the pipeline,
-an SGL write that cuts its open block under a stop, and a filler.
+an SGL write that cuts its open block under a data stop, and a filler.
+The data stop is seen as ``list_stop`` without ``sgl_stop``, because the two
+stops differ in nothing else.
 
 ``xfer_walk_hazard`` and ``xfer_walk_order`` prove the same hazards on
 ``pln_xfer_walk`` alone with SymbiYosys (``dv/formal/fv_xfer_walk.sv``).
