@@ -16,6 +16,7 @@ rtl/chk/pln_fifo_ram_chk.sv
 rtl/chk/pln_intr_chk.sv
 rtl/chk/pln_mbox_chk.sv
 rtl/chk/pln_pi_chk.sv
+rtl/chk/pln_pi_engine_chk.sv
 rtl/chk/pln_queue_chk.sv
 rtl/chk/pln_ram_1r1w_chk.sv
 rtl/chk/pln_ram_1rw_chk.sv

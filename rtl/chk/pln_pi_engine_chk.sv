@@ -1,0 +1,130 @@
+// PI placement, guard update and check rules of the protection engine.
+module pln_pi_engine_chk
+  import pln_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                clr,
+    input logic                en,
+    input logic                s1_valid,
+    input logic    [DataW-1:0] s1_data,
+    input logic                s1_first,
+    input logic    [      2:0] s1_dwords,
+    input logic                s1_lo,
+    input logic    [      1:0] s1_pi_dw,
+    input logic    [     63:0] crc64_prev,
+    input logic    [     63:0] crc64_next,
+    input logic                s2_valid,
+    input logic                s2_first,
+    input logic                s2_lo,
+    input logic                s2_hi,
+    input logic    [      1:0] s2_pi_dw,
+    input logic                s2_gen,
+    input logic                s2_check,
+    input logic                s2_pi64,
+    input logic    [      1:0] s2_pit,
+    input logic                escape,
+    input status_t             st_now
+);
+
+  localparam logic [63:0] PolyRefl = 64'h9A6C_9329_AC4B_C9B5;
+
+  // Bit-serial reflected CRC-64 over the leading dwords of a beat.
+  function automatic logic [63:0] serial_crc64(
+      input logic [63:0] crc_start, input logic [DataW-1:0] data, input logic [2:0] dwords);
+    logic [63:0] crc;
+    logic        feedback;
+    crc = crc_start;
+    for (int unsigned i = 0; i < 32 * dwords; i++) begin
+      feedback = crc[0] ^ data[i];
+      crc = crc >> 1;
+      if (feedback) crc = crc ^ PolyRefl;
+    end
+    return crc;
+  endfunction
+
+  logic s1_move;
+  logic s2_move;
+  logic after_pi;  // stage 1 has passed the PI start of its block
+  logic pi_open;  // stage 2 holds the first half of a split PI
+
+  assign s1_move = en && s1_valid;
+  assign s2_move = en && s2_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr) begin
+      after_pi <= 1'b0;
+      pi_open  <= 1'b0;
+    end else begin
+      if (s1_move) after_pi <= s1_lo || (after_pi && !s1_first);
+      if (s2_move && s2_hi) pi_open <= 1'b0;
+      else if (s2_move && s2_lo) pi_open <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clr);
+
+  // GUARD
+  a_crc64_beat :
+  assert property (s1_move && s1_dwords <= 3'd4 |-> crc64_next == serial_crc64(
+      crc64_prev, s1_data, s1_dwords
+  ));
+  a_cover_ends_at_pi :
+  assert property (s1_move && s1_lo |-> s1_dwords == {1'b0, s1_pi_dw});
+  a_no_cover_after_pi :
+  assert property (s1_move && after_pi && !s1_first |-> s1_dwords == 3'd0);
+
+  // PLACEMENT
+  a_pi_split :
+  assert property (s2_move && s2_lo |->
+      (s2_hi == (s2_pi64 ? (s2_pi_dw == 2'd0) : (s2_pi_dw != 2'd3))));
+  a_pi_second_beat :
+  assert property (s2_move && s2_hi && !s2_lo |-> pi_open && !s2_first);
+  a_pi_not_open :
+  assert property (s2_move && (s2_lo || s2_first) |-> !pi_open);
+  a_gen_or_check :
+  assert property (s2_move |-> !(s2_gen && s2_check));
+
+  // REACHED CASES
+  c_guard64_fail :
+  cover property (s2_move && s2_hi && s2_pi64 && st_now == ST_GUARD_CHECK);
+  c_stag_fail :
+  cover property (s2_move && s2_hi && st_now == ST_STAG_CHECK);
+  c_pi64_split_dw1 :
+  cover property (s2_move && s2_hi && !s2_lo && s2_pi64 && s2_pi_dw == 2'd1);
+  c_pi64_split_dw2 :
+  cover property (s2_move && s2_hi && !s2_lo && s2_pi64 && s2_pi_dw == 2'd2);
+  c_pi64_split_dw3 :
+  cover property (s2_move && s2_hi && !s2_lo && s2_pi64 && s2_pi_dw == 2'd3);
+  c_type3_pi64_disable :
+  cover property (s2_move && s2_hi && s2_check && s2_pi64 && s2_pit == 2'd3 && escape);
+
+endmodule
+
+bind pln_pi_engine pln_pi_engine_chk u_pln_pi_engine_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clr       (clr),
+    .en        (en),
+    .s1_valid  (s1_valid),
+    .s1_data   (s1_data),
+    .s1_first  (s1_side.first),
+    .s1_dwords (s1_side.dwords),
+    .s1_lo     (s1_side.lo),
+    .s1_pi_dw  (s1_side.pi_dw),
+    .crc64_prev(crc64_prev),
+    .crc64_next(crc64_next),
+    .s2_valid  (s2_valid),
+    .s2_first  (s2_side.first),
+    .s2_lo     (s2_side.lo),
+    .s2_hi     (s2_side.hi),
+    .s2_pi_dw  (s2_side.pi_dw),
+    .s2_gen    (s2_side.gen),
+    .s2_check  (s2_side.check),
+    .s2_pi64   (s2_side.pi64),
+    .s2_pit    (s2_side.pit),
+    .escape    (escape),
+    .st_now    (st_now)
+);
