@@ -107,11 +107,13 @@ endfunction
 
 class pi64_calls;
 
+  // The table shifts right, so it holds the polynomial AD93D235_94C93659h reflected.
   static function void crc_init();
     for (int unsigned i = 0; i < 256; i++) begin
       bit [63:0] crc;
       crc = i;
-      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 64'h9A6C_9329_AC4B_C9B5) : (crc >> 1);
+      for (int k = 0; k < 8; k++)
+      crc = crc[0] ? ((crc >> 1) ^ 64'h9A6C_9329_AC4B_C9B5) : (crc >> 1);
       pi64_crc_table[i] = crc;
     end
     pi64_crc_ready = 1;
@@ -344,7 +346,10 @@ class pi64_calls;
         data = u_be.media_read32(n, slba + i, b);
         for (int k = 0; k < 4; k++) pi64_bytes[b+k] = data[8*k+:8];
       end
-      if (zero) for (int unsigned b = 0; b < bytes; b++) if ((b < pi_offset || b >= pi_offset + pi64_pi_size(nsid)) && pi64_bytes[b] != 0) bad++;
+      if (zero) begin
+        for (int unsigned b = 0; b < bytes; b++)
+        if ((b < pi_offset || b >= pi_offset + pi64_pi_size(nsid)) && pi64_bytes[b] != 0) bad++;
+      end
       pi_bytes(nsid, block_guard(nsid, pi_offset), lbat, pi64_space(nsid, tag48, i));
       for (int unsigned k = 0; k < pi64_pi_size(nsid); k++)
       if (pi64_bytes[pi_offset+k] != pi64_pi[k]) bad++;
@@ -695,10 +700,10 @@ task automatic pi64_mask_case(int unsigned sqid, int unsigned nsid, bit storage,
   if (storage) begin
     longint unsigned pick;
     pick = in_mask ? lbstm : (~lbstm & pi64_mask(pi64_sts[n]));
-    for (int b = 0; b < 48; b++) if (pick[b] && host_rng.chance(in_mask ? 30 : 60)) space_xor[b+r] = 1;
-    if (in_mask && space_xor == 0) for (int b = 0; b < 48; b++) if (pick[b]) begin
-      space_xor[b+r] = 1;
-      break;
+    for (int b = 0; b < 48; b++)
+    if (pick[b] && host_rng.chance(in_mask ? 30 : 60)) space_xor[b+r] = 1;
+    if (in_mask && space_xor == 0) begin
+      for (int b = 47; b >= 0; b--) if (pick[b]) space_xor = 64'h1 << (b + r);
     end
   end else begin
     app_xor = (in_mask ? lbatm : ~lbatm) & host_rng.range(1, 'hFFFF) & 'hFFFF;
@@ -712,7 +717,8 @@ task automatic pi64_mask_case(int unsigned sqid, int unsigned nsid, bit storage,
   pi64_submit(sqid, key);
   pi64_expect(key, !in_mask ? Pi64Success : storage ? Pi64StorageTag : Pi64AppTag,
               $sformatf("ns %0d %s difference %s the mask", nsid,
-                        storage ? "storage tag" : "application tag", in_mask ? "inside" : "outside"));
+                        storage ? "storage tag" : "application tag",
+                        in_mask ? "inside" : "outside"));
   wait_cmd(key);
 endtask
 
@@ -925,10 +931,11 @@ task automatic pi64_disable_case(int unsigned sqid, int unsigned nsid, bit write
                  pi64_any_layout());
   end
   pi64_submit(sqid, key);
-  pi64_expect(key, expected, $sformatf("ns %0d type %0d STS %0d %s, application tag %s, reference bits %s, PRCHK %0d",
-                                       nsid, ns_pit[n], pi64_sts[n], write ? "write" : "read",
-                                       app_ones ? "FFFFh" : "FFFEh",
-                                       ref_ones ? "all ones" : "not all ones", prchk));
+  pi64_expect(key, expected,
+              $sformatf("ns %0d type %0d STS %0d %s, application tag %s, reference bits %s, PRCHK %0d",
+                        nsid, ns_pit[n], pi64_sts[n], write ? "write" : "read",
+                        app_ones ? "FFFFh" : "FFFEh", ref_ones ? "all ones" : "not all ones",
+                        prchk));
   wait_cmd(key);
 endtask
 
