@@ -124,7 +124,7 @@ module tb_pi;
   endfunction
 
   // One random job with its staged block, expected output and expected result.
-  function automatic block_c make_job(input int unsigned n);
+  function automatic block_c make_job(input int unsigned n, input logic rate = 1'b0);
     block_c                    blk;
     int unsigned               data_len;
     int unsigned               ms;
@@ -190,6 +190,22 @@ module tb_pi;
       if (pick < 3) blk.job.op = PI_OP_NONE;
       else if (pick < 6) blk.job.op = PI_OP_CHECK;
       else blk.job.op = PI_OP_STRIP;
+    end
+    // a 512-byte block checked under the 64-bit guard, for the rate test
+    if (rate) begin
+      blk.job.op = PI_OP_CHECK;
+      blk.job.flag = 1'b0;
+      blk.job.nodata = 1'b0;
+      blk.job.first = 1'b1;
+      blk.job.lba4k = 1'b0;
+      if (!blk.job.pi64) begin
+        blk.job.pi64 = 1'b1;
+        blk.job.sts = 6'd16;
+        blk.job.srtag = {16'($urandom), 32'($urandom)};
+        ref_mask = pi_ref_mask(1'b1, blk.job.sts);
+      end
+      pi_size = 16;
+      data_len = 512;
     end
     case (blk.job.op)
       PI_OP_NONE: ms = ($urandom_range(0, 1) == 0) ? 0 : 4 * $urandom_range(2, 16);
@@ -620,6 +636,32 @@ module tb_pi;
     end
     $display("pi: %0d beats in %0d cycles", out_beats_total - beats, cycles - start + 1);
     check(cycles - start + 1 <= 40 * 33 + 8, "back-to-back blocks, at most one idle cycle each");
+
+    // throughput: 512-byte blocks checked under the 64-bit guard, back to back
+    for (int unsigned n = 0; n < 40; n++) begin
+      blk = make_job(2000 + n, 1'b1);
+      blk.job.to_media = n[0];
+      blk.out_err = blk.job.to_media && (blk.res.status != ST_SUCCESS);
+      blk.sent = 1'b1;
+      drop_model[blk.job.chan] = 1'b0;
+      jobs_to_send.push_back(blk);
+      results.push_back(blk);
+      if (blk.job.to_media) media_out.push_back(blk);
+      else host_out.push_back(blk);
+    end
+    beats  = out_beats_total;
+    cycles = 0;
+    start  = 0;
+    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
+           cycles < Timeout) begin
+      @(posedge clk);
+      cycles++;
+      if (start == 0 && out_beats_total != beats) start = cycles;
+    end
+    $display("pi: %0d beats of 64-bit guard blocks in %0d cycles", out_beats_total - beats,
+             cycles - start + 1);
+    check(out_beats_total - beats >= 40 * 33 && cycles - start + 1 <= out_beats_total - beats + 48,
+          "back-to-back 64-bit guard blocks, at most one idle cycle each");
 
     repeat (10) @(posedge clk);
     check(ctrl_if.pi_idle == 1'b1, "idle at the end");
