@@ -22,7 +22,10 @@ a cycle.
      - block pipe: job order, staging requests, drop rule, output routing
    * - ``pln_pi_engine``
      - ``rtl/pi/pln_pi_engine.sv``
-     - guard CRC, PI generation and checks
+     - guard CRCs, PI generation and checks
+   * - ``pln_pi_crc64``
+     - ``rtl/pi/pln_pi_crc64.sv``
+     - CRC-64 beat update of the engine
    * - ``pln_be``
      - ``rtl/be/pln_be.sv``
      - backend ports
@@ -137,14 +140,14 @@ still gives a result.
      - check, pass
    * - ``PI_OP_INSERT``
      - data
-     - data + 8
-     - generate PI into a new last beat, lanes 8 to 15 zero
+     - data + PI size
+     - generate PI into a new last beat (lanes 8 to 15 zero for an 8-byte PI)
    * - ``PI_OP_OVWR``
      - data + ms
      - data + ms
      - overwrite the PI field with generated PI
    * - ``PI_OP_STRIP``
-     - data + 8
+     - data + PI size
      - data
      - check, drop the PI beat
 
@@ -178,34 +181,125 @@ queued, streaming or waiting at the output.
 Protection engine
 -----------------
 
-The PI field is 8 bytes at byte offset P of the block, where P is the data
-size when the PI is first in the metadata (and always for insert and strip),
-and data + ms - 8 otherwise. Its fields are big-endian: bytes 0 and 1 the
-guard, 2 and 3 the application tag, 4 to 7 the reference tag, most significant
-byte first. Block byte k is beat k/16, lanes ``data[8*(k%16)+7 : 8*(k%16)]``.
-P is a multiple of 4, so the PI may straddle two beats when P % 16 = 12.
+The engine handles both PI formats in one three-stage pipeline at one beat a
+cycle, and ``pi64`` of the job selects the format of each block. The PI is 8
+bytes for the 16-bit guard and 16 bytes for the 64-bit guard, at byte offset P
+of the block. P is the data size when the PI is first in the metadata (and
+always for insert and strip), and data + ms - PI size otherwise. Block byte k
+is beat k/16, lanes ``data[8*(k%16)+7 : 8*(k%16)]``. Every PI field is
+big-endian, most significant byte first.
 
-- Guard: CRC-16 with polynomial 8BB7h, initial value 0, no reflection and no
-  final XOR, over bytes 0 to P - 1 in stream order, each byte most significant
-  bit first. The known answer for the ASCII string "123456789" is D0DBh.
-- Stage 1 computes the CRC of the beat's covered dwords alone (they are moved
-  behind leading zeros, which leave a zero CRC unchanged). Stage 2 advances the
-  running CRC over the same number of zero bytes and adds the beat's value.
-- Both stages are written as XOR trees. Each CRC bit is the XOR of the input
-  bits under a constant mask, and constant functions build the masks at
-  elaboration by running the bit-serial CRC on masks instead of bits. Stage 1
-  has one mask per CRC bit over the 128 data bits, and stage 2 one set of 16
-  masks over the running CRC for each of 4, 8, 12 and 16 zero bytes. A
-  bit-serial loop in the RTL would be kept by synthesis as a chain of some 60
-  cells, which does not fit the clock.
-- Generation (insert, overwrite): guard = CRC, application tag = ``lbat``,
-  reference tag = ``reftag`` of the job.
-- Checks (check, strip), enabled by ``prchk``: bit 2 guard, bit 1
-  application tag under ``lbatm``, bit 0 reference tag against ``reftag`` for
-  every PI type. The first failure in the order guard, application tag,
-  reference tag gives the status.
-- A block is not checked when its application tag is FFFFh (types 1 and 2) or
-  when its application tag is FFFFh and its reference tag FFFF_FFFFh (type 3).
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Guard
+     - Application tag
+     - Storage and reference space
+   * - 16-bit guard
+     - bytes 0 and 1
+     - bytes 2 and 3
+     - bytes 4 to 7, the reference tag
+   * - 64-bit guard
+     - bytes 0 to 7
+     - bytes 8 and 9
+     - bytes 10 to 15 (48 bits)
+
+P is a multiple of 4, so the PI starts at dword ``pi_dw`` = (P / 4) % 4 of its
+first beat. An 8-byte PI straddles two beats when ``pi_dw`` is 3, and a
+16-byte PI whenever ``pi_dw`` is not 0. The pipe marks the first beat of the
+PI (``lo``) and its last beat (``hi``), which are the same beat when the PI
+fits in one. An insert always places the PI at dword 0 of the added beat, so a
+16-byte PI fills it.
+
+Guards
+~~~~~~
+
+The guard covers bytes 0 to P - 1 of the block when the PI is last in the
+metadata, and the data alone when it is first. The pipe gives each beat the
+number of its covered dwords: 4 before the PI beat, ``pi_dw`` in the first PI
+beat and 0 after it.
+
+- 16-bit guard: CRC-16 with polynomial 8BB7h, initial value 0, no reflection
+  and no final XOR, each byte most significant bit first. The known answer
+  for the ASCII string "123456789" is D0DBh.
+- 64-bit guard: CRC-64/NVME with polynomial AD93D235_94C93659h, initial value
+  all ones, input and output reflected and a final XOR of all ones. The
+  register shifts right against the reflected polynomial 9A6C9329_AC4BC9B5h
+  and takes each byte least significant bit first. The known answer for
+  "123456789" is AE8B1486_0A799888h.
+
+Both CRCs run on every beat, and the format picks the result. Each is split
+over the same two stages:
+
+- Stage 1 computes the CRC of the beat's covered dwords alone, from a zero
+  register. The covered dwords are moved behind leading zeros, which leave a
+  zero register unchanged.
+- Stage 2 advances the running register over 4, 8, 12 or 16 zero bytes and
+  XORs in the stage 1 value. The CRC-64 register is loaded with all ones at
+  the first beat of a block, and the guard is the register XOR all ones.
+
+Both stages are XOR trees. Each register bit is the XOR of the input bits
+under a constant mask, and constant functions build the masks at elaboration
+by running the bit-serial CRC on masks instead of bits. Stage 1 has one mask
+per register bit over the 128 data bits, and stage 2 one set of masks over
+the running register for each of 4, 8, 12 and 16 zero bytes. A bit-serial
+loop in the RTL would be kept by synthesis as a chain of some 60 cells, which
+does not fit the clock. The CRC-64 update sits in ``pln_pi_crc64``, so the
+formal proof can take it alone.
+
+Generation
+~~~~~~~~~~
+
+Insert and overwrite write the guard, the application tag ``lbat`` and the
+space ``srtag`` of the job. For the 16-bit guard the reference tag is
+``srtag[31:0]``. PRCHK does not apply.
+
+Checks
+~~~~~~
+
+Check and strip compare the PI with the job. The reference tag bits of the
+space are given by ``pi_ref_mask(pi64, sts)``, the low 32 bits for the 16-bit
+guard and the low 48 - STS bits for the 64-bit guard.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Enabled by
+     - Fails when
+     - Status
+   * - Guard
+     - ``prchk[2]``
+     - the guard differs from the CRC
+     - ``ST_GUARD_CHECK``
+   * - Application tag
+     - ``prchk[1]``
+     - ((tag xor ``lbat``) and ``lbatm``) != 0
+     - ``ST_APPTAG_CHECK``
+   * - Reference tag
+     - ``prchk[0]``
+     - ((space xor ``srtag``) and reference mask) != 0
+     - ``ST_REFTAG_CHECK``
+   * - Storage tag
+     - ``stag_mask`` not 0
+     - ((space xor ``srtag``) and ``stag_mask``) != 0
+     - ``ST_STAG_CHECK``
+
+The first failure in the order of the table gives the status. The binder
+clears ``stag_mask`` unless the storage tag is to be checked, so the engine
+has no STC or STS logic of its own for it.
+
+A block is not checked at all when its application tag is FFFFh for types 1
+and 2. For type 3 the reference tag bits of the space must also be all ones,
+which for the 16-bit guard is a reference tag of FFFF_FFFFh, and with STS 48
+leaves the application tag alone to decide.
+
+Each PI beat compares the fields it holds and keeps six flags: guard,
+application tag, application tag not FFFFh, reference tag, storage tag, and
+reference tag bits not all ones. The flags of the first PI beat are held
+until the last one, where they are merged with its own and the status is
+formed. The per-block state is these six flags and the status.
 
 Backend port
 ------------
@@ -271,7 +365,7 @@ Checks
 ------
 
 Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
-``pln_pi_chk.sv`` and ``pln_be_chk.sv``:
+``pln_pi_chk.sv``, ``pln_pi_engine_chk.sv`` and ``pln_be_chk.sv``:
 
 - staging: no write to a page that is not reserved, no link of a reserved
   page, no free of a page that is not reserved, no free-list or output queue
@@ -280,15 +374,34 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
   under a write cursor only by a discard, and a ``blk_err`` on exactly the
   ``dw`` blocks that had a beat with ``dw_err``;
 - block pipe: the staged block ends exactly on the requested beat count, every
-  result has a job, and statuses are known;
+  result has a job, and statuses are known. A protected job has a metadata
+  size that holds its PI (exactly the PI size for insert and strip), and a
+  16-bit guard job has no storage tag bits. Staging requests and backend write
+  beats hold while they wait;
+- protection engine: every CRC-64 beat update equals the bit-serial CRC-64
+  over the beat's covered bytes, no beat after the PI start is covered, and a
+  PI splits over two consecutive beats exactly when its format and ``pi_dw``
+  say so;
 - backend port: quiet during and after reset and while ``be_abort_req`` is
   high, at most one channel per tag, no read beat without a bound channel
   unless it is stale, and a stale window that ends with the abort
   acknowledgement and does not come back before the next reset.
 
 The unit testbench ``dv/unit/pi`` (top ``tb_pi``) drives random jobs of every
-operation, both directions, 512 and 4096-byte blocks, metadata of 0 and 8 to
-64 bytes with the PI first or last, and PI fields that are correct, corrupted
-or escaped. It compares every output byte, ``wr_err``, ``wr_tag`` and every
-result with a model built on a bit-serial CRC, and it checks that 40
-pass-through blocks leave in one cycle per beat.
+operation in both formats, both directions, 512 and 4096-byte blocks,
+metadata of 0 and 8 to 64 bytes (16 to 64 for the 64-bit guard) with the PI
+first or last, and PI fields that are correct, corrupted or escaped, with STS
+from 0 to 48 and random storage tag masks. It compares every output byte,
+``wr_err``, ``wr_tag`` and every result with a model built on a bit-serial
+CRC-16 and on the CRC-64 of the C reference model. It checks that 40
+pass-through blocks and 40 blocks checked under the 64-bit guard leave in one
+cycle per beat.
+
+The CRC-64 beat update is also proved formally (``dv/formal/pi_crc64.sby``,
+proofs ``pi_crc64_bytes4`` to ``pi_crc64_bytes16``). The harness joins both
+stages and compares every register bit with the bit-serial CRC-64 from a free
+register and free data, for 4, 8, 12 and 16 covered bytes. It is an unbounded
+proof by property-directed reachability on a design without state, after each
+output bit is collapsed to a BDD. Each bit is its own assertion, because a
+linear function has a small BDD and the OR of many does not. Each proof takes
+10 to 25 seconds.
