@@ -137,8 +137,8 @@ Protection pipe
 The pipe handles one block at a time at one beat a cycle, for both
 directions. The scheduler fetches the next block's parameters while the
 current one streams, so blocks run back to back. The protection engine
-(``pln_pi_engine``) computes the T10-DIF CRC over two pipeline stages at 128
-bits a cycle, checks and generates the tags, and inserts, strips or
+(``pln_pi_engine``) computes the 16-bit or 64-bit guard over two pipeline
+stages at 128 bits a cycle, checks and generates the tags, and inserts, strips or
 overwrites the PI field. It is kept apart from the scheduler and the staging
 reader so that its area can be measured against the 10% budget.
 
