@@ -459,28 +459,28 @@ package pln_pkg;
 
   // BLOCK PIPE
   typedef struct packed {
-    logic [ChanW-1:0] chan;
-    logic [CtxW-1:0]  ctx;
-    logic             to_media;  // 1: staging to be_wr, 0: staging to host writes
-    logic             first;     // first block of the command
-    logic             last;      // last block of the command
-    logic             nodata;    // flagged one-beat frame, nothing read from staging
-    logic             flag;      // send the block to the backend with its error flag
-    logic             discard;   // never written: free its staging pages unread
-    logic [BlkW-1:0]  blk;       // block index within the command
-    logic             lba4k;
-    logic [6:0]       ms;
-    logic [1:0]       pit;
-    logic             pi_first;
-    pi_op_e           op;
-    logic [2:0]       prchk;
-    logic             pi64;       // 64-bit guard format, 16-byte PI
-    logic [5:0]       sts;
-    logic [SrTagW-1:0] srtag;     // expected or generated storage and reference tag of this block
-    logic [SrTagW-1:0] stag_mask; // storage tag bits checked, zero when not checked
-    logic [15:0]      lbat;
-    logic [15:0]      lbatm;
-    logic [8:0]       mbox_beats;  // nonzero: a mailbox block of this many beats, plain pass
+    logic [ChanW-1:0]  chan;
+    logic [CtxW-1:0]   ctx;
+    logic              to_media;    // 1: staging to be_wr, 0: staging to host writes
+    logic              first;       // first block of the command
+    logic              last;        // last block of the command
+    logic              nodata;      // flagged one-beat frame, nothing read from staging
+    logic              flag;        // send the block to the backend with its error flag
+    logic              discard;     // never written: free its staging pages unread
+    logic [BlkW-1:0]   blk;         // block index within the command
+    logic              lba4k;
+    logic [6:0]        ms;
+    logic [1:0]        pit;
+    logic              pi_first;
+    pi_op_e            op;
+    logic [2:0]        prchk;
+    logic              pi64;        // 64-bit guard format, 16-byte PI
+    logic [5:0]        sts;
+    logic [SrTagW-1:0] srtag;       // expected or generated storage and reference tag of this block
+    logic [SrTagW-1:0] stag_mask;   // storage tag bits checked, zero when not checked
+    logic [15:0]       lbat;
+    logic [15:0]       lbatm;
+    logic [8:0]        mbox_beats;  // nonzero: a mailbox block of this many beats, plain pass
   } pi_job_t;
 
   typedef struct packed {
