@@ -46,7 +46,10 @@ module tb_pi;
   endfunction
 
   import "DPI-C" function longint pm_crc64_start();
-  import "DPI-C" function longint pm_crc64_byte(input longint crc, input int data);
+  import "DPI-C" function longint pm_crc64_byte(
+    input longint crc,
+    input int data
+  );
   import "DPI-C" function longint pm_crc64_final(input longint crc);
 
   // CRC-64/NVME from the C reference model, one byte per call.
@@ -90,7 +93,7 @@ module tb_pi;
   int unsigned               seen_insert64;
   int unsigned               seen_strip64;
   int unsigned               seen_ovwr64;
-  int unsigned               seen_dw64          [4];
+  int unsigned               seen_dw64       [4];
   int unsigned               out_beats_total;
 
   task automatic check(input logic ok, input string what);
@@ -161,7 +164,9 @@ module tb_pi;
     blk.job.lbatm = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
     blk.job.pi64 = 1'($urandom_range(0, 1));
     if (blk.job.pi64) begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: blk.job.sts = 6'd0;
         1: blk.job.sts = 6'd48;
         default: blk.job.sts = 6'($urandom_range(1, 47));
@@ -204,7 +209,7 @@ module tb_pi;
         blk.job.srtag = {16'($urandom), 32'($urandom)};
         ref_mask = pi_ref_mask(1'b1, blk.job.sts);
       end
-      pi_size = 16;
+      pi_size  = 16;
       data_len = 512;
     end
     case (blk.job.op)
@@ -296,7 +301,7 @@ module tb_pi;
       for (int unsigned i = 0; i < 6; i++) space_seen[47-8*i-:8] = media[pi_at+10+i];
     end else begin
       guard_seen = {48'h0, media[pi_at], media[pi_at+1]};
-      app_seen = {media[pi_at+2], media[pi_at+3]};
+      app_seen   = {media[pi_at+2], media[pi_at+3]};
       space_seen = {16'h0, media[pi_at+4], media[pi_at+5], media[pi_at+6], media[pi_at+7]};
     end
     escape = (app_seen == 16'hFFFF) &&
@@ -311,7 +316,7 @@ module tb_pi;
       else if (((space_seen ^ blk.job.srtag) & blk.job.stag_mask) != 0) status = ST_STAG_CHECK;
     end
     fail = (status != ST_SUCCESS);
-    blk.pi_dw  = ((pi_at - data_len) / 4) % 4;
+    blk.pi_dw = ((pi_at - data_len) / 4) % 4;
     blk.escape = escape;
 
     // write drop
@@ -567,36 +572,39 @@ module tb_pi;
       cycles++;
     end
     check(cycles < Timeout, "random traffic finished");
-    check(seen_guard != 0 && seen_app != 0 && seen_ref != 0 && seen_drop != 0 && seen_err != 0 &&
+    check(
+        seen_guard != 0 && seen_app != 0 && seen_ref != 0 && seen_drop != 0 && seen_err != 0 &&
             seen_discard != 0,
-          $sformatf(
-          "every outcome seen: guard %0d app %0d ref %0d drop %0d err %0d discard %0d",
-          seen_guard,
-          seen_app,
-          seen_ref,
-          seen_drop,
-          seen_err,
-          seen_discard
-          ));
-    $display("pi: 64-bit guard blocks: storage %0d guard %0d escape %0d insert %0d strip %0d overwrite %0d offsets %0d %0d %0d %0d",
-             seen_stag, seen_guard64, seen_escape64, seen_insert64, seen_strip64, seen_ovwr64,
-             seen_dw64[0], seen_dw64[1], seen_dw64[2], seen_dw64[3]);
-    check(seen_stag != 0 && seen_guard64 != 0 && seen_escape64 != 0 && seen_insert64 != 0 &&
+        $sformatf(
+        "every outcome seen: guard %0d app %0d ref %0d drop %0d err %0d discard %0d",
+        seen_guard,
+        seen_app,
+        seen_ref,
+        seen_drop,
+        seen_err,
+        seen_discard
+        ));
+    $display(
+        "pi: 64-bit guard blocks: storage %0d guard %0d escape %0d insert %0d strip %0d overwrite %0d offsets %0d %0d %0d %0d",
+        seen_stag, seen_guard64, seen_escape64, seen_insert64, seen_strip64, seen_ovwr64,
+        seen_dw64[0], seen_dw64[1], seen_dw64[2], seen_dw64[3]);
+    check(
+        seen_stag != 0 && seen_guard64 != 0 && seen_escape64 != 0 && seen_insert64 != 0 &&
             seen_strip64 != 0 && seen_ovwr64 != 0 && seen_dw64[0] != 0 && seen_dw64[1] != 0 &&
             seen_dw64[2] != 0 && seen_dw64[3] != 0,
-          $sformatf(
-          "every 64-bit guard case seen: storage %0d guard %0d escape %0d insert %0d strip %0d overwrite %0d dword offsets %0d %0d %0d %0d",
-          seen_stag,
-          seen_guard64,
-          seen_escape64,
-          seen_insert64,
-          seen_strip64,
-          seen_ovwr64,
-          seen_dw64[0],
-          seen_dw64[1],
-          seen_dw64[2],
-          seen_dw64[3]
-          ));
+        $sformatf(
+        "every 64-bit guard case seen: storage %0d guard %0d escape %0d insert %0d strip %0d overwrite %0d dword offsets %0d %0d %0d %0d",
+        seen_stag,
+        seen_guard64,
+        seen_escape64,
+        seen_insert64,
+        seen_strip64,
+        seen_ovwr64,
+        seen_dw64[0],
+        seen_dw64[1],
+        seen_dw64[2],
+        seen_dw64[3]
+        ));
 
     // throughput: 512-byte pass-through blocks back to back
     full_speed = 1'b1;
