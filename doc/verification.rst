@@ -1237,9 +1237,10 @@ their own, with ``iff``. Each run prints one line per group starting with
        (SGL1 only, 1, 2, more)
 
 The walk engine's checker adds seven cover properties, which the Walk
-engine part of `Formal`_ lists. Three of them are not hit by any test and
-stand as known issues (Release figures). The other three cover properties
-are these. ``c_back_to_back`` of
+engine part of `Formal`_ lists. ``c_clear_at_write`` and ``c_kill_in_pipe``
+are hit only by ``unit_xfer_walk``, which releases and initialises channels
+in the pipeline, and ``c_sgl_open_stopped`` by ``walk_w1_write``. The other
+three cover properties are these. ``c_back_to_back`` of
 ``pln_xfer_bind_chk`` is a channel load in two cycles in a row, and
 ``c_free_reuse`` a channel picked in the cycle after it was busy.
 ``c_grant_zero`` of ``pln_fetch_chk`` is a grant of no entries from
