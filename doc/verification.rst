@@ -977,7 +977,8 @@ model after every format change.
    * - ``pi64_mixed``
      - four rounds of 60 random commands on one queue over namespaces of both
        guard formats, random metadata, PI position, STS and LBSTM, with
-       random PRACT, PRCHK, STC, masks and faults, PRP and SGL layouts, and
+       random PRACT, PRCHK, STC, masks, Type 2 reference tags that wrap, one
+       wrong field in a quarter of the commands, PRP and SGL layouts, and
        random CDW2 and CDW3 bits that must be ignored, seeds 306 and 309
    * - ``perf_read_pi64``, ``perf_write_pi64``
      - ``perf_read_pi`` and ``perf_write_pi`` on a 64-bit guard namespace

@@ -972,6 +972,33 @@ task automatic test_pi64_disable();
 endtask
 
 // BOTH FORMATS ON ONE QUEUE
+bit [63:0] pi64_guard_xor;
+int unsigned pi64_app_xor;
+longint unsigned pi64_space_xor;
+
+// One wrong field, mostly, so that a masked or disabled one decides the status.
+function automatic void pi64_pick_fault(int unsigned nsid, int unsigned lbat);
+  int unsigned r;
+  int unsigned sts;
+  r = pi64_ref_bits(nsid);
+  sts = (pi64_pif[nsid-1] == 2) ? pi64_sts[nsid-1] : 0;
+  pi64_guard_xor = 0;
+  pi64_app_xor = 0;
+  pi64_space_xor = 0;
+  case (host_rng.range(0, 7))
+    0: pi64_guard_xor = 64'h1 << host_rng.range(0, (pi64_pif[nsid-1] == 2) ? 63 : 15);
+    1: pi64_app_xor = 1 << host_rng.range(0, 15);
+    2: pi64_app_xor = lbat ^ 'hFFFF;
+    3: if (r != 0) pi64_space_xor = 64'h1 << host_rng.range(0, r - 1);
+    4, 5, 6: if (sts != 0) pi64_space_xor = 64'h1 << (r + host_rng.range(0, sts - 1));
+    default: begin
+      pi64_guard_xor = host_rng.next64();
+      pi64_app_xor = host_rng.range(0, 'hFFFF);
+      pi64_space_xor = pi64_random48();
+    end
+  endcase
+endfunction
+
 task automatic pi64_mixed_command(int unsigned sqid, int unsigned nsid);
   int unsigned     n;
   int unsigned     opcode;
@@ -999,9 +1026,13 @@ task automatic pi64_mixed_command(int unsigned sqid, int unsigned nsid);
   slba = pi64_claim(blocks);
   pract = host_rng.chance(50);
   prchk = host_rng.chance(60) ? 7 : host_rng.range(0, 7);
-  stc = host_rng.chance(50);
+  stc = host_rng.chance(70);
   tag = pi64_tag(nsid, pi64_random48(),
                  (ns_pit[n] == 1 && host_rng.chance(90)) ? slba : pi64_random48());
+  // a Type 2 reference tag that wraps inside the command
+  if (ns_pit[n] == 2 && host_rng.chance(20))
+    tag = pi64_tag(nsid, tag >> pi64_ref_bits(nsid),
+                   pi64_mask(pi64_ref_bits(nsid)) - host_rng.range(0, 2));
   lbat = host_rng.range(0, 'hFFFE);
   case (host_rng.range(0, 3))
     0: lbatm = 0;
@@ -1009,14 +1040,14 @@ task automatic pi64_mixed_command(int unsigned sqid, int unsigned nsid);
     default: lbatm = 'hFFFF;
   endcase
   host_ms = pi64_host_ms(nsid, pract);
-  // one block in seven of the PI gets a wrong field or the application tag FFFFh
-  bad = host_rng.chance(15) ? host_rng.range(0, blocks - 1) : -1;
+  // a quarter of the commands get one block with a wrong field or the application tag FFFFh
+  bad = host_rng.chance(25) ? host_rng.range(0, blocks - 1) : -1;
+  pi64_pick_fault(nsid, lbat);
 
   if (opcode == pln_pkg::OPC_NVM_READ || opcode == pln_pkg::OPC_NVM_COMPARE) begin
     if (has_pi && host_rng.chance(85))
-      pi64_media_pi(nsid, slba, blocks, tag, lbat, bad, host_rng.chance(30) ? host_rng.next64() : 0,
-                    host_rng.chance(30) ? lbat ^ 'hFFFF : host_rng.range(0, 'hFFFF),
-                    host_rng.chance(50) ? pi64_random48() : 0);
+      pi64_media_pi(nsid, slba, blocks, tag, lbat, bad, pi64_guard_xor, pi64_app_xor,
+                    pi64_space_xor);
     else media_fill(nsid, slba, blocks);
   end
   pi64_prepare(opcode, nsid, slba, blocks, (pract << 29) | (prchk << 26) | (stc << 24), tag, lbat,
@@ -1028,9 +1059,7 @@ task automatic pi64_mixed_command(int unsigned sqid, int unsigned nsid);
       pi64_calls::host_poke(nsid, host_rng.range(0, blocks - 1),
                             host_rng.range(0, ns_data_bytes(nsid) + host_ms - 1), host_ms);
   end else if (opcode == pln_pkg::OPC_NVM_WRITE && has_pi && host_ms != 0 && host_rng.chance(85))
-    pi64_host_pi(nsid, blocks, tag, lbat, bad, host_rng.chance(30) ? host_rng.next64() : 0,
-                 host_rng.chance(30) ? lbat ^ 'hFFFF : host_rng.range(0, 'hFFFF),
-                 host_rng.chance(50) ? pi64_random48() : 0);
+    pi64_host_pi(nsid, blocks, tag, lbat, bad, pi64_guard_xor, pi64_app_xor, pi64_space_xor);
   pi64_submit(sqid, key);
 endtask
 
