@@ -31,7 +31,22 @@ module tb_xfer;
     mbox_if.ns_fmt[1] = ns_format(1'b1, 7'd0, 1'b0, 2'd0);
     mbox_if.ns_fmt[2] = ns_format(1'b0, 7'd8, 1'b0, 2'd1);
     mbox_if.ns_fmt[3] = ns_format(1'b1, 7'd16, 1'b1, 2'd1);
+    mbox_if.ns_fmt[4] = guard64_format(1'b1, 7'd16, 1'b0, 2'd1, 6'd16, 48'hFFFF_0000_C3A5);
+    mbox_if.ns_fmt[5] = guard64_format(1'b0, 7'd16, 1'b1, 2'd2, 6'd40, 48'h00F0_0F0F_F00F);
+    mbox_if.ns_fmt[6] = guard64_format(1'b1, 7'd32, 1'b0, 2'd1, 6'd0, 48'hFFFF_FFFF_FFFF);
+    mbox_if.ns_fmt[7] = guard64_format(1'b1, 7'd16, 1'b1, 2'd3, 6'd48, 48'h8000_0000_0001);
   end
+
+  function automatic ns_fmt_t guard64_format(input logic lba4k, input logic [6:0] ms,
+                                             input logic ext, input logic [1:0] pit,
+                                             input logic [5:0] sts, input logic [47:0] lbstm);
+    ns_fmt_t f;
+    f       = ns_format(lba4k, ms, ext, pit);
+    f.pi64  = 1'b1;
+    f.sts   = sts;
+    f.lbstm = lbstm;
+    return f;
+  endfunction
 
   // Split a host range at 4 KiB boundaries.
   function automatic void push_range(input int unsigned ctx, input longint unsigned addr,
@@ -74,7 +89,7 @@ module tb_xfer;
     f = mbox_if.ns_fmt[ns];
     data = f.lba4k ? 4096 : 512;
     ms_host = f.ms;
-    if (pract && f.pit != 0 && f.ms == 8) ms_host = 0;
+    if (pract && f.pit != 0 && f.ms == pi_size_of(f)) ms_host = 0;
     prp_bpb        = (f.ext || ms_host == 0) ? data + ms_host : data;
     meta_bpb       = (f.ext || ms_host == 0) ? 0 : ms_host;
     total          = longint'(nblk) * prp_bpb + offset;
@@ -88,6 +103,7 @@ module tb_xfer;
     s.cdw12[28:26] = 3'b111;
     s.cdw14        = 32'h1000 + ctx * 32'h100;
     s.cdw15        = 32'hFFFF_0000 | ctx;
+    s.rsvd2[63:32] = 32'hA5A5_0300 + ctx * 32'h0111;  // CDW3
     mptr           = (mptr_next != 0) ? mptr_next : alloc_page() + 64'h0FC0;
     mptr_next      = 0;
     s.mptr         = mptr;
@@ -151,6 +167,15 @@ module tb_xfer;
     want_flag[ctx]   = -1;
     clear_cmd(ctx);
   endtask
+
+  // Clear what an earlier command of this context left in the models.
+  function automatic void forget_cmd(input int unsigned ctx);
+    expect_seg[ctx].delete();
+    got_seg[ctx].delete();
+    cancel_seen[ctx] = 1'b0;
+    pipe_failed[ctx] = 1'b0;
+    prefix_only[ctx] = 1'b0;
+  endfunction
 
   // HALT
   task automatic restart_cmds(input int unsigned count);
@@ -343,6 +368,43 @@ module tb_xfer;
       end
       if (want_status[i] == ST_SUCCESS && got_seg[i] != expect_seg[i]) begin
         $error("ctx %0d after the halt: segments differ", i);
+        errors++;
+      end
+    end
+    check_idle();
+
+    // 64-BIT GUARD FORMAT
+    // Contexts from 14 up are used again. Two 4 KiB blocks with 16 bytes of
+    // PI fit two pages once PRACT inserts or strips the PI.
+    for (int unsigned i = 14; i < 31; i++) forget_cmd(i);
+    make_cmd(14, 1'b0, 4, 2, 0, 0, 1'b1, -1);
+    make_cmd(15, 1'b1, 4, 2, 0, 0, 1'b1, -1);
+    make_cmd(16, 1'b1, 4, 3, 512, 0, 1'b0, -1);
+    make_cmd(17, 1'b0, 5, 24, 64, 40, 1'b0, -1);
+    make_cmd(18, 1'b0, 5, 9, 0, 0, 1'b1, -1);
+    make_cmd(19, 1'b1, 6, 5, 0, 0, 1'b1, -1);
+    make_cmd(20, 1'b0, 6, 5, 2048, 0, 1'b1, -1);
+    make_cmd(21, 1'b1, 7, 3, 0, 0, 1'b1, -1);
+    make_cmd(22, 1'b0, 7, 3, 8, 0, 1'b0, -1);
+    make_cmd(23, 1'b1, 2, 4, 0, 0, 1'b0, -1);
+    make_cmd(24, 1'b0, 4, 4, 0, 0, 1'b0, -1);
+    make_cmd(25, 1'b1, 3, 2, 0, 0, 1'b1, -1);
+
+    // STC on most of them (22 clears PRCHK bit 1, so its mask stays zero),
+    // and reference tags that wrap at 2^8 in command 17 and at 2^32 in 23
+    // (16-bit guard) and 24.
+    for (int unsigned i = 14; i < 26; i++) sqes[i].cdw12[24] = (i != 19) && (i != 23);
+    sqes[17].cdw14 = 32'h0000_12F8;
+    sqes[23].cdw14 = 32'hFFFF_FFFE;
+    sqes[24].cdw14 = 32'hFFFF_FFFE;
+    sqes[22].cdw12[27] = 1'b0;
+
+    for (int unsigned i = 14; i < 26; i++) go(i);
+    wait_events(26, 200000, "timeout of the 64-bit guard commands");
+    for (int unsigned i = 14; i < 26; i++) begin
+      check_cmd_outcome(i, ST_SUCCESS, 0, -1, 1'b0, 1'b0);
+      if (job_blk[i] != sqes[i].cdw12[15:0] + 1) begin
+        $error("ctx %0d: %0d jobs", i, job_blk[i]);
         errors++;
       end
     end

@@ -123,6 +123,39 @@ function automatic ns_fmt_t ns_format(input logic lba4k, input logic [6:0] ms, i
   };
 endfunction
 
+// PROTECTION REFERENCE
+function automatic int unsigned pi_size_of(input ns_fmt_t f);
+  return f.pi64 ? 16 : 8;
+endfunction
+
+function automatic pi_op_e ref_op(input sqe_t s, input ns_fmt_t f);
+  automatic bit write = (s.opc == OPC_NVM_WRITE) || (s.opc == OPC_NVM_COMPARE);
+  automatic bit pract = s.cdw12[29];
+  if (f.pit == 0 || f.ms == 0) return PI_OP_NONE;
+  if (!pract) return PI_OP_CHECK;
+  if (f.ms == pi_size_of(f)) return write ? PI_OP_INSERT : PI_OP_STRIP;
+  return write ? PI_OP_OVWR : PI_OP_CHECK;
+endfunction
+
+// The tag field of block blk is the storage tag over a reference tag of R
+// bits, which counts modulo 2^R for types 1 and 2.
+function automatic logic [47:0] ref_srtag(input sqe_t s, input ns_fmt_t f, input int unsigned blk);
+  automatic longint unsigned field = f.pi64 ? {s.rsvd2[47:32], s.cdw14} : s.cdw14;
+  automatic int unsigned r = f.pi64 ? 48 - f.sts : 32;
+  automatic longint unsigned span = 64'd1 << r;
+  automatic longint unsigned ref_tag = field % span;
+  if (f.pit != 2'd3) ref_tag = (ref_tag + blk) % span;
+  return 48'(field - (field % span) + ref_tag);
+endfunction
+
+// Storage tag bit k is checked at bit 48 - STS + k when LBSTM bit k is set.
+function automatic logic [47:0] ref_stag_mask(input sqe_t s, input ns_fmt_t f);
+  automatic logic [47:0] mask = '0;
+  if (f.pit == 0 || f.ms == 0 || !f.pi64 || !s.cdw12[24] || !s.cdw12[27]) return mask;
+  for (int unsigned k = 0; k < f.sts; k++) mask[48-f.sts+k] = f.lbstm[k];
+  return mask;
+endfunction
+
 function automatic longint unsigned alloc_page();
   automatic longint unsigned page = next_page;
   next_page += 64'h3000;
@@ -379,6 +412,7 @@ always @(posedge clk) begin
     automatic pi_job_t j = pi_if.job;
     res_t r;
     automatic int unsigned c = j.ctx;
+    automatic ns_fmt_t f = mbox_if.ns_fmt[sqes[c].nsid-1];
     if (j.blk != job_blk[c]) begin
       $error("ctx %0d: job block %0d, expected %0d", c, j.blk, job_blk[c]);
       errors++;
@@ -391,8 +425,18 @@ always @(posedge clk) begin
       $error("ctx %0d: block %0d without data is not flagged", c, j.blk);
       errors++;
     end
-    if (j.pit == 2'd1 && j.srtag != {16'h0, sqes[c].cdw14 + 32'(j.blk)}) begin
-      $error("ctx %0d: reference tag %h", c, j.srtag);
+    if (j.op != ref_op(sqes[c], f) || j.pi64 != f.pi64 || j.sts != f.sts) begin
+      $error("ctx %0d: operation %s pi64 %0d sts %0d, expected %s", c, j.op.name(), j.pi64, j.sts,
+             ref_op(sqes[c], f).name());
+      errors++;
+    end
+    if (j.srtag != ref_srtag(sqes[c], f, j.blk)) begin
+      $error("ctx %0d block %0d: tag field %h, expected %h", c, j.blk, j.srtag,
+             ref_srtag(sqes[c], f, j.blk));
+      errors++;
+    end
+    if (j.stag_mask != ref_stag_mask(sqes[c], f)) begin
+      $error("ctx %0d: storage tag mask %h, expected %h", c, j.stag_mask, ref_stag_mask(sqes[c], f));
       errors++;
     end
     job_blk[c]++;

@@ -38,6 +38,9 @@ module tb_xfer_sgl;
     mbox_if.ns_fmt[2] = ns_format(1'b0, 7'd8, 1'b0, 2'd1);
     mbox_if.ns_fmt[3] = ns_format(1'b1, 7'd16, 1'b1, 2'd1);
     mbox_if.ns_fmt[4] = ns_format(1'b0, 7'd16, 1'b0, 2'd0);
+    mbox_if.ns_fmt[5] = ns_format(1'b1, 7'd16, 1'b0, 2'd1);
+    mbox_if.ns_fmt[5].pi64 = 1'b1;
+    mbox_if.ns_fmt[5].sts = 6'd8;
   end
 
   function automatic logic [127:0] desc(input int t, input longint unsigned addr,
@@ -131,7 +134,8 @@ module tb_xfer_sgl;
   // Build a command with SGL1 and its expected segments and result.
   task automatic sgl_cmd(input int unsigned ctx, input bit write, input int unsigned ns,
                          input int unsigned nblk, input logic [127:0] sgl1, input int psdt = 1,
-                         input longint unsigned mptr = 0, input int unsigned skip = 0);
+                         input longint unsigned mptr = 0, input int unsigned skip = 0,
+                         input bit pract = 1'b0);
     sqe_t s;
     ns_fmt_t f;
     int unsigned data;
@@ -145,6 +149,7 @@ module tb_xfer_sgl;
     f = mbox_if.ns_fmt[ns];
     data = f.lba4k ? 4096 : 512;
     ms_host = f.ms;
+    if (pract && f.pit != 0 && f.ms == pi_size_of(f)) ms_host = 0;
     prp_bpb = (f.ext || ms_host == 0) ? data + ms_host : data;
     meta_bpb = (f.ext || ms_host == 0) ? 0 : ms_host;
 
@@ -154,6 +159,7 @@ module tb_xfer_sgl;
     s.nsid = ns + 1;
     s.cdw12 = nblk - 1;
     s.cdw12[28:26] = 3'b111;
+    s.cdw12[29] = pract;
     s.cdw14 = 32'h2000 + ctx * 32'h100;
     s.cdw15 = 32'hFFFF_0000 | ctx;
     s.dptr1 = sgl1[63:0];
@@ -547,6 +553,18 @@ module tb_xfer_sgl;
       release u_dut.u_walk.ld_skip;
       check_cmd(c);
     end
+
+    // PSDT 10b on a 64-bit guard namespace with 16 bytes of metadata and a
+    // bad MPTR descriptor. PRACT 1 leaves no host metadata, so the descriptor
+    // is never read, while PRACT 0 reads it and fails block 0.
+    a = alloc_page() + 'h8;
+    put_desc(a, desc(TSegment, alloc_page(), 80));
+    sgl_cmd(51, 1'b0, 5, 2, desc(TData, alloc_page() + 'h20, 8192), 2, a, 0, 1'b1);
+    sgl_cmd(52, 1'b1, 5, 2, desc(TData, alloc_page() + 'h20, 8192), 2, a, 0, 1'b1);
+    sgl_cmd(53, 1'b0, 5, 2, desc(TData, alloc_page() + 'h20, 8192), 2, a, 0, 1'b0);
+    for (int unsigned i = 51; i < 54; i++) go(i);
+    wait_events(54, 100000, "timeout of the 64-bit guard commands");
+    for (int unsigned i = 51; i < 54; i++) check_cmd(i);
     check_idle();
     report("tb_xfer_sgl");
   end
