@@ -114,7 +114,8 @@ to a bind every second cycle.
 
 Direction is to media for Write and Compare, and to host for Read. The block
 count is NLB + 1. The protection operation follows the namespace format and
-CDW12:
+CDW12. The PI size is 8 bytes for the 16-bit guard format and 16 bytes for the
+64-bit guard format (``pi64`` in the format):
 
 .. list-table::
    :header-rows: 1
@@ -128,31 +129,54 @@ CDW12:
    * - PRACT 0
      - ``PI_OP_CHECK``
      - MS
-   * - Write, PRACT 1, MS 8
+   * - Write, PRACT 1, MS equal to the PI size
      - ``PI_OP_INSERT``
      - 0
-   * - Write, PRACT 1, MS > 8
+   * - Write, PRACT 1, MS above the PI size
      - ``PI_OP_OVWR``
      - MS
-   * - Read, PRACT 1, MS 8
+   * - Read, PRACT 1, MS equal to the PI size
      - ``PI_OP_STRIP``
      - 0
-   * - Read, PRACT 1, MS > 8
+   * - Read, PRACT 1, MS above the PI size
      - ``PI_OP_CHECK``
      - MS
 
-PRCHK is CDW12[28:26] (zero when the operation is ``PI_OP_NONE``), the initial
-reference tag is CDW14 and LBAT and LBATM are CDW15[15:0] and CDW15[31:16]. The
-reference tag of block i is ILBRT + i for types 1 and 2 (32-bit wrap) and
-ILBRT for type 3.
+A 16-bit guard namespace with MS 16 therefore overwrites on writes and passes
+on reads, while a 64-bit guard namespace with MS 16 inserts and strips.
+
+PRCHK is CDW12[28:26] and STC is CDW12[24], both zero when the operation is
+``PI_OP_NONE``. LBAT and LBATM are CDW15[15:0] and CDW15[31:16]. The 48-bit
+tag field (``srtag``) is CDW14 zero-extended for the 16-bit guard format, and
+CDW3[15:0] above CDW14 for the 64-bit guard format. Decode keeps the SQID in
+CDW2 of the stored entry and leaves CDW3 as the host wrote it.
+
+The binder also forms ``ld_stag_mask``, the storage tag bits that the pipe
+compares. It is LBSTM moved up by 48 - STS bits and cut to 48 bits when the
+format is 64-bit guard, STS is above 0 and both STC and PRCHK bit 1 are set,
+and zero otherwise. The variable shift is made in the entry stage, once per
+command, so the block path only applies the mask.
+
+The channel keeps ``pi64``, STS, the tag field and the storage tag mask of its
+command and puts them in every job. For types 1 and 2 the tag field steps at
+every job to (srtag and not M) or ((srtag + 1) and M), where M is
+``pi_ref_mask(pi64, sts)``, the low R bits of the field (R is 32 for the
+16-bit guard and 48 - STS for the 64-bit guard). The reference tag therefore
+wraps modulo 2^R, and the storage tag bits above it never change. The mask
+is decoded from the stored STS, beside the 48-bit increment. Type 3 keeps the
+initial tag.
 
 A block holds data plus host metadata on the host side, and data plus MS in
 media format. With extended LBAs (or without host metadata) the PRP stream
 carries data and metadata of each block together. With a separate buffer the
 PRP stream carries the data only, and block i's metadata is read or written at
 MPTR + i x host metadata bytes as a request of its own right after the block's
-data. Staging holds host format for writes and media format for reads, and a
-block reserves ceil(bytes / 256) pages.
+data. With no host metadata bytes MPTR is not used, for PRP and SGL alike, so
+PSDT 10b reads no MPTR descriptor. Staging holds host format for writes and
+media format for reads, and a block reserves ceil(bytes / 256) pages. A 4 KiB
+block of a 64-bit guard namespace with MS 16 under ``PI_OP_INSERT`` or
+``PI_OP_STRIP`` is 4,096 bytes at the host and 4,112 bytes in media format, so
+it reserves 16 pages for a write and 17 for a read.
 
 The binder also counts the PRP entries after PRP1: with T = PRP1 offset +
 blocks x PRP stream bytes per block, the command uses ceil(T / 4096) pages.
@@ -195,7 +219,14 @@ for a bind in the read stage. It also checks that no bind starts under
 ``halt``, that a mailbox job wins the request and is alone in the stages,
 that ``xfer_hit`` comes only from the field stage of a queue command and
 agrees with ``ld_abort`` at the load, and that ``xfer_pop`` pulses exactly
-with the load of a queue command.
+with the load of a queue command. At the load of a queue command it checks
+that insert and strip come only with MS equal to the PI size and no host
+metadata bytes, that ``ld_stag_mask`` holds exactly the LBSTM bits at the
+storage tag positions when the storage tag is checked, and that the tag field
+of a 16-bit guard command has its upper 16 bits clear. ``pln_xfer_chan_chk``
+checks that every job of a command carries the loaded format and storage tag
+mask, the loaded storage tag bits, and the reference tag of the load plus the
+job count modulo 2^R (types 1 and 2) or unchanged (type 3).
 
 Binder rate
 ~~~~~~~~~~~
@@ -590,7 +621,7 @@ keeps the pick off the channels' job counters, and a new request waits one
 cycle longer. A read job also queues the channel for host writes, and the write issue
 stage sends that block's segments to ``dma_if.xwr`` in job order. Job fields
 are taken from the channel's registers and counters: ``first`` is block 0,
-``last`` is block NLB (or a no-data frame), and ``reftag`` is kept per channel
+``last`` is block NLB (or a no-data frame), and ``srtag`` is kept per channel
 and stepped at every job.
 
 Host reads are one request a cycle over all channels. List reads go before
@@ -792,7 +823,14 @@ a protection error. After these checks the first fourteen commands run again
 and ``halt`` rises part way through. The models then take no host request and
 drop backend credits. The testbench checks that no request is raised under
 ``halt``, that ``xfer_idle`` rises once the models have answered, and that the
-same commands complete correctly after ``init_req``. ``+perf`` runs the
+same commands complete correctly after ``init_req``. A last round runs
+twelve commands, ten of them on 64-bit guard namespaces (4 KiB blocks with 16
+or 32 bytes of separate or extended metadata and 512-byte blocks with 16
+extended bytes, types 1 to 3, STS 0, 16, 40 and 48), including the two-block
+Read and Write with PRACT 1 that fit two pages. Reference tags wrap at 2^8
+and at 2^32 in three of them. Every job's operation, format, tag field and
+storage tag mask are checked against the testbench's own reference, which
+also takes CDW3 bits that must be ignored. ``+perf`` runs the
 throughput case above. It builds with the simulator and with Verilator
 (``--binary --timing --assert``).
 
@@ -802,7 +840,9 @@ segments, the status and failing block, the flagged block and the cancel of
 every command from its own plain walk of the SGL rules. The cases cover data
 blocks that cross pages and blocks, sixteen 256-byte data blocks per 4 KiB
 block in odd and even segments, zero lengths, chained segments, PSDT 01b and
-10b metadata (with the MPTR descriptor across a page), each descriptor error,
+10b metadata (with the MPTR descriptor across a page, and a bad one that a
+64-bit guard Read and Write with PRACT 1 and 16 bytes of metadata must not
+read), each descriptor error,
 a lost beat inside and beyond the used part of a segment, an SGL longer than
 the transfer, Bit Buckets in reads, random chains, and a start skip forced on
 the engine's load input (``u_walk.ld_skip``) while channel 0 alone is loaded.
