@@ -956,13 +956,17 @@ model after every format change.
        blocks and 16 bytes of metadata, extended and separate, 64-bit guard
        namespaces (insert and strip) beside 16-bit guard ones (overwrite and
        pass), two to twelve blocks through PRP2 as a page, a PRP list, a
-       chained list and SGLs with PSDT 01b and 10b, on two queues at once
+       chained list and SGLs with PSDT 01b and 10b, on two queues at once.
+       Then 32 blocks with their metadata pass the transfer limit and 33 do
+       not, and Write Zeroes of 40 blocks passes it but not the Type 1 tag
+       check
    * - ``pi64_prchk``
      - every PRCHK value with STC 0 and 1 against a wrong guard, application
        tag, reference tag, storage tag and all four, on reads and writes of
        four formats (STS 8 to 47), differences inside and outside LBATM and
-       LBSTM, and a Type 2 write whose first reference tag is wrong while
-       LBATM hides a wrong application tag
+       LBSTM, a Type 2 write whose first reference tag is wrong while LBATM
+       hides a wrong application tag, and a later check in an earlier block
+       that wins over a guard error in the next one
    * - ``pi64_sts``
      - STS 0, 1, 16, 32, 47 and 48 with generated and host storage tags
        checked under LBSTM, STC 0 and PRCHK 101b that skip the check, a

@@ -604,13 +604,35 @@ task automatic test_pi64_g1();
       join_none
     end
     while (pi64_running != 0) @(posedge clk);
-    // the PI position and the guard format swap between the rounds
+    pi64_check_round();
+    // the PI position moves between the rounds
     pi64_namespace(1, 1 << 20, 1, 16, 1, 1, 1, 2, 0, 0);
     pi64_namespace(2, 1 << 20, 1, 16, 0, 1, 0, 2, 0, 0);
     pi64_namespace(3, 1 << 20, 1, 16, 1, 1, 1, 0, 0, 0);
     pi64_namespace(4, 1 << 20, 1, 16, 0, 1, 0, 0, 0, 0);
-    pi64_check_round();
   end
+
+  // the transfer limit counts data bytes only, and Write Zeroes has no limit
+  // but still gets the Type 1 tag check
+  for (int unsigned nsid = 1; nsid <= 4; nsid++) begin
+    longint unsigned lba;
+    lba = pi64_claim(40);
+    pi64_media_pi(nsid, lba, 32, pi64_tag(nsid, 0, lba), 'h0042);
+    pi64_run(1, pln_pkg::OPC_NVM_READ, nsid, lba, 32, 32'h7 << 26, pi64_tag(nsid, 0, lba), 'h0042,
+             'hFFFF, pi64_any_layout(), Pi64Success, $sformatf("ns %0d read of 128 KiB", nsid));
+    pi64_run(1, pln_pkg::OPC_NVM_WRITE, nsid, lba, 32, 32'h7 << 26, pi64_tag(nsid, 0, lba), 'h0042,
+             'hFFFF, pi64_any_layout(), Pi64Success, $sformatf("ns %0d write of 128 KiB", nsid), 1);
+    pi64_run(1, pln_pkg::OPC_NVM_READ, nsid, lba, 33, Pi64Pract | (32'h7 << 26),
+             pi64_tag(nsid, 0, lba), 'h0042, 'hFFFF, Pi64PrpAny, 'h002,
+             $sformatf("ns %0d read of 33 blocks", nsid));
+    pi64_run(1, pln_pkg::OPC_NVM_WRITE_ZEROES, nsid, lba, 40, Pi64Pract | (32'h1 << 26),
+             pi64_tag(nsid, 0, lba), 'h0042, 0, 0, Pi64Success,
+             $sformatf("ns %0d write zeroes of 40 blocks", nsid));
+    pi64_run(1, pln_pkg::OPC_NVM_WRITE_ZEROES, nsid, lba, 2, Pi64Pract | (32'h1 << 26),
+             pi64_tag(nsid, 0, lba + 1), 'h0042, 0, 0, Pi64InvalidPi,
+             $sformatf("ns %0d write zeroes with ILBRT of another LBA", nsid));
+  end
+  pi64_check_round();
 endtask
 
 // PROTECTION CHECK BITS
@@ -764,12 +786,43 @@ task automatic test_pi64_prchk();
     pi64_expect(key, Pi64RefTag, "type 2 write with a wrong initial reference tag");
     wait_cmd(key);
   end
+
+  // the first failing block decides, whatever fails in a later one
+  for (int unsigned nsid = 1; nsid <= spaces; nsid++) begin
+    for (int unsigned order = 0; order < 2; order++) begin
+      longint unsigned lba;
+      longint unsigned stag;
+      longint unsigned ref_tag;
+      longint unsigned stag_bit;
+      int unsigned     r;
+      int unsigned     key;
+      r = pi64_ref_bits(nsid);
+      lba = pi64_claim(4);
+      stag = pi64_random48();
+      ref_tag = (ns_pit[nsid-1] == 1) ? lba : pi64_random48();
+      stag_bit = 64'h1 << r;
+      for (int b = pi64_sts[nsid-1] - 1; b >= 0; b--)
+      if (pi64_lbstm[nsid-1][b]) stag_bit = 64'h1 << (r + b);
+      // block 1 fails one check, block 2 an earlier one
+      pi64_media_pi(nsid, lba, 2, pi64_tag(nsid, stag, ref_tag), 'h3C3C, 1, 0, 0,
+                    order ? 64'h1 : stag_bit);
+      pi64_media_pi(nsid, lba + 2, 2,
+                    pi64_tag(nsid, stag, (ns_pit[nsid-1] == 3) ? ref_tag : ref_tag + 2), 'h3C3C, 0,
+                    64'h1 << host_rng.range(0, 63), order ? 0 : 'h0100, 0);
+      pi64_prepare(pln_pkg::OPC_NVM_READ, nsid, lba, 4, (32'h7 << 26) | Pi64Stc,
+                   pi64_tag(nsid, stag, ref_tag), 'h3C3C, 'hFFFF, pi64_any_layout());
+      pi64_submit(1, key);
+      pi64_expect(key, order ? Pi64RefTag : Pi64StorageTag,
+                  $sformatf("ns %0d block 1 against a guard error in block 2", nsid));
+      wait_cmd(key);
+    end
+  end
   pi64_check_round();
 endtask
 
 // STORAGE TAG SIZE
 // Each STS with its storage tags generated and checked under LBSTM, the
-// reference tag wrapping in_mask one command, and the Type 1 decode check on
+// reference tag wrapping inside one command, and the Type 1 decode check on
 // the low 48 - STS bits.
 task automatic pi64_sts_round(int unsigned sqid, int unsigned sts);
   int unsigned     r;
@@ -840,7 +893,7 @@ task automatic pi64_sts_round(int unsigned sqid, int unsigned sts);
     end
   end
 
-  // reference tags that wrap to 0 in_mask one command and leave the storage tag alone
+  // reference tags that wrap to 0 inside one command and leave the storage tag alone
   if (r != 0) begin
     lba = wrap;
     tag = pi64_tag(1, stag, lba);
