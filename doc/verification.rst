@@ -314,7 +314,9 @@ Checks
        entries and has passed the command's own entry
      - ``check_cqe``
    * - each CQE lands in the next slot with the current phase and never in a
-       full CQ (as seen by the last head doorbell the block has taken)
+       full CQ (as seen by the last head doorbell the block has taken, where
+       head doorbells from the taken write of CC.EN = 0 until the CQ is
+       created again do not count, as in the controller)
      - ``drain_cqe_log``
    * - host pages and media blocks equal the model, except bytes the model
        marks as don't care
@@ -937,8 +939,10 @@ rules, in ``dv/tests/test_pi64.svh``. Every directed command also states the
 status that its case needs, and the test fails when the model expects another
 one, so a case that stops reaching its check is seen. PI that the controller
 generates (PRACT 1 and Write Zeroes) is read from the backend media and
-compared with the same rules. Host memory and media are compared with the
-model after every format change.
+compared with the same rules, and a directed Read that passes must leave the
+media bytes of each block in the host buffer, without the PI when it was
+stripped. Host memory and media are compared with the model after every
+format change.
 
 .. list-table::
    :header-rows: 1

@@ -359,6 +359,29 @@ class pi64_calls;
     end
   endfunction
 
+  // A read that passes hands the host the media bytes of each block, its
+  // data alone when the PI was stripped. Bytes in a bit bucket are skipped.
+  static function void check_host_read(int unsigned nsid, longint unsigned slba,
+                                       int unsigned blocks, int unsigned host_ms,
+                                       const ref longint unsigned addrs[$], input string what);
+    int unsigned bytes;
+    int unsigned bad;
+    bytes = ns_data_bytes(nsid) + host_ms;
+    bad = 0;
+    for (int unsigned i = 0; i < blocks; i++) begin
+      for (int unsigned b = 0; b < bytes; b += 4) begin
+        int unsigned data;
+        data = u_be.media_read32(nsid - 1, slba + i, b);
+        for (int k = 0; k < 4; k++) begin
+          longint unsigned addr;
+          addr = addrs[i*bytes+b+k];
+          if (addr != '1 && u_mem.read8(addr) != data[8*k+:8]) bad++;
+        end
+      end
+    end
+    if (bad != 0) tb_fail($sformatf("%s: %0d host bytes differ from the media", what, bad));
+  endfunction
+
 endclass
 
 // FORMAT AND COMMAND CALLS
@@ -410,13 +433,23 @@ task automatic pi64_run(int unsigned sqid, int unsigned opcode, int unsigned nsi
                         longint unsigned tag48, int unsigned lbat, int unsigned lbatm,
                         int unsigned layout, int unsigned expected, string what,
                         bit host_pi = 0, bit copy = 0);
-  int unsigned key;
+  int unsigned     key;
+  int unsigned     host_ms;
+  longint unsigned addrs   [$];
+  host_ms = pi64_host_ms(nsid, cdw12[29]);
   pi64_prepare(opcode, nsid, slba, blocks, cdw12, tag48, lbat, lbatm, layout);
   if (host_pi) pi64_host_pi(nsid, blocks, tag48, lbat);
-  if (copy) pi64_calls::host_copy(nsid, slba, blocks, pi64_host_ms(nsid, cdw12[29]));
+  if (copy) pi64_calls::host_copy(nsid, slba, blocks, host_ms);
+  // other threads build commands meanwhile, so the host map is taken now
+  if (opcode == pln_pkg::OPC_NVM_READ && expected == Pi64Success) begin
+    for (int unsigned i = 0; i < blocks; i++)
+    for (int unsigned b = 0; b < ns_data_bytes(nsid) + host_ms; b++)
+    addrs.push_back(pi64_calls::host_addr(nsid, i, b, host_ms));
+  end
   pi64_submit(sqid, key);
   pi64_expect(key, expected, what);
   wait_cmd(key);
+  if (addrs.size() != 0) pi64_calls::check_host_read(nsid, slba, blocks, host_ms, addrs, what);
 endtask
 
 task automatic pi64_check_round();
