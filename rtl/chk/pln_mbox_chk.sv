@@ -5,44 +5,45 @@ module pln_mbox_chk
     parameter int unsigned NumCtx = 264,
     parameter int unsigned NumNs  = 16
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 init_req,
-    input logic                 run,
-    input logic                 halt,
-    input logic                 fwd_valid,
-    input logic                 fwd_ready,
-    input logic     [ CtxW-1:0] fwd_ctx,
-    input logic                 head_valid,
-    input logic     [ CtxW-1:0] head_ctx,
-    input logic                 pop,
-    input logic     [     31:0] count,
-    input logic                 done,
-    input logic     [ CtxW-1:0] done_ctx,
-    input logic                 mbx_valid,
-    input logic                 mbx_ready,
-    input cpl_req_t             mbx_req,
-    input logic                 mb_valid,
-    input logic                 mb_ready,
-    input logic                 mb_write,
-    input logic     [      9:0] mb_addr,
-    input logic     [     31:0] mb_wdata,
-    input logic                 mrd_valid,
-    input logic                 mrd_ready,
-    input logic     [ CtxW-1:0] mrd_ctx,
-    input logic                 xjob_valid,
-    input logic                 xjob_ready,
-    input logic     [ CtxW-1:0] xjob_ctx,
-    input logic                 xres_valid,
-    input logic                 xfer_busy,
-    input logic                 fw_ev_valid,
-    input logic                 fw_ev_ready,
-    input logic     [     31:0] fw_ev_dw0,
-    input logic                 ns_wr,
-    input logic     [     13:2] ns_wr_addr,
-    input logic     [     31:0] ns_wr_data,
-    input logic     [     31:0] ns_wr_mask,
-    input ns_fmt_t  [MaxNs-1:0] ns_fmt
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_req,
+    input logic                       run,
+    input logic                       halt,
+    input logic                       fwd_valid,
+    input logic                       fwd_ready,
+    input logic     [ CtxW-1:0]       fwd_ctx,
+    input logic                       head_valid,
+    input logic     [ CtxW-1:0]       head_ctx,
+    input logic                       pop,
+    input logic     [     31:0]       count,
+    input logic                       done,
+    input logic     [ CtxW-1:0]       done_ctx,
+    input logic                       mbx_valid,
+    input logic                       mbx_ready,
+    input cpl_req_t                   mbx_req,
+    input logic                       mb_valid,
+    input logic                       mb_ready,
+    input logic                       mb_write,
+    input logic     [      9:0]       mb_addr,
+    input logic     [     31:0]       mb_wdata,
+    input logic                       mrd_valid,
+    input logic                       mrd_ready,
+    input logic     [ CtxW-1:0]       mrd_ctx,
+    input logic                       xjob_valid,
+    input logic                       xjob_ready,
+    input logic     [ CtxW-1:0]       xjob_ctx,
+    input logic                       xres_valid,
+    input logic                       xfer_busy,
+    input logic                       fw_ev_valid,
+    input logic                       fw_ev_ready,
+    input logic     [     31:0]       fw_ev_dw0,
+    input logic                       ns_wr,
+    input logic     [     13:2]       ns_wr_addr,
+    input logic     [     31:0]       ns_wr_data,
+    input logic     [     31:0]       ns_wr_mask,
+    input ns_fmt_t  [MaxNs-1:0]       ns_fmt,
+    input logic     [NumNs-1:0][31:0] ns_fmt_reg
 );
 
   default clocking cb @(posedge clk);
@@ -153,20 +154,29 @@ module pln_mbox_chk
   // a whole by the rules of the format fields.
   localparam logic [31:0] FmtBits = 32'h7F3F_7F03;
 
-  logic        [31:0] fmt_now;
   logic        [31:0] fmt_merged;
-  logic        [ 6:0] new_ms;
-  logic        [ 1:0] new_pit;
-  logic        [ 1:0] new_pif;
-  logic        [ 6:0] new_sts;
   logic               fmt_write;
-  logic               fmt_legal;
   int unsigned        fmt_ns;
   logic               fmt_check;
   logic               fmt_taken;
   int unsigned        fmt_ns_q;
   ns_fmt_t            fmt_before;
+  logic        [31:0] word_before;
   logic        [31:0] fmt_after;
+
+  function automatic logic fmt_legal(input logic [31:0] word);
+    logic [6:0] ms;
+    logic [1:0] pit;
+    logic [1:0] pif;
+    logic [6:0] sts;
+    ms  = word[14:8];
+    pit = word[18:17];
+    pif = word[21:20];
+    sts = word[30:24];
+    return (ms == 0 || (ms inside {[8 : 64]} && ms % 4 == 0)) &&
+        (pit == 0 || ms >= (pif == 2'b10 ? 16 : 8)) &&
+        ((pif == 2'b00 && sts == 0) || (pif == 2'b10 && sts <= 48));
+  endfunction
 
   // Only PIF 00b and 10b can be held, so pi64 gives PIF.
   function automatic logic [31:0] fmt_word(input ns_fmt_t f);
@@ -186,40 +196,34 @@ module pln_mbox_chk
   assign fmt_ns = 32'(ns_wr_addr[7:4]);
   assign fmt_write = ns_wr && (ns_wr_addr[13:8] == 6'h01) && (ns_wr_addr[3:2] == 2'd2) &&
       (fmt_ns < NumNs);
-  assign fmt_now = fmt_word(ns_fmt[fmt_ns]);
-  assign fmt_merged = ((fmt_now & ~ns_wr_mask) | (ns_wr_data & ns_wr_mask)) & FmtBits;
-  assign new_ms = fmt_merged[14:8];
-  assign new_pit = fmt_merged[18:17];
-  assign new_pif = fmt_merged[21:20];
-  assign new_sts = fmt_merged[30:24];
-  assign fmt_legal = (new_ms == 0 || (new_ms inside {[8 : 64]} && new_ms % 4 == 0)) &&
-      (new_pit == 0 || new_ms >= (new_pif == 2'b10 ? 16 : 8)) &&
-      ((new_pif == 2'b00 && new_sts == 0) || (new_pif == 2'b10 && new_sts <= 48));
+  assign fmt_merged = ((ns_fmt_reg[fmt_ns] & ~ns_wr_mask) | (ns_wr_data & ns_wr_mask)) & FmtBits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) fmt_check <= 1'b0;
     else fmt_check <= fmt_write;
-    fmt_taken  <= fmt_legal;
-    fmt_ns_q   <= fmt_ns;
-    fmt_before <= ns_fmt[fmt_ns];
-    fmt_after  <= fmt_merged;
+    fmt_taken   <= fmt_legal(fmt_merged);
+    fmt_ns_q    <= fmt_ns;
+    fmt_before  <= ns_fmt[fmt_ns];
+    word_before <= ns_fmt_reg[fmt_ns];
+    fmt_after   <= fmt_merged;
   end
 
   a_fmt_ignored :
-  assert property (disable iff (!rst_n) fmt_check && !fmt_taken |-> ns_fmt[fmt_ns_q] == fmt_before);
+  assert property (disable iff (!rst_n)
+      fmt_check && !fmt_taken |-> ns_fmt_reg[fmt_ns_q] == word_before && ns_fmt[fmt_ns_q] == fmt_before);
 
   a_fmt_taken :
-  assert property (disable iff (!rst_n) fmt_check && fmt_taken |-> fmt_word(
-      ns_fmt[fmt_ns_q]
-  ) == fmt_after && ns_fmt[fmt_ns_q].nsze == fmt_before.nsze &&
-      ns_fmt[fmt_ns_q].lbstm == fmt_before.lbstm);
+  assert property (disable iff (!rst_n)
+      fmt_check && fmt_taken |-> ns_fmt_reg[fmt_ns_q] == fmt_after &&
+      ns_fmt[fmt_ns_q].nsze == fmt_before.nsze && ns_fmt[fmt_ns_q].lbstm == fmt_before.lbstm);
 
   for (genvar n = 0; n < NumNs; n++) begin : g_ns
     a_fmt_legal :
-    assert property (disable iff (!rst_n)
-        (ns_fmt[n].ms == 0 || (ns_fmt[n].ms inside {[8 : 64]} && ns_fmt[n].ms % 4 == 0)) &&
-        (ns_fmt[n].pit == 0 || ns_fmt[n].ms >= (ns_fmt[n].pi64 ? 16 : 8)) &&
-        (ns_fmt[n].pi64 ? ns_fmt[n].sts <= 48 : ns_fmt[n].sts == 0));
+    assert property (disable iff (!rst_n) fmt_legal(
+        ns_fmt_reg[n]
+    ) && fmt_word(
+        ns_fmt[n]
+    ) == ns_fmt_reg[n]);
   end
 
 endmodule
@@ -265,5 +269,6 @@ bind pln_mbox pln_mbox_chk #(
     .ns_wr_addr (wr_addr),
     .ns_wr_data (wr_data),
     .ns_wr_mask (wr_mask),
-    .ns_fmt     (mbox_if.ns_fmt)
+    .ns_fmt     (mbox_if.ns_fmt),
+    .ns_fmt_reg (u_ns.fmt_reg)
 );
