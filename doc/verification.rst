@@ -920,6 +920,10 @@ if a failed command kept pages. Every command has 100,000 cycles to complete.
 After every round, once the controller is idle, all 112 data pages of
 staging must be back in the free list of ``pln_stage`` within 2,000 cycles.
 No port shows the free pages, so the testbench reads the list's count.
+On a copy of ``pln_stage`` that keeps the pages of discarded blocks out of
+the free list, ``walk_w1_write`` (small build, seed 231) failed this check
+from round 30 on, with 110 of 112 pages free, while the test without it
+passed.
 
 ``walk_w4_meta`` places a bad descriptor (Keyed, Transport, reserved,
 vendor, a nonzero subtype, a Bit Bucket in a Write, or a segment
