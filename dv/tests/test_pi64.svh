@@ -474,7 +474,6 @@ task automatic pi64_formats_ns(int unsigned sqid, int unsigned nsid);
   int unsigned     blocks;
   int unsigned     check;
   int unsigned     lbat;
-  int unsigned     layout;
   longint unsigned lba      [5];
   longint unsigned tag      [5];
   longint unsigned stag;
@@ -511,11 +510,10 @@ task automatic pi64_formats_ns(int unsigned sqid, int unsigned nsid);
            'hFFFF, pi64_any_layout(), Pi64Success, {where, " compare PRACT 1"}, 0, 1);
 
   // a Compare that differs in one data byte
-  layout = pi64_any_layout();
   begin
     int unsigned key;
     pi64_prepare(pln_pkg::OPC_NVM_COMPARE, nsid, lba[1], blocks, Pi64Pract | check, tag[1], lbat,
-                 'hFFFF, layout);
+                 'hFFFF, pi64_any_layout());
     pi64_calls::host_copy(nsid, lba[1], blocks, pi64_host_ms(nsid, 1));
     pi64_calls::host_poke(nsid, host_rng.range(0, blocks - 1),
                           host_rng.range(0, ns_data_bytes(nsid) - 1), pi64_host_ms(nsid, 1));
@@ -536,7 +534,7 @@ task automatic pi64_formats_ns(int unsigned sqid, int unsigned nsid);
   pi64_run(sqid, pln_pkg::OPC_NVM_READ, nsid, lba[3], blocks, 32'h4 << 26, tag[3], 0, 0,
            pi64_any_layout(), Pi64Guard, {where, " read of zeroes without PI"});
 
-  // a stripped read of media filled here
+  // a PRACT 1 read of media filled here
   pi64_media_pi(nsid, lba[4], blocks, tag[4], lbat);
   pi64_run(sqid, pln_pkg::OPC_NVM_READ, nsid, lba[4], blocks, Pi64Pract | check, tag[4], lbat,
            'hFFFF, pi64_any_layout(), Pi64Success, {where, " read of filled media"});
