@@ -39,7 +39,7 @@ int unsigned cq_post_slot[NumQ];  // where the next CQE must land
 int unsigned cq_posted[NumQ];  // CQEs written since creation
 bit cq_post_phase[NumQ];
 int unsigned cq_db_head[NumQ];  // head as last written to the doorbell
-bit cq_heads_frozen;  // a controller reset is under way, so head doorbells are ignored
+bit cq_db_ignored[NumQ];  // CC.EN 0 was taken and the CQ is not created again yet
 
 cmd_rec_t cmds[int unsigned];  // key {sqid, cid}
 int unsigned outstanding;
@@ -308,6 +308,7 @@ function automatic void cq_state_init(int unsigned cqid, int unsigned entries, i
   cq_posted[cqid] = 0;
   cq_post_phase[cqid] = 1;
   cq_db_head[cqid] = 0;
+  cq_db_ignored[cqid] = 0;
 endfunction
 
 // SUBMISSION
@@ -528,8 +529,14 @@ always @(posedge clk) begin
       head_w_seen  = 0;
       cqid = (head_addr - RegDoorbell) / 8;
       if (head_strb == 4'hF && head_addr >= RegDoorbell && head_addr[2] && cqid < NumQ &&
-          cq_live[cqid] && !cq_heads_frozen)
+          cq_live[cqid] && !cq_db_ignored[cqid])
         cq_db_head[cqid] = head_data;
+
+      // The controller ignores head doorbells from the taken write of CC.EN 0
+      // until the queue is created again, and a CQE started before the write
+      // may still land after such a doorbell.
+      if (head_addr == RegCc && head_strb[0] && !head_data[0])
+        foreach (cq_db_ignored[q]) cq_db_ignored[q] = 1;
     end
   end
 end

@@ -108,11 +108,6 @@ task automatic test_reset_cc_sweep();
     reset_quiet_from = meet_bar_taken + MeetResetStop;
     if (meet_bar_taken <= reset_last_rise + MeetResetStop) met++;
 
-    // The controller ignores doorbells during the reset, and a CQE started
-    // before it may still land after them, so the posting check keeps the
-    // heads of before the reset.
-    cq_heads_frozen = 1;
-
     // old doorbells until RDY reads 0
     polls = 0;
     do begin
@@ -136,7 +131,6 @@ task automatic test_reset_cc_sweep();
       cq_live[q] = 0;
       sq_live[q] = 0;
     end
-    cq_heads_frozen = 0;
     $display("tb: round %0d, event kind %0d: %0d commands in flight, %0d doorbells in the reset",
              round, kind, outstanding, polls);
     reset_quiet_from = '1;
