@@ -1718,6 +1718,15 @@ gets its CQ slot. An entry is also added for every invalid doorbell write. A
 completion that a controller reset drops before it reaches its CQ adds no
 entry.
 
+The entry of an invalid doorbell is written at most 64 cycles after the
+clock edge at which the later of the write's AW and W handshakes completes,
+and ERROR_COUNT shows it from the next cycle. The write response may come
+earlier. Without other traffic the entry takes 9 cycles. The rest of the
+bound covers a doorbell still waiting in the controller ahead of it, the
+pipeline of the queue unit, which serves six sources in turn and holds back
+an operation on a queue that one of the four operations in flight uses, and
+command errors, which take the log's write port first.
+
 .. list-table::
    :header-rows: 1
 

@@ -3,6 +3,9 @@ localparam int unsigned FwAerEvent = 'h200;
 localparam int unsigned FwAerUnmask = 'h204;
 localparam int unsigned FwErrorCount = 'h208;
 localparam int unsigned FwErrorLog = 'h400;
+localparam int unsigned ErrDoorbellLogMax = 64;  // cycles from an invalid doorbell to its entry
+
+longint unsigned err_doorbell_cycle = 0;  // last invalid doorbell written
 
 localparam int unsigned StAbortRequested = 'h007;
 localparam int unsigned StAbortLimit = 'h4103;
@@ -119,7 +122,12 @@ task automatic err_bad_doorbell(int unsigned qid, bit cq, int unsigned value);
   end
   pm_err_doorbell(qid, cq, exists);
   reg_write(RegDoorbell + 8 * qid + 4 * cq, value);
+  err_doorbell_cycle = cycle;
   if (qid < NumQ) cq_db_head[qid] = head;
+endtask
+
+task automatic err_wait_doorbell_entries();
+  while (cycle < err_doorbell_cycle + ErrDoorbellLogMax) @(posedge clk);
 endtask
 
 // ERROR LOG
@@ -127,12 +135,12 @@ endtask
 // the model has seen, and every other slot reads 0. With in_order set the
 // errors must also be logged in the order the host reaped them. The entry of
 // an invalid doorbell may land after the write response, so the log is read
-// a while after the last write.
+// once the bound of the last one has passed.
 task automatic err_check_log(string when, bit in_order = 0);
   int unsigned count;
   int unsigned expected;
   int          entry    [16];
-  wait_cycles(100);
+  err_wait_doorbell_entries();
   fw_read(FwErrorCount, count);
   expected = pm_err_log_count();
   if (count != expected)

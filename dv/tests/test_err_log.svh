@@ -387,7 +387,7 @@ endtask
 task automatic err_log_check_batch(string when, int unsigned first);
   int unsigned count;
   int unsigned expected;
-  wait_cycles(100);
+  err_wait_doorbell_entries();
   fw_read(FwErrorCount, count);
   expected = pm_err_log_count();
   if (count != expected)

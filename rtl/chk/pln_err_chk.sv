@@ -116,3 +116,141 @@ bind pln_err pln_err_chk u_pln_err_chk (
     .log_valid     (err_if.log_valid),
     .log_slot_ok   (u_log.wr_slot == u_log.count_next[3:0] - 4'd1)
 );
+
+// Bound from the handshake of an invalid doorbell write to its log entry.
+module pln_err_db_chk #(
+    parameter int unsigned DbLogMax = 64
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_req,
+    input logic        aw_take,
+    input logic [13:0] awaddr,
+    input logic        w_take,
+    input logic [ 3:0] wstrb,
+    input logic        slot_load,
+    input logic        slot_grant,
+    input logic        dberr_valid,
+    input logic        log_db_take
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The doorbell path holds one write in the slave, one in the slot, one in
+  // each queue stage and two in the log's FIFO, always in order, so each
+  // place keeps the handshake cycle of the doorbell it holds.
+  logic [31:0] cycle;
+  logic        aw_seen;
+  logic        w_seen;
+  logic [13:0] addr_seen;
+  logic [ 3:0] strb_seen;
+  logic        done_aw;
+  logic        done_w;
+  logic [13:0] done_addr;
+  logic [ 3:0] done_strb;
+  logic        handshake;
+  logic        doorbell;
+  logic        bar_valid;
+  logic [31:0] bar_stamp;
+  logic        slot_valid;
+  logic [31:0] slot_stamp;
+  logic [ 3:0] pipe_valid;  // rd, p1, p2, p3
+  logic [31:0] pipe_stamp                    [4];
+  logic [31:0] event_stamp;
+  logic [ 1:0] log_count;
+  logic [31:0] log_stamp                     [2];
+
+  // HANDSHAKE
+  assign done_aw = aw_seen || aw_take;
+  assign done_w = w_seen || w_take;
+  assign done_addr = aw_take ? awaddr : addr_seen;
+  assign done_strb = w_take ? wstrb : strb_seen;
+  assign handshake = done_aw && done_w && (aw_take || w_take);
+  assign doorbell  = !done_addr[13] && done_addr[12] && (done_addr[11:10] == 2'b00) &&
+      (done_strb == 4'hF);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle   <= '0;
+      aw_seen <= 1'b0;
+      w_seen  <= 1'b0;
+    end else begin
+      cycle   <= cycle + 32'd1;
+      aw_seen <= done_aw && !handshake;
+      w_seen  <= done_w && !handshake;
+    end
+    if (aw_take) addr_seen <= awaddr;
+    if (w_take) strb_seen <= wstrb;
+  end
+
+  // SLAVE, SLOT AND QUEUE PIPELINE
+  // A controller reset empties the slot and the pipeline, and the doorbells
+  // there are dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bar_valid  <= 1'b0;
+      slot_valid <= 1'b0;
+      pipe_valid <= '0;
+    end else begin
+      if (handshake && doorbell) bar_valid <= 1'b1;
+      else if (slot_load) bar_valid <= 1'b0;
+
+      if (init_req) begin
+        slot_valid <= 1'b0;
+        pipe_valid <= '0;
+      end else begin
+        if (slot_load) slot_valid <= 1'b1;
+        else if (slot_grant) slot_valid <= 1'b0;
+        pipe_valid <= {pipe_valid[2:0], slot_grant};
+      end
+    end
+    if (handshake && doorbell) bar_stamp <= cycle;
+    if (slot_load) slot_stamp <= bar_stamp;
+    pipe_stamp[0] <= slot_stamp;
+    for (int i = 1; i < 4; i++) pipe_stamp[i] <= pipe_stamp[i-1];
+    event_stamp <= pipe_stamp[3];
+  end
+
+  // LOG FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_count <= '0;
+    end else begin
+      log_count <= log_count + 2'(dberr_valid) - 2'(log_db_take);
+    end
+    if (log_db_take) log_stamp[0] <= log_stamp[1];
+    if (dberr_valid) log_stamp[1'(log_count-2'(log_db_take))] <= event_stamp;
+  end
+
+  a_db_one_held :
+  assert property (handshake && doorbell |-> !bar_valid || slot_load);
+  a_db_slot_held :
+  assert property (slot_load |-> bar_valid && !slot_valid);
+  a_db_grant_held :
+  assert property (slot_grant |-> slot_valid);
+  a_db_event_held :
+  assert property (dberr_valid |-> $past(pipe_valid[3]));
+  a_db_log_room :
+  assert property (dberr_valid && log_count == 2'd2 |-> log_db_take);
+  a_db_take_held :
+  assert property (log_db_take |-> log_count != '0);
+  a_db_log_bound :
+  assert property (log_db_take |-> cycle - log_stamp[0] <= DbLogMax);
+
+endmodule
+
+bind pln_top pln_err_db_chk u_pln_err_db_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_req   (ctrl_if.init_req),
+    .aw_take    (s_bar_awvalid && s_bar_awready),
+    .awaddr     (s_bar_awaddr),
+    .w_take     (s_bar_wvalid && s_bar_wready),
+    .wstrb      (s_bar_wstrb),
+    .slot_load  (queue_if.db_valid && queue_if.db_ready),
+    .slot_grant (u_queue.gnt_valid && u_queue.src_gnt[2]),
+    .dberr_valid(err_if.dberr_valid),
+    .log_db_take(u_err.u_log.db_take)
+);
