@@ -31,6 +31,7 @@
 `include "test_walk.svh"
 `include "test_pi64.svh"
 `include "test_pi64_smoke.svh"
+`include "test_pi64_err.svh"
 
 // TEST SELECTION
 initial begin
@@ -188,6 +189,11 @@ initial begin
     "perf_read_pi64": fork test_perf_pi64(0); join
     "perf_write_pi64": fork test_perf_pi64(1); join
     "pi64_smoke": fork test_pi64_smoke(); join
+    "pi64_check_errors": fork test_pi64_check_errors(); join
+    "pi64_straddle": fork test_pi64_straddle(); join
+    "pi64_fmt_limits": fork test_pi64_fmt_limits(); join
+    "pi64_lbstm_regs": fork test_pi64_lbstm_regs(); join
+    "pi64_wz": fork test_pi64_wz(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
