@@ -245,7 +245,7 @@ module tb_pi;
       1: app = app ^ blk.job.lbatm ^ 16'h0001;
       2: space = space ^ (48'(1) << $urandom_range(0, blk.job.pi64 ? 47 : 31));
       3: app = 16'hFFFF;
-      4: begin
+      4, 8, 9: begin
         app   = 16'hFFFF;
         space = space | ref_mask;
         guard = ~guard;
