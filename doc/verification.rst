@@ -1506,6 +1506,12 @@ reaches.
        in the cycle after the cdone of the CQE. A 72-cycle bound from a
        request taken to its CQE write (2 to its list, 11 for each of up to
        6 pops of its CQ, 4 after its own pop) is asserted but not reached
+   * - ``pi_crc64_bytes4`` to ``pi_crc64_bytes16``
+     - ``pln_pi_crc64``, both stages joined, 4, 8, 12 and 16 covered bytes
+     - ABC's pdr after a BDD collapse of each output bit, unbounded
+     - every bit of the updated CRC-64 register equals the bit-serial
+       reflected CRC-64 over the covered bytes, from any register value and
+       any data (10 to 25 s each)
    * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
      - as above
      - cover, 8, 16 and 17 steps
