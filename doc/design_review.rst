@@ -228,3 +228,61 @@ catch the fault and not only an assertion.
        outstanding or past its last block. With the checkers,
        ``a_req_after_write`` failed first. ``unit_xfer_walk`` failed on
        segments written after the end of their command.
+
+64-bit guard format
+-------------------
+
+The plan to add the 64-bit guard PI format of the NVM Command Set
+Specification (section 5.3.1) was read the same way before the RTL changed.
+Each finding came with a failing case and changed the plan, and each row
+names the top-level test that runs the case. The tests were written from
+doc/interface.rst and the C model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - A Type 1 namespace with the 64-bit guard, 4 KiB blocks and 16 bytes
+       of extended metadata gets a two-block Read with PRACT 1. The binder
+       picks its action by "MS is 8 or more than 8" and takes check and pass
+       with 16 host metadata bytes a block. The host stream becomes 8,224
+       bytes, PRP2 is taken as a list pointer and a data page is walked as
+       PRP entries. A Write of the same kind lands 16 bytes off on the media.
+     - high
+     - The PI size of the format (8 or 16) replaces the fixed 8 in the
+       binder's operation table, the host metadata bytes, the host block
+       size, the MPTR skip rule and the DMA splits. The format travels with
+       the job.
+     - ``pi64_g1``
+   * - G2
+     - A 16-bit guard namespace is written with STS 8. This passes the rule
+       that STS is within range but breaks the rule that the 16-bit guard
+       keeps STS 0, so a Type 1 Read fails with Invalid Protection
+       Information or with Reference Tag Check Error depending on the rule
+       the unit follows.
+     - medium
+     - A FMT write of a 16-bit guard format with a nonzero STS is ignored,
+       and the STS range of the 64-bit guard is given as numbers (0 to 48).
+     - ``pi64_fmt_limits``
+   * - G3
+     - LBSTM is 48 bits wide, but a namespace has one spare dword in the
+       mailbox map and the AER registers follow namespace 15, so the mask
+       does not fit.
+     - low
+     - LBSTM takes two new dwords a namespace in unmapped space (0x800 + 8n
+       and 0x804 + 8n), and PIF and STS take spare bits of FMT.
+     - ``pi64_lbstm_regs``
+   * - G4
+     - The descriptor's tag field had a name that read as the 9-bit command
+       tag port, and the backend cannot step the reference tag of a Write
+       Zeroes without STS.
+     - low
+     - ``be_desc_ilbrt`` becomes the 48-bit tag field ``be_desc_srtag``, and
+       the descriptor carries the PI format and STS.
+     - ``pi64_wz``

@@ -992,10 +992,50 @@ format change.
        random PRACT, PRCHK, STC, masks, Type 2 reference tags that wrap, one
        wrong field in a quarter of the commands, PRP and SGL layouts, and
        random CDW2 and CDW3 bits that must be ignored, seeds 306 and 309
+   * - ``pi64_check_errors``
+     - guard, application tag, reference tag and storage tag errors alone in
+       the first, a middle and the last block of Reads and Writes on four
+       64-bit guard formats (Types 1 to 3, STS 8 to 40), then two, three or
+       four wrong fields in one block, where the first in check order must
+       win
+   * - ``pi64_straddle``
+     - a guard error in every block of Reads and Writes with the PI at dword
+       0, 1, 2 and 3 of a media beat (placed last in 16 to 28 bytes) and
+       moving across host beats (placed first in 20 to 32 bytes of extended
+       metadata), with the wrong bit in either half of the guard
+   * - ``pi64_fmt_limits``
+     - plan review case G2: FMT writes at and past each limit read back
+       against ``pm_ns_fmt_readback`` (STS 0, 1, 47 and 48 taken, 49, 64 and
+       127 ignored, STS 1 and 8 on the 16-bit guard, PIF 01b and 11b,
+       metadata of 8, 12 and 16 bytes under the 64-bit guard, and the
+       metadata rules of the first release), each followed by a Write and a
+       checked Read on the format the namespace holds
+   * - ``pi64_lbstm_regs``
+     - plan review case G3: NSZE, FMT and both LBSTM dwords of every
+       namespace read back after reset, after random formats with bits that
+       are not listed, and after each LBSTM dword is written, with bits 31:16
+       of LBSTM high reading 0 and the spare dword of each namespace and
+       offset 0x880 reading 0
+   * - ``pi64_wz``
+     - plan review case G4: Write Zeroes with PRACT 1 on Types 1 and 2 with
+       STS 0, 16, 32 and 48, the PI first and last, 16 and 32 bytes of
+       metadata, then Reads with PRCHK 7, with and without STC, with another
+       LBAT, storage tag or reference tag, and a Write Zeroes whose reference
+       tag wraps to 0
    * - ``perf_read_pi64``, ``perf_write_pi64``
      - ``perf_read_pi`` and ``perf_write_pi`` on a 64-bit guard namespace
        with 16 bytes of Type 1 PI, stripped on reads and checked and passed
        on writes, at least 85% of 16 bytes a cycle
+
+The tests from ``pi64_check_errors`` to ``pi64_wz`` are in
+``dv/tests/test_pi64_err.svh`` and use the same PI helpers. In
+``pi64_check_errors`` and ``pi64_straddle`` the model must fail the block
+that the case spoiled, and the CQE must carry the check status with DNR
+clear. The newest error log entry
+must hold the command's SQ, CID, status, NSID and the LBA of that block. A
+failing Write must put exactly the blocks before it on ``be_wr``, then that
+block with ``be_wr_err``. The media must then hold the host blocks before it
+and keep the failing block and every later one as they were filled.
 
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
