@@ -1289,6 +1289,17 @@ their own, with ``iff``. Each run prints one line per group starting with
      - opcode crossed with PSDT (01b, 10b) and with the number of segments
        (SGL1 only, 1, 2, more)
 
+The block pipe checkers add eight cover properties of the 64-bit guard
+format. ``pln_pi_engine_chk`` covers a guard check failure
+(``c_guard64_fail``), a storage tag check failure (``c_stag_fail``), a 16-byte
+PI split over two beats from dword 1, 2 and 3 (``c_pi64_split_dw1`` to
+``c_pi64_split_dw3``) and a type 3 check disable (``c_type3_pi64_disable``).
+``pln_pi_chk`` covers an insert and a strip of a 16-byte PI
+(``c_insert_pi64``, ``c_strip_pi64``). ``unit_pi`` hits all eight. At the top
+level ``pi64_formats`` and ``pi64_mixed`` hit the splits and the guard
+failure, ``pi64_sts`` and ``pi64_prchk`` the storage tag failure,
+``pi64_disable`` the type 3 disable, and ``pi64_g1`` the insert and the strip.
+
 The walk engine's checker adds seven cover properties, which the Walk
 engine part of `Formal`_ lists. ``c_clear_at_write`` and ``c_kill_in_pipe``
 are hit only by ``unit_xfer_walk``, which releases and initialises channels
