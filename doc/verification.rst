@@ -1390,7 +1390,9 @@ cannot start.
 file lists are read from, which is useful for a local variant of either.
 ``REGRESS_OUT`` moves the logs, so that two regressions can run in one tree,
 and ``JOBS`` limits the number of runs at a time and the number of
-compilers of the Verilator builds.
+compilers of the Verilator builds. With ``REGRESS_BUILD_ONLY`` set, a
+Verilator regression stops once its builds are ready, and a later one with
+the same options reuses them.
 
 A single test is run by hand with ``+test=NAME +seed=N``, plus ``+verbose``
 for every submission and completion, ``+axi_trace`` for every burst and
@@ -1442,6 +1444,12 @@ fails in any of these cases:
 - an exclusion holds no point
 - the total of lines or of branches is below 90%
 - a covergroup bin (other than an ignore bin) or a cover property was not hit
+
+``dv/coverage.sh --build`` makes the builds and runs nothing. ``.ci/run``
+does this beside the regression and the mutants, together with lint,
+elaboration and the proofs, which leave most cores free, and starts
+``make coverage`` once both groups are done. The three merges of the data
+run side by side.
 
 We count the files of ``rtl/`` except the bound checkers (``rtl/chk``) and
 the models of the SRAM macros (``rtl/macros``). A point counts once however

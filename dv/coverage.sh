@@ -3,6 +3,12 @@
 set -u
 cd "$(dirname "$0")/.."
 
+# With --build the Verilator builds are made and nothing is run.
+build_only=
+if [ "${1:-}" = --build ]; then
+  build_only=1
+  shift
+fi
 list=${1:-dv/tests.list}
 out=${COVERAGE_OUT:-build/cov}
 exclusions=dv/coverage_exclusions
@@ -31,8 +37,14 @@ if [ -f "$exclusions" ] &&
 fi
 
 # REGRESSION
-REGRESS_OUT=$out/regress VL_BUILD_OPTS="--coverage-line --coverage-user dv/coverage.vlt" SIM=verilator \
-  dv/regress.sh "$list" | tee "$out/regress.log"
+vl_opts="--coverage-line --coverage-user dv/coverage.vlt"
+if [ -n "$build_only" ]; then
+  REGRESS_OUT=$out/regress VL_BUILD_OPTS=$vl_opts SIM=verilator REGRESS_BUILD_ONLY=1 \
+    dv/regress.sh "$list"
+  exit
+fi
+REGRESS_OUT=$out/regress VL_BUILD_OPTS=$vl_opts SIM=verilator dv/regress.sh "$list" |
+  tee "$out/regress.log"
 regress_rc=${PIPESTATUS[0]}
 
 # MERGE
@@ -59,15 +71,27 @@ if [ ${#runs[@]} -eq 0 ]; then
   exit 2
 fi
 
-verilator_coverage --write "$out/merged.dat" "${runs[@]}" || exit 2
+# The merges run side by side, and the annotated sources are written while
+# the report is made.
+merges=()
+verilator_coverage --write "$out/merged.dat" "${runs[@]}" &
+merges+=($!)
 if [ ${#large_runs[@]} -gt 0 ]; then
-  verilator_coverage --write "$out/large.dat" "${large_runs[@]}" || exit 2
+  verilator_coverage --write "$out/large.dat" "${large_runs[@]}" &
+  merges+=($!)
 fi
 if [ ${#small_runs[@]} -gt 0 ]; then
-  verilator_coverage --write "$out/small.dat" "${small_runs[@]}" || exit 2
+  verilator_coverage --write "$out/small.dat" "${small_runs[@]}" &
+  merges+=($!)
 fi
+merge_rc=0
+for pid in "${merges[@]}"; do
+  wait "$pid" || merge_rc=2
+done
+[ $merge_rc -eq 0 ] || exit 2
 rm -rf "$out/annotate"
-verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" >/dev/null || exit 2
+verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" >/dev/null &
+annotate=$!
 
 # REPORT
 # A line counts when a point names it in its source lines (S), and is hit when
@@ -256,6 +280,10 @@ report() {
 } | tee "$out/report.txt"
 target_rc=${PIPESTATUS[0]}
 
+if ! wait "$annotate"; then
+  echo "coverage: the annotated sources were not written" >&2
+  exit 2
+fi
 echo "coverage: report in $out/report.txt, points not hit in $out/missed.txt, annotated sources in $out/annotate"
 if [ "$regress_rc" -ne 0 ] || [ $lost -ne 0 ]; then
   echo "coverage: the regression failed, so the figures above are incomplete" >&2

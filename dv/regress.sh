@@ -7,6 +7,7 @@ list=${1:-dv/tests.list}
 lists=${FILELIST_DIR:-rtl}
 tb_list=${TB_FILELIST:-dv/tb/tb.f}
 out=${REGRESS_OUT:-build/tb/regress}
+[[ $out == /* ]] || out=$PWD/$out
 jobs=${JOBS:-$(nproc)}
 read -r -a vl_opts <<<"${VL_BUILD_OPTS:-}"
 
@@ -144,7 +145,7 @@ if [ $verilator = 1 ]; then
     # Every build is compiled without optimization, because the tests are
     # coroutines that take several times as long to compile at -Os.
     { verilate "$build" "$dir" -f "$lists/pln_$build.f" -f "$tb_list" \
-      "$PWD/$out/model/libpln_model.a" --top-module tb -CFLAGS -O0 ||
+      "$out/model/libpln_model.a" --top-module tb -CFLAGS -O0 ||
       touch "$out/build_$build.failed"; } &
     verilating=$((verilating + 1))
     if [ $verilating -ge "$jobs" ]; then
@@ -174,9 +175,9 @@ if [ $verilator = 1 ]; then
       build_current "$dir" && [ -x "$dir/$binary" ] && continue
       echo "all: $name"
       echo "$name:"
-      printf '\t+$(MAKE) -C %s -f %s.mk >>%s 2>&1 || touch %s\n' "$PWD/$dir" "$binary" \
-        "$PWD/$out/build_$name.log" "$PWD/$out/build_$name.failed"
-      printf '\tprintf %%s "%s" >%s\n' "${VL_BUILD_OPTS:-}" "$PWD/$dir/.stamp.new"
+      printf '\t+$(MAKE) -C %s -f %s.mk >>%s 2>&1 || touch %s\n' "$dir" "$binary" \
+        "$out/build_$name.log" "$out/build_$name.failed"
+      printf '\tprintf %%s "%s" >%s\n' "${VL_BUILD_OPTS:-}" "$dir/.stamp.new"
     done
   } >"$out/builds.mk"
   make -s -j "$jobs" -f "$out/builds.mk" all
@@ -189,6 +190,12 @@ if [ $verilator = 1 ]; then
       exit 2
     fi
   done
+  # REGRESS_BUILD_ONLY builds ahead, and a later regression with the same
+  # options reuses the builds.
+  if [ -n "${REGRESS_BUILD_ONLY:-}" ]; then
+    echo "regress: builds ready in $out"
+    exit 0
+  fi
 fi
 
 running=0
