@@ -1543,7 +1543,7 @@ reaches.
        out only its own range, handed-out and free contexts add up to all of
        them after the fill, ``avail`` only with a free count, and the fill
        ends within 9 cycles of ``init_req``
-   * - ``cpl_safety``
+   * - ``cpl_safety`` (four tasks, see below)
      - ``pln_cpl``, 1 I/O queue, 4 I/O and 2 admin contexts, CQs of 4
        entries
      - bounded, 19 steps
@@ -1597,6 +1597,22 @@ same CQ in step 16 (``cpl_reach``), so the 19 steps cover the order, slots
 and phase tags of two CQEs of one CQ and both releases. They do not reach a
 CQ wrap or a full CQ. The simulator checks the same rules in every run
 through ``pln_cpl_chk``.
+
+``cpl_safety`` runs as four tasks of ``dv/formal/cpl.sby``, with the same
+harness, assumptions, engine and depth, each asserting a share of the
+properties (the ``Checks`` parameter of the harness):
+
+- ``cpl_safety_rules``: the owner, CQ and order of every CQE write, its
+  slot address and phase tag, the room rule, the release rule and the
+  3-cycle intake wait
+- ``cpl_safety_ids``: CID, SQ id and DW0 of every CQE
+- ``cpl_safety_sc``: the status code of every CQE
+- ``cpl_safety_flags``: SCT, M and DNR of every CQE
+
+All of them in one run took 105 s of the 240 s limit on a quiet host and
+about 200 s on a loaded one. The four tasks run side by side, and the
+longest takes about 60 s (see `Run times`_). Elsewhere in these notes
+``cpl_safety`` names the four tasks together.
 
 The harness also holds an unbounded proof in two parts that is not in
 ``proofs.list``. The ``order`` task ties every stage, list and FIFO slot of
@@ -1715,6 +1731,94 @@ undecided, which fails ``make formal`` all the same.
    * - ``pln_cpl`` writes the inverted phase tag
      - ``cpl_safety`` fails in step 12, at the first CQE write
      - not run
+
+Run times
+~~~~~~~~~
+
+Every proof must finish within the 240 s limit with a margin of at least
+twice its own run time, so that ``make formal`` also passes on a host that
+runs other jobs. The times below are wall times on a quiet host (load below
+4), measured on the release RTL with ``JOBS=4``. The four ``cpl_safety``
+tasks, run on the release RTL, and the ``pi_crc64`` proofs, run on the RTL
+with the 64-bit guard format, are given as CPU time instead (the time that
+SymbiYosys reports for the run and its engines), because no quiet host was
+free when they were measured. On a loaded host the CPU time of a proof
+is up to about 1.6 times its quiet wall time, so those figures are high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Time
+     - Margin to the limit
+   * - ``fifo_ram_depth8``
+     - 2 s
+     - 119 times the run time
+   * - ``fifo_ram_depth16``
+     - 9 s
+     - 26 times the run time
+   * - ``ctx_state_safety``
+     - 6 s
+     - 39 times the run time
+   * - ``ctx_state_progress``
+     - 6 s
+     - 39 times the run time
+   * - ``ctx_state_reach``
+     - 4 s
+     - 59 times the run time
+   * - ``ctx_lists``
+     - 1 s
+     - 239 times the run time
+   * - ``ctx_lists_reach``
+     - 1 s
+     - 239 times the run time
+   * - ``cpl_safety_rules``
+     - 50 s (CPU)
+     - 3.8 times the run time
+   * - ``cpl_safety_ids``
+     - 61 s (CPU)
+     - 2.9 times the run time
+   * - ``cpl_safety_sc``
+     - 39 s (CPU)
+     - 5.2 times the run time
+   * - ``cpl_safety_flags``
+     - 35 s (CPU)
+     - 5.9 times the run time
+   * - ``cpl_intake``
+     - 4 s
+     - 59 times the run time
+   * - ``cpl_progress``
+     - 47 s
+     - 4.1 times the run time
+   * - ``cpl_reach``
+     - 8 s
+     - 29 times the run time
+   * - ``xfer_walk_hazard``
+     - 30 s
+     - 7.0 times the run time
+   * - ``xfer_walk_order``
+     - 31 s
+     - 6.7 times the run time
+   * - ``xfer_walk_reach``
+     - 13 s
+     - 17 times the run time
+   * - ``pi_crc64_bytes4``
+     - 1 s (CPU)
+     - 239 times the run time
+   * - ``pi_crc64_bytes8``
+     - 3 s (CPU)
+     - 79 times the run time
+   * - ``pi_crc64_bytes12``
+     - 4 s (CPU)
+     - 59 times the run time
+   * - ``pi_crc64_bytes16``
+     - 5 s (CPU)
+     - 47 times the run time
+
+The longest proof keeps a margin of 2.9 times its run time. With about 12
+runnable processes per core, every proof took 5 to 30 times as long as on a
+quiet host, and ``cpl_progress`` and three of the ``cpl_safety`` tasks ran
+out of time, so ``make formal`` is not meant for such a host.
 
 Not proved
 ~~~~~~~~~~

@@ -1,5 +1,8 @@
 [tasks]
-safety
+safety_rules safety
+safety_ids safety
+safety_sc safety
+safety_flags safety
 intake
 progress
 order
@@ -29,7 +32,10 @@ fields: abc pdr
 reach: smtbmc yices
 
 [script]
-safety: read_slang --top fv_cpl -GPart=3 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+safety_rules: read_slang --top fv_cpl -GPart=3 -GChecks=7 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+safety_ids: read_slang --top fv_cpl -GPart=3 -GChecks=88 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+safety_sc: read_slang --top fv_cpl -GPart=3 -GChecks=32 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
+safety_flags: read_slang --top fv_cpl -GPart=3 -GChecks=128 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
 intake: read_slang --top fv_cpl -GPart=4 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
 progress: read_slang --top fv_cpl -GPart=5 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv
 reach: read_slang --top fv_cpl -GPart=3 pln_pkg.sv pln_ctrl_if.sv pln_cpl_if.sv pln_queue_if.sv pln_ctx_if.sv pln_dma_if.sv pln_intr_if.sv pln_err_if.sv pln_fifo.sv pln_rr_arb.sv pln_group_pick.sv pln_ram_flop.sv pln_ram_1r1w.sv pln_ram_1r1w_tiles.sv pln_cpl.sv fv_cpl.sv

@@ -7,6 +7,7 @@ module fv_cpl
     parameter int unsigned NumAdmCtx = 2,
     parameter int unsigned CqSize    = 4,   // entries of every CQ
     parameter int unsigned Part      = 0,   // 1 order, 2 fields, 3 bounded, 4 intake, 5 progress
+    parameter int unsigned Checks    = 'hff, // bounded proof, see CHECKS OF THE BOUNDED PROOF
     parameter int unsigned PickMax   = 11,  // cycles that a CQ with requests waits for a pop
     parameter int unsigned PostMax   = 4,   // cycles from the pop of a request to its CQE write
     parameter int unsigned RelMax    = 1    // cycles from the cdone of a CQE to its release
@@ -36,8 +37,16 @@ module fv_cpl
   // hold without them and are proved on their own. The bounded proof leaves
   // out the alignment with the unit, which only the induction needs. The
   // intake and progress proofs check only their own section.
-  `define FV_CTRL(e) if (Part == 2) assume (e); else if (Part < 4) assert (e)
+  `define FV_CTRL(e) if (Part == 2) assume (e); else if (Part < 3 || (Part == 3 && Checks[0])) assert (e)
   `define FV_DATA(e) if (Part != 1 && Part < 4) assert (e)
+  `define FV_CQE(b, e) if (Part != 1 && Part < 4 && (Part != 3 || Checks[b])) assert (e)
+
+  // CHECKS OF THE BOUNDED PROOF
+  // The bounded proof runs as several tasks side by side, each asserting a
+  // share of the properties under the same assumptions, because one run of
+  // all of them came close to its time limit. The bits of Checks select:
+  // [0] order, ownership, room and release, [1] slot address and phase tag,
+  // [2] intake wait, [3] CID, [4] SQ id, [5] SC, [6] DW0, [7] SCT, M and DNR.
 
   localparam int unsigned NumQ = NumIoq + 1;
   localparam int unsigned QW = (NumQ > 1) ? $clog2(NumQ) : 1;
@@ -377,7 +386,7 @@ module fv_cpl
   end
 
   always_comb begin
-    if (live && (Part == 0 || Part == 3 || Part == 4)) begin
+    if (live && (Part == 0 || (Part == 3 && Checks[2]) || Part == 4)) begin
       for (int unsigned s = 0; s < 4; s++) assert (src_wait[s] <= 3'd3);
     end
   end
@@ -415,16 +424,16 @@ module fv_cpl
         `FV_CTRL(in_flight[cwr_ctx] && !written[cwr_ctx]);
         `FV_CTRL(cwr_cq == ctx_cq[cwr_ctx] && dma_if.cwr_cqid == QidW'(cwr_cq));
         `FV_CTRL(ctx_seq[cwr_ctx] == wrote[cwr_cq]);
-        `FV_DATA(dma_if.cwr_addr == slot_addr(cwr_cq, wrote[cwr_cq]));
-        `FV_DATA(dma_if.cwr_cqe.phase == phase_of(wrote[cwr_cq]));
+        `FV_CQE(1, dma_if.cwr_addr == slot_addr(cwr_cq, wrote[cwr_cq]));
+        `FV_CQE(1, dma_if.cwr_cqe.phase == phase_of(wrote[cwr_cq]));
         `FV_CTRL(has_room(wrote[cwr_cq], host_head[cwr_cq]));
-        `FV_DATA(dma_if.cwr_cqe.cid == 16'(cwr_ctx));
-        `FV_DATA(dma_if.cwr_cqe.sqid == 16'(ctx_sqid[cwr_ctx]));
-        `FV_DATA(dma_if.cwr_cqe.sc == ctx_status[cwr_ctx].sc);
-        `FV_DATA(dma_if.cwr_cqe.sct == ctx_status[cwr_ctx].sct);
-        `FV_DATA(dma_if.cwr_cqe.more == ctx_status[cwr_ctx].more);
-        `FV_DATA(dma_if.cwr_cqe.dnr == ctx_status[cwr_ctx].dnr);
-        `FV_DATA(dma_if.cwr_cqe.dw0 == (ctx_detail[cwr_ctx] ? '0 : dw0_of(cwr_ctx)));
+        `FV_CQE(3, dma_if.cwr_cqe.cid == 16'(cwr_ctx));
+        `FV_CQE(4, dma_if.cwr_cqe.sqid == 16'(ctx_sqid[cwr_ctx]));
+        `FV_CQE(5, dma_if.cwr_cqe.sc == ctx_status[cwr_ctx].sc);
+        `FV_CQE(7, dma_if.cwr_cqe.sct == ctx_status[cwr_ctx].sct);
+        `FV_CQE(7, dma_if.cwr_cqe.more == ctx_status[cwr_ctx].more);
+        `FV_CQE(7, dma_if.cwr_cqe.dnr == ctx_status[cwr_ctx].dnr);
+        `FV_CQE(6, dma_if.cwr_cqe.dw0 == (ctx_detail[cwr_ctx] ? '0 : dw0_of(cwr_ctx)));
       end
       if (rel_fire) begin
         `FV_CTRL(32'(ctx_if.rel_ctx) < NumCtx);
@@ -886,3 +895,4 @@ endmodule
 
 `undef FV_CTRL
 `undef FV_DATA
+`undef FV_CQE
