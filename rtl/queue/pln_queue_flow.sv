@@ -63,6 +63,9 @@ module pln_queue_flow
   credit_t              credit_read;
   logic                 credit_wr;
   credit_t              credit_new;
+  logic    [       2:0] credit_low;
+  logic                 credit_borrow;
+  logic    [   QIdxW:3] credit_high_less;
   logic    [       2:0] adm_limit_q;
   logic                 claim_wrap;
 
@@ -168,6 +171,12 @@ module pln_queue_flow
   assign claim_infl = c_infl + InflW'(claim_n);
 
   // STAGE 3: CREDIT WRITE
+  // The claim size settles late and is at most 7, so it is taken from the
+  // low three bits alone. The high bits less one are formed beside it from
+  // the register, and the borrow selects them.
+  assign {credit_borrow, credit_low} = {1'b0, c_credit[2:0]} - {1'b0, claim_n};
+  assign credit_high_less = c_credit[QIdxW:3] - 1'b1;
+
   always_comb begin
     credit_wr  = 1'b0;
     credit_new = '0;
@@ -184,7 +193,7 @@ module pln_queue_flow
         end
         OP_CLAIM: begin
           credit_wr  = 1'b1;
-          credit_new = c_credit - credit_t'(claim_n);
+          credit_new = {credit_borrow ? credit_high_less : c_credit[QIdxW:3], credit_low};
         end
         default:   ;
       endcase
