@@ -5,27 +5,29 @@ module pln_intr_chk
     parameter int unsigned NumVec = 65,
     parameter int unsigned VW = 7
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              clear,
-    input logic              fn_open,
-    input logic [NumVec-1:0] vmask,
-    input logic [    VW-1:0] send_vec,
-    input logic              awvalid,
-    input logic              awready,
-    input logic [ AddrW-1:0] awaddr,
-    input logic              wvalid,
-    input logic              wready,
-    input logic [      31:0] wdata,
-    input logic              idle,
-    input logic              win_valid,
-    input logic              win_ready,
-    input logic              win_write,
-    input logic              win_rvalid,
-    input logic              ev_valid,
-    input logic [  VecW-1:0] ev_vec,
-    input logic              take,
-    input logic              walk_active
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   clear,
+    input logic                   fn_open,
+    input logic [NumVec-1:0]      vmask,
+    input logic [    VW-1:0]      send_vec,
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [ AddrW-1:0]      awaddr,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic [      31:0]      wdata,
+    input logic                   idle,
+    input logic                   win_valid,
+    input logic                   win_ready,
+    input logic                   win_write,
+    input logic                   win_rvalid,
+    input logic                   ev_valid,
+    input logic [  VecW-1:0]      ev_vec,
+    input logic                   take,
+    input logic                   walk_active,
+    input logic [NumVec-1:0]      agg_on,
+    input logic [NumVec-1:0][7:0] agg_age
 );
 
   default clocking cb @(posedge clk);
@@ -56,6 +58,12 @@ module pln_intr_chk
   a_clear_idle :
   assert property (clear |-> idle);
 
+  // AGGREGATION
+  for (genvar v = 0; v < NumVec; v++) begin : g_agg
+    a_age_from_zero :
+    assert property ($rose(agg_on[v]) |-> agg_age[v] == '0);
+  end
+
 endmodule
 
 bind pln_intr pln_intr_chk #(
@@ -82,5 +90,7 @@ bind pln_intr pln_intr_chk #(
     .ev_valid   (intr_if.ev_valid),
     .ev_vec     (intr_if.ev_vec),
     .take       (take),
-    .walk_active(walk_active)
+    .walk_active(walk_active),
+    .agg_on     (agg_on),
+    .agg_age    (agg_age)
 );

@@ -207,16 +207,16 @@ module pln_intr
                        || (agg_on[v] && tick && (agg_age[v] >= time_last));
 
     always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
-        agg_count[v] <= '0;
-        agg_age[v]   <= '0;
-      end else if (agg_fire[v] || ev_direct[v]) begin
-        agg_count[v] <= '0;
-        agg_age[v]   <= '0;
-      end else begin
-        if (ev_agg[v]) agg_count[v] <= agg_count[v] + 1'b1;
-        if (agg_on[v] && tick) agg_age[v] <= agg_age[v] + 1'b1;
-      end
+      if (!rst_n || clear) agg_count[v] <= '0;
+      else if (agg_fire[v] || ev_direct[v]) agg_count[v] <= '0;
+      else if (ev_agg[v]) agg_count[v] <= agg_count[v] + 1'b1;
+    end
+
+    // The age has no reset, which keeps rst_n out of its enable logic. It
+    // is read only while events are held and is cleared while none are.
+    always_ff @(posedge clk) begin
+      if (agg_fire[v] || ev_direct[v] || !agg_on[v]) agg_age[v] <= '0;
+      else if (tick) agg_age[v] <= agg_age[v] + 1'b1;
     end
   end
 
