@@ -1376,7 +1376,8 @@ these holds:
 - PIF is 00b and STS is not 0;
 - PIF is 10b and STS is above 48.
 
-PIF and STS of a namespace without PI (PIT 0) are kept and read back but have
+The namespace registers of n at or above ``NumNs`` (NSZE, FMT and LBSTM) are
+unmapped. PIF and STS of a namespace without PI (PIT 0) are kept and read back but have
 no effect. LBSTM writes are always taken, and only the bits of the storage tag
 (the low STS bits of the mask) are used. Firmware must not change a namespace
 while commands to it are in flight, and the order between such a change and

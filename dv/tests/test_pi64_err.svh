@@ -341,8 +341,13 @@ task automatic pi64_reg_sweep(string what);
     fw_read('h10C + 16 * n, seen);
     if (seen != 0) tb_fail($sformatf("%s: spare dword %h reads %h", what, 'h10C + 16 * n, seen));
   end
-  fw_read(MbNsLbstm + 8 * 16, seen);
-  if (seen != 0) tb_fail($sformatf("%s: offset %h reads %h", what, MbNsLbstm + 8 * 16, seen));
+  for (int unsigned n = NumNs; n <= 16; n++) begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      fw_read(MbNsLbstm + 8 * n + 4 * half, seen);
+      if (seen != 0)
+        tb_fail($sformatf("%s: offset %h reads %h", what, MbNsLbstm + 8 * n + 4 * half, seen));
+    end
+  end
 endtask
 
 task automatic test_pi64_lbstm_regs();
@@ -372,7 +377,10 @@ task automatic test_pi64_lbstm_regs();
     fw_write('h108 + 16 * n, written);
     fw_write('h10C + 16 * n, 32'hFFFF_FFFF);
   end
-  fw_write(MbNsLbstm + 8 * 16, 32'hFFFF_FFFF);
+  for (int unsigned n = NumNs; n <= 16; n++) begin
+    fw_write(MbNsLbstm + 8 * n, 32'hFFFF_FFFF);
+    fw_write(MbNsLbstm + 8 * n + 4, 32'hFFFF_FFFF);
+  end
   pi64_reg_sweep("after the formats");
 
   // each LBSTM half alone, then every register is read again
