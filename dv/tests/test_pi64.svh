@@ -32,6 +32,7 @@ sqe_t pi64_sqe;
 bit pi64_sgl;
 int unsigned pi64_offset;
 longint unsigned pi64_mptr;
+longint unsigned pi64_sgl_map[];  // host address of each SGL stream byte, all ones in a bucket
 longint unsigned pi64_lba;  // next unused LBA, shared by every namespace
 int unsigned pi64_running;  // namespace threads of a round still going
 
@@ -204,7 +205,7 @@ class pi64_calls;
     data_bytes = ns_data_bytes(nsid);
     if (ns_ext[n] || b < data_bytes) begin
       pos = i * (data_bytes + (ns_ext[n] ? host_ms : 0)) + b;
-      return pi64_sgl ? sgl_stream_addr(pos) : stream_addr(pi64_offset, pos);
+      return pi64_sgl ? pi64_sgl_map[pos] : stream_addr(pi64_offset, pos);
     end
     return pi64_mptr + i * ns_ms[n] + (b - data_bytes);
   endfunction
@@ -318,6 +319,17 @@ class pi64_calls;
       pi64_sqe[8] = sgl_first[95:64];
       pi64_sqe[9] = sgl_first[127:96];
       pi64_sgl = 1;
+      pi64_sgl_map = new[bytes];
+      begin
+        int unsigned pos;
+        pos = 0;
+        foreach (sgl_pieces[p]) begin
+          for (int unsigned k = 0; k < sgl_pieces[p].len && pos < bytes; k++) begin
+            pi64_sgl_map[pos] = (sgl_pieces[p].kind == SglDataBlock) ? sgl_pieces[p].addr + k : '1;
+            pos++;
+          end
+        end
+      end
       if (pi64_needs_mptr(nsid, pract)) begin
         sqe_mptr(pi64_sqe, sgl_meta(psdt, blocks * ns_ms[n]));
         pi64_mptr = sgl_meta_base;
@@ -363,7 +375,7 @@ class pi64_calls;
   // data alone when the PI was stripped. Bytes in a bit bucket are skipped.
   static function void check_host_read(int unsigned nsid, longint unsigned slba,
                                        int unsigned blocks, int unsigned host_ms,
-                                       const ref longint unsigned addrs[$], input string what);
+                                       const ref longint unsigned addrs[], input string what);
     int unsigned bytes;
     int unsigned bad;
     bytes = ns_data_bytes(nsid) + host_ms;
@@ -435,16 +447,19 @@ task automatic pi64_run(int unsigned sqid, int unsigned opcode, int unsigned nsi
                         bit host_pi = 0, bit copy = 0);
   int unsigned     key;
   int unsigned     host_ms;
-  longint unsigned addrs   [$];
+  longint unsigned addrs   [];
   host_ms = pi64_host_ms(nsid, cdw12[29]);
   pi64_prepare(opcode, nsid, slba, blocks, cdw12, tag48, lbat, lbatm, layout);
   if (host_pi) pi64_host_pi(nsid, blocks, tag48, lbat);
   if (copy) pi64_calls::host_copy(nsid, slba, blocks, host_ms);
   // other threads build commands meanwhile, so the host map is taken now
   if (opcode == pln_pkg::OPC_NVM_READ && expected == Pi64Success) begin
+    int unsigned bytes;
+    bytes = ns_data_bytes(nsid) + host_ms;
+    addrs = new[blocks * bytes];
     for (int unsigned i = 0; i < blocks; i++)
-    for (int unsigned b = 0; b < ns_data_bytes(nsid) + host_ms; b++)
-    addrs.push_back(pi64_calls::host_addr(nsid, i, b, host_ms));
+    for (int unsigned b = 0; b < bytes; b++)
+    addrs[i*bytes+b] = pi64_calls::host_addr(nsid, i, b, host_ms);
   end
   pi64_submit(sqid, key);
   pi64_expect(key, expected, what);
