@@ -16,6 +16,8 @@ module pln_xfer_chan_chk
     input logic     [  CntW-1:0] seg_cnt,
     input logic                  seg_open,
     input logic     [  CntW-1:0] rsv_cnt,
+    input logic     [  CntW-1:0] iss_cnt,
+    input logic                  iss_room,
     input logic     [  CntW-1:0] cred_cnt,
     input logic     [  CntW-1:0] stg_cnt,
     input logic     [  CntW-1:0] job_cnt,
@@ -98,6 +100,8 @@ module pln_xfer_chan_chk
   assert property (busy && !write |-> cred_cnt <= rsv_cnt);
   a_jobs_bound :
   assert property (busy |-> job_cnt <= rsv_cnt + 1'b1);
+  a_iss_room :
+  assert property (iss_room == (iss_cnt != rsv_cnt));
   a_res_after_job :
   assert property (busy |-> res_cnt <= job_cnt);
   a_blk_while_busy :
@@ -138,6 +142,8 @@ bind pln_xfer_chan pln_xfer_chan_chk u_pln_xfer_chan_chk (
     .seg_cnt     (seg_cnt),
     .seg_open    (seg_open),
     .rsv_cnt     (rsv_cnt),
+    .iss_cnt     (iss_cnt),
+    .iss_room    (iss_room),
     .cred_cnt    (cred_cnt),
     .stg_cnt     (stg_cnt),
     .job_cnt     (job_cnt),
