@@ -1743,7 +1743,8 @@ tasks, run on the release RTL, and the ``pi_crc64`` proofs, run on the RTL
 with the 64-bit guard format, are given as CPU time instead (the time that
 SymbiYosys reports for the run and its engines), because no quiet host was
 free when they were measured. On a loaded host the CPU time of a proof
-is up to about 1.6 times its quiet wall time, so those figures are high.
+is up to about 1.9 times its quiet wall time (190 s against 105 s for
+all ``cpl_safety`` properties in one run), so those figures are high.
 
 .. list-table::
    :header-rows: 1
