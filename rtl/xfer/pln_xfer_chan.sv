@@ -116,6 +116,7 @@ module pln_xfer_chan
   logic    [ OpenW-1:0] open_left;  // blocks that may be reserved and are not yet
   logic    [  CntW-1:0] rsv_cnt;
   logic    [  CntW-1:0] iss_cnt;
+  logic                 iss_room;  // iss_cnt != rsv_cnt
   logic    [  CntW-1:0] cred_cnt;
   logic    [  CntW-1:0] stg_cnt;
   logic    [  CntW-1:0] job_cnt;
@@ -155,6 +156,10 @@ module pln_xfer_chan
   logic                 finished_core;
   logic                 res_fail;
   logic                 mbox_grant;
+  logic                 rsv_step;
+  logic                 iss_step;
+  logic    [  CntW-1:0] rsv_cnt_inc;
+  logic    [  CntW-1:0] iss_cnt_inc;
 
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
@@ -169,7 +174,7 @@ module pln_xfer_chan
   // A mailbox block has fixed pages in the region, so it is granted as soon
   // as it may be reserved.
   assign mbox_grant = busy && mbox && !halt && (open_left != '0);
-  assign iss_ok = busy && !halt && write && (iss_cnt != rsv_cnt) && (!data_stop || partial);
+  assign iss_ok = busy && !halt && write && iss_room && (!data_stop || partial);
   assign credit_req = busy && !mbox && !halt && !write && (cred_cnt != rsv_cnt);
 
   // Blocks reserved after a write failure whose reads never started are sent
@@ -307,6 +312,22 @@ module pln_xfer_chan
   end
 
   // PROGRESS COUNTERS
+  assign rsv_step = rsv_grant || mbox_grant;
+  assign iss_step = iss_seg && iss_last;
+  assign rsv_cnt_inc = rsv_cnt + 1'b1;
+  assign iss_cnt_inc = iss_cnt + 1'b1;
+
+  // The issue grant comes back late from the scheduler's arbiter, and the
+  // reservation grant late from staging, so the compare behind iss_ok is
+  // registered. It is formed for each outcome of the two grants from the
+  // counters alone, and the grants only select one. Both steps together
+  // leave the compare as it is.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init || load) iss_room <= 1'b0;
+    else if (rsv_step && !iss_step) iss_room <= iss_cnt != rsv_cnt_inc;
+    else if (iss_step && !rsv_step) iss_room <= iss_cnt_inc != rsv_cnt;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || init || load) begin
       seg_cnt     <= '0;
@@ -327,22 +348,19 @@ module pln_xfer_chan
       done_q      <= 1'b0;
     end else begin
       if (seg_blk) seg_cnt <= seg_cnt + 1'b1;
-      open_left <= open_left + OpenW'(seg_open) - OpenW'(rsv_grant || mbox_grant);
+      open_left <= open_left + OpenW'(seg_open) - OpenW'(rsv_step);
       if (rsv_push) rsv_pend <= 1'b1;
-      if (rsv_grant) begin
-        rsv_pend <= 1'b0;
-        rsv_cnt  <= rsv_cnt + 1'b1;
-      end
-      if (mbox_grant) rsv_cnt <= rsv_cnt + 1'b1;
+      if (rsv_grant) rsv_pend <= 1'b0;
+      if (rsv_step) rsv_cnt <= rsv_cnt_inc;
       if (iss_seg) begin
         partial <= !iss_last;
-        if (iss_last) iss_cnt <= iss_cnt + 1'b1;
+        if (iss_last) iss_cnt <= iss_cnt_inc;
       end
       if (credit_take) cred_cnt <= cred_cnt + 1'b1;
       if (stg_blk) stg_cnt <= stg_cnt + 1'b1;
       if (job_take) job_cnt <= job_cnt + 1'b1;
       if (job_take && nodata_now) nodata_sent <= 1'b1;
-      inflight <= inflight + AheadW'(rsv_grant || mbox_grant) - AheadW'(job_take && !nodata_now);
+      inflight <= inflight + AheadW'(rsv_step) - AheadW'(job_take && !nodata_now);
       xwr_blocks <= xwr_blocks + AheadW'(job_take && !write) - AheadW'(xwr_issue && xwr_last);
       xwr_out <= xwr_out + OutW'(xwr_issue && !xwr_drop) - OutW'(wdone_valid);
       if (res_valid) res_cnt <= res_cnt + 1'b1;
