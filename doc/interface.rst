@@ -1012,10 +1012,11 @@ A command returns one status. The first failing block in LBA order decides.
 Within one block the order is an SGL error (see `SGL rules`_), then Data
 Transfer Error, then the media error (Unrecovered Read Error, Write Fault,
 Compare Failure), then the Guard, Application Tag, Reference Tag and Storage
-Tag Check Errors (2h/82h, 2h/83h, 2h/84h, 2h/88h), whichever of them the
-controller meets first. An SGL error is a fault of the command itself and
-carries DNR, so it is returned even when an error response to a data read
-or write of the same block came earlier. A retry would meet it again. A
+Tag Check Errors (2h/82h, 2h/83h, 2h/84h, 2h/88h). The order holds whichever
+of the errors the controller meets first. An SGL error is a fault of the
+command itself and carries DNR, so it is returned even when an error response
+to a data read or write of the same block came earlier, because a retry would
+meet it again. A
 Write or Compare block that fails its check on the way to the media is not
 written or compared, so it has no media error. Compare reports an unrecovered
 media read as Unrecovered Read Error, and Write Zeroes reports a media failure
