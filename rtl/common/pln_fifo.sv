@@ -1,8 +1,9 @@
 // Flop FIFO with first-word fall-through output.
 module pln_fifo #(
-    parameter  int unsigned Width = 8,
-    parameter  int unsigned Depth = 4,
-    localparam int unsigned CntW  = $clog2(Depth + 1)
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 4,
+    parameter bit FreeWrite = 1'b0,  // the free slot takes in_data whenever there is room
+    localparam int unsigned CntW = $clog2(Depth + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -69,8 +70,15 @@ module pln_fifo #(
   end
 
   // STORAGE
+  // With FreeWrite the write enable of the storage is in_ready alone, which
+  // keeps a late in_valid off its fan-out. The slot at wr_ptr holds no entry
+  // until a push, but out_data of an empty FIFO then shows what it took.
+  logic store;
+
+  assign store = FreeWrite ? in_ready : push;
+
   always_ff @(posedge clk) begin
-    if (push) mem[wr_ptr] <= in_data;
+    if (store) mem[wr_ptr] <= in_data;
   end
 
 endmodule

@@ -336,9 +336,12 @@ module pln_stage
       .count    ()
   );
 
+  // The backend's ready and channel arrive late, so the beat is stored
+  // before it is known to be pushed.
   pln_fifo #(
-      .Width(WrW),
-      .Depth(2)
+      .Width    (WrW),
+      .Depth    (2),
+      .FreeWrite(1'b1)
   ) u_bw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
