@@ -337,6 +337,11 @@ at the unit's ports, and an item that adds a cycle says so.
   stages the MPTR length product over two cycles.
 - A channel of ``pln_xfer`` keeps its block count plus one in a register, to
   keep a 16-bit carry chain off the cancel request.
+- A channel of ``pln_xfer`` registers whether its issue count differs from
+  its reservation count (``iss_room``) and drives ``iss_ok`` from that bit.
+  The compare is formed from the counters for a reservation alone and for a
+  block issue alone, and the two grants, which arrive late from staging and
+  from the read arbiter of the scheduler, only select the result.
 - The pipeline of ``pln_queue`` registers its pick before the SQ and CQ RAM
   reads and selects its operation by an AND-OR over the one-hot grant, which
   keeps the grant encoder off the P0 path. The registered pick adds a cycle,
@@ -345,6 +350,10 @@ at the unit's ports, and an item that adds a cycle says so.
   the claim size against the entries available. A claim reaches the tail
   exactly when it takes every available entry, so ``sq_pend`` does not wait
   for the fetch pointer adder and its compare with the tail.
+- In P3 of ``pln_queue`` a claim is taken from the credit in its low three
+  bits only, because the claim size is at most 7 and settles late. The high
+  bits less one are formed from the register beside it, and the borrow
+  selects them, so no carry chain follows the claim size.
 - ``pln_fetch`` moves the oldest issued tag into a head register and decides
   per tag, which adds a cycle (``doc/units/cmd.rst``). It holds the receive and send counts of a
   free tag at zero instead of clearing them at issue, because ``frd_ready``
@@ -374,10 +383,18 @@ at the unit's ports, and an item that adds a cycle says so.
 - ``pln_group_pick`` resets only its phase and valid bits, which keeps
   ``rst_n`` and its clear (``clr``) off the 72-bit snapshots of the
   interrupt and completion picks.
+- The write queue of ``pln_stage`` for backend beats stores the beat in its
+  free slot whenever it has room, not only at a push. The late ready and
+  channel of the backend then reach only the queue pointers, and not the
+  enables of the stored beats. The head of the empty queue is never read.
 - ``pln_bar`` registers the MSI-X window address at the grant, and
   ``pln_intr`` compares a mask write with the armed vector instead of
   reading the armed vector's bit out of the next mask. A mask written in the
   cycle a message is armed still returns the event to its pending bit.
+- The coalescing age of each ``pln_intr`` vector has no reset and is
+  cleared while the vector holds no event. It is read only while events are
+  held. This keeps ``rst_n``, which arrives late through its buffer tree,
+  out of the enable logic of the age.
 - ``pln_err`` keeps a doorbell count and a decode count per SQ, each with
   one adder, because a single count with a three-input add did not fit the
   cycle. The error log port is registered rather than driven from the post
