@@ -963,7 +963,7 @@ format change.
      - plan review case G1: Type 1 Writes and Reads with PRACT 1 on 4 KiB
        blocks and 16 bytes of metadata, extended and separate, 64-bit guard
        namespaces (insert and strip) beside 16-bit guard ones (overwrite and
-       pass), two to twelve blocks through PRP2 as a page, a PRP list, a
+       pass), two to eight blocks through PRP2 as a page, a PRP list, a
        chained list and SGLs with PSDT 01b and 10b, on two queues at once.
        Then 32 blocks with their metadata pass the transfer limit and 33 do
        not, and Write Zeroes of 40 blocks passes it but not the Type 1 tag

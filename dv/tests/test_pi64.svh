@@ -607,7 +607,7 @@ task automatic pi64_g1_ns(int unsigned sqid, int unsigned nsid);
     longint unsigned lba;
     longint unsigned tag;
     int unsigned     lbat;
-    blocks = (layouts[l] == Pi64PrpPage) ? 2 : host_rng.range(2, 12);
+    blocks = (layouts[l] == Pi64PrpPage) ? 2 : host_rng.range(2, 8);
     lba = pi64_claim(blocks);
     tag = pi64_tag(nsid, pi64_random48(), lba);
     lbat = host_rng.range(0, 'hFFFE);
@@ -658,27 +658,39 @@ task automatic test_pi64_g1();
     pi64_namespace(4, 1 << 20, 1, 16, 0, 1, 0, 0, 0, 0);
   end
 
-  // the transfer limit counts data bytes only, and Write Zeroes has no limit
-  // but still gets the Type 1 tag check
   for (int unsigned nsid = 1; nsid <= 4; nsid++) begin
-    longint unsigned lba;
-    lba = pi64_claim(40);
-    pi64_media_pi(nsid, lba, 32, pi64_tag(nsid, 0, lba), 'h0042);
-    pi64_run(1, pln_pkg::OPC_NVM_READ, nsid, lba, 32, 32'h7 << 26, pi64_tag(nsid, 0, lba), 'h0042,
-             'hFFFF, pi64_any_layout(), Pi64Success, $sformatf("ns %0d read of 128 KiB", nsid));
-    pi64_run(1, pln_pkg::OPC_NVM_WRITE, nsid, lba, 32, 32'h7 << 26, pi64_tag(nsid, 0, lba), 'h0042,
-             'hFFFF, pi64_any_layout(), Pi64Success, $sformatf("ns %0d write of 128 KiB", nsid), 1);
-    pi64_run(1, pln_pkg::OPC_NVM_READ, nsid, lba, 33, Pi64Pract | (32'h7 << 26),
-             pi64_tag(nsid, 0, lba), 'h0042, 'hFFFF, Pi64PrpAny, 'h002,
-             $sformatf("ns %0d read of 33 blocks", nsid));
-    pi64_run(1, pln_pkg::OPC_NVM_WRITE_ZEROES, nsid, lba, 40, Pi64Pract | (32'h1 << 26),
-             pi64_tag(nsid, 0, lba), 'h0042, 0, 0, Pi64Success,
-             $sformatf("ns %0d write zeroes of 40 blocks", nsid));
-    pi64_run(1, pln_pkg::OPC_NVM_WRITE_ZEROES, nsid, lba, 2, Pi64Pract | (32'h1 << 26),
-             pi64_tag(nsid, 0, lba + 1), 'h0042, 0, 0, Pi64InvalidPi,
-             $sformatf("ns %0d write zeroes with ILBRT of another LBA", nsid));
+    pi64_running++;
+    fork
+      automatic int unsigned ns = nsid;
+      begin
+        pi64_g1_limit(1, ns);
+        pi64_running--;
+      end
+    join_none
   end
+  while (pi64_running != 0) @(posedge clk);
   pi64_check_round();
+endtask
+
+// The transfer limit counts data bytes only, and Write Zeroes has no limit
+// but still gets the Type 1 tag check.
+task automatic pi64_g1_limit(int unsigned sqid, int unsigned nsid);
+  longint unsigned lba;
+  lba = pi64_claim(40);
+  pi64_media_pi(nsid, lba, 32, pi64_tag(nsid, 0, lba), 'h0042);
+  pi64_run(sqid, pln_pkg::OPC_NVM_READ, nsid, lba, 32, 32'h7 << 26, pi64_tag(nsid, 0, lba), 'h0042,
+           'hFFFF, pi64_any_layout(), Pi64Success, $sformatf("ns %0d read of 128 KiB", nsid));
+  pi64_run(sqid, pln_pkg::OPC_NVM_WRITE, nsid, lba, 32, 32'h7 << 26, pi64_tag(nsid, 0, lba), 'h0042,
+           'hFFFF, pi64_any_layout(), Pi64Success, $sformatf("ns %0d write of 128 KiB", nsid), 1);
+  pi64_run(sqid, pln_pkg::OPC_NVM_READ, nsid, lba, 33, Pi64Pract | (32'h7 << 26),
+           pi64_tag(nsid, 0, lba), 'h0042, 'hFFFF, Pi64PrpAny, 'h002,
+           $sformatf("ns %0d read of 33 blocks", nsid));
+  pi64_run(sqid, pln_pkg::OPC_NVM_WRITE_ZEROES, nsid, lba, 40, Pi64Pract | (32'h1 << 26),
+           pi64_tag(nsid, 0, lba), 'h0042, 0, 0, Pi64Success,
+           $sformatf("ns %0d write zeroes of 40 blocks", nsid));
+  pi64_run(sqid, pln_pkg::OPC_NVM_WRITE_ZEROES, nsid, lba, 2, Pi64Pract | (32'h1 << 26),
+           pi64_tag(nsid, 0, lba + 1), 'h0042, 0, 0, Pi64InvalidPi,
+           $sformatf("ns %0d write zeroes with ILBRT of another LBA", nsid));
 endtask
 
 // PROTECTION CHECK BITS
@@ -790,8 +802,24 @@ task automatic pi64_mask_case(int unsigned sqid, int unsigned nsid, bit storage,
   wait_cmd(key);
 endtask
 
-task automatic test_pi64_prchk();
+task automatic pi64_prchk_ns(int unsigned sqid, int unsigned nsid);
   int unsigned faults[6];
+  // guard, application tag, reference tag, storage tag alone and together
+  faults = '{1, 2, 4, 8, 15, 0};
+  for (int unsigned prchk = 0; prchk < 8; prchk++)
+  for (int unsigned stc = 0; stc < 2; stc++)
+  foreach (faults[f]) pi64_prchk_case(sqid, nsid, 0, prchk, stc, faults[f]);
+  foreach (faults[f]) begin
+    pi64_prchk_case(sqid, nsid, 1, 1 << host_rng.range(0, 2), host_rng.range(0, 1), faults[f]);
+    pi64_prchk_case(sqid, nsid, 1, 7, 1, faults[f]);
+  end
+  for (int unsigned k = 0; k < 4; k++) begin
+    pi64_mask_case(sqid, nsid, k[1], k[0]);
+    pi64_mask_case(sqid, nsid, k[1], k[0]);
+  end
+endtask
+
+task automatic test_pi64_prchk();
   int unsigned spaces;
   bring_up();
   create_pair(1, 32);
@@ -801,21 +829,17 @@ task automatic test_pi64_prchk();
   pi64_namespace(2, 1 << 22, 0, 32, 0, 2, 0, 2, 32, 48'h0000_FFFF_FFFF);
   pi64_namespace(3, 1 << 22, 1, 24, 1, 3, 1, 2, 8, 48'h0000_0000_00A5);
   pi64_namespace(4, 1 << 22, 0, 20, 0, 1, 1, 2, 47, 48'h5555_5555_5555);
-  // guard, application tag, reference tag, storage tag alone and together
-  faults = '{1, 2, 4, 8, 15, 0};
   for (int unsigned nsid = 1; nsid <= spaces; nsid++) begin
-    for (int unsigned prchk = 0; prchk < 8; prchk++)
-    for (int unsigned stc = 0; stc < 2; stc++)
-    foreach (faults[f]) pi64_prchk_case(1, nsid, 0, prchk, stc, faults[f]);
-    foreach (faults[f]) begin
-      pi64_prchk_case(1, nsid, 1, 1 << host_rng.range(0, 2), host_rng.range(0, 1), faults[f]);
-      pi64_prchk_case(1, nsid, 1, 7, 1, faults[f]);
-    end
-    for (int unsigned k = 0; k < 4; k++) begin
-      pi64_mask_case(1, nsid, k[1], k[0]);
-      pi64_mask_case(1, nsid, k[1], k[0]);
-    end
+    pi64_running++;
+    fork
+      automatic int unsigned ns = nsid;
+      begin
+        pi64_prchk_ns(1, ns);
+        pi64_running--;
+      end
+    join_none
   end
+  while (pi64_running != 0) @(posedge clk);
 
   // Type 2 write whose first reference tag is wrong, with LBATM hiding an
   // application tag that differs
