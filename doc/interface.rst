@@ -936,7 +936,8 @@ it offers to the host.
 - Within one block the first failure in the order guard, application tag,
   reference tag, storage tag gives the status: End-to-end Guard Check Error
   (2h/82h), Application Tag Check Error (2h/83h), Reference Tag Check Error
-  (2h/84h), Storage Tag Check Error (2h/88h).
+  (2h/84h), Storage Tag Check Error (2h/88h). These statuses are returned
+  with DNR clear.
 
 Generated PI has the guard computed over the covered bytes, the application tag
 LBAT and the space formed of the command's storage tag above the block's
