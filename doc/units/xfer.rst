@@ -531,6 +531,12 @@ an SGL channel. A stopped channel requests no step and no list read:
 - a channel whose SGL has failed after the first segment of its block stays
   in the pick until the filler segments of that block are cut.
 
+Both stops are also high while the channel is not busy, from the cycle after
+its release through the cycle of its next load. The engine relies on this,
+because a list read planned in the release cycle is still requested in the
+cycle of the row clear. Taken there, its beats would be sorted into the ring
+of the next command on the channel.
+
 A failure is charged when the cut needs the bytes: a descriptor error held
 in the next descriptor, a lost PRP list page, the end of the SGL (Data SGL
 Length Invalid), or a failed MPTR descriptor when the metadata part starts.
@@ -852,13 +858,13 @@ the walk checker instantiated on it, a behavioural list ring, list reads
 answered after a random latency and segment queues emptied at random. It
 loads PRP commands (one page, two pages and lists without a chain) and
 SGL commands whose SGL1 is one data block, with and without a separate
-metadata buffer, raises stops at random, and predicts every segment from
-its own walk of the cut rules. A third of the commands are released while
-their channel is in the pipeline, at the write stage or before it, and
-``init`` falls at random while no list beat is on its way. The testbench
-checks that no segment of a released or initialised channel is written
-after the cycle of the release, and fails when no release met a channel at
-the write stage or before it.
+metadata buffer, raises stops at random (and holds them while a channel is
+not busy), and predicts every segment from its own walk of the cut rules. A
+third of the commands are released while their channel is in the pipeline,
+at the write stage or before it, and ``init`` falls at random while no list
+beat is on its way. The testbench checks that no segment of a released or
+initialised channel is written after the cycle of the release, and fails
+when no release met a channel at the write stage or before it.
 
 ``dv/unit/xfer_fair/tb_xfer_fair.sv`` checks the share of host reads. Eight
 writes and eight reads of 24 blocks of 512 bytes with separate metadata run

@@ -513,8 +513,14 @@ module tb_xfer_walk;
       sgl_stop = '0;
 
       // A channel stops now and then, and its walk goes on once the stop falls.
+      // A channel that is not busy holds both stops, as in pln_xfer, because a
+      // list read planned in the release cycle is still offered in the clear
+      // cycle, and its beats would land in the ring of the next command.
       for (int unsigned c = 0; c < NumChan; c++) begin
-        if (state[c] == CH_LIVE && ($urandom % 16) == 0) begin
+        if (state[c] == CH_IDLE || state[c] == CH_GONE) begin
+          list_stop[c] = 1'b1;
+          sgl_stop[c]  = 1'b1;
+        end else if (state[c] == CH_LIVE && ($urandom % 16) == 0) begin
           list_stop[c] = 1'b1;
           sgl_stop[c]  = 1'b1;
         end
@@ -587,6 +593,12 @@ module tb_xfer_walk;
         endcase
       end
     end
+
+    // The last cycle may have loaded or released a channel.
+    @(negedge clk);
+    load = '0;
+    release_chan = '0;
+    init = 1'b0;
 
     repeat (20) @(posedge clk);
     $display(
