@@ -37,6 +37,7 @@ module pln_fifo_ram #(
   logic                        ram_read;
   logic [   PtrW:0]            ram_count;  // entries in the RAM, not yet read
   logic [ PtrW-1:0]            wr_ptr;
+  logic [ PtrW-1:0]            wr_ptr_inc;
   logic [ PtrW-1:0]            rd_ptr;
   logic                        rd_pending;  // RAM word arrives this cycle
   logic [LaneW-1:0]            rd_lane;
@@ -78,6 +79,10 @@ module pln_fifo_ram #(
   assign ram_read    = ram_count != '0 && (buffer_kept + 2'(rd_pending)) < 2'd2;
 
   // COUNTS AND POINTERS
+  // The push settles late, so it selects a pointer that was stepped from the
+  // register rather than carrying into the increment.
+  assign wr_ptr_inc  = wr_ptr + 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       count      <= '0;
@@ -89,7 +94,7 @@ module pln_fifo_ram #(
       count      <= count + CntW'(push) - CntW'(pop);
       ram_count  <= ram_count + (PtrW + 1)'(ram_push) - (PtrW + 1)'(ram_read);
       rd_pending <= ram_read;
-      if (ram_push) wr_ptr <= wr_ptr + 1'b1;
+      if (ram_push) wr_ptr <= wr_ptr_inc;
       if (ram_read) rd_ptr <= rd_ptr + 1'b1;
     end
   end
