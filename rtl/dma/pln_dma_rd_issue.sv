@@ -134,6 +134,20 @@ module pln_dma_rd_issue
     else mrrs_small <= (cfg_mrrs == 3'd0);
   end
 
+  // The fetch address settles late, so each low half is stepped as two
+  // quarters side by side, and the carry of the lower quarter selects the
+  // upper one.
+  localparam int unsigned QuarterW = PageLowW / 2;
+
+  function automatic logic [PageLowW:0] low_inc(input logic [PageLowW-1:0] low);
+    logic [QuarterW:0] lower;
+    logic [PageLowW-QuarterW:0] upper;
+    lower = {1'b0, low[QuarterW-1:0]} + 1'b1;
+    upper = {1'b0, low[PageLowW-1:QuarterW]} + 1'b1;
+    return lower[QuarterW] ? {upper, lower[QuarterW-1:0]} :
+        {1'b0, low[PageLowW-1:QuarterW], lower[QuarterW-1:0]};
+  endfunction
+
   // CHUNK
   // Positions count bytes from the start of the request's first page. A fetch
   // that runs into the next page sets bit 12 and takes page_inc, which is
@@ -141,8 +155,8 @@ module pln_dma_rd_issue
   // increment is split in halves: the low half is added at the load and the
   // high half takes its carry in the next cycle. Both clients' low halves are
   // incremented ahead of the arbitration.
-  assign frd_low_inc = {1'b0, frd_addr[12+:PageLowW]} + 1'b1;
-  assign xrd_low_inc = {1'b0, xrd_addr[12+:PageLowW]} + 1'b1;
+  assign frd_low_inc = low_inc(frd_addr[12+:PageLowW]);
+  assign xrd_low_inc = low_inc(xrd_addr[12+:PageLowW]);
 
   always_comb begin
     if (mrrs_small) boundary = {({1'b0, pos[PosW-1:7]} + 7'd1), 7'd0};
