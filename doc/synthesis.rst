@@ -361,6 +361,12 @@ at the unit's ports, and an item that adds a cycle says so.
 - The read split engine of ``pln_dma`` registers whether the next read ends
   the request, for both read size limits, so ``frd_ready`` does not wait for
   the position compare.
+- The read split engine of ``pln_dma`` steps the low half of each client's
+  page number as two quarters side by side, and the carry of the lower
+  quarter selects the upper one, because the fetch address arrives late.
+- ``pln_fifo_ram`` steps its write pointer from the register and lets the
+  late push select it, which keeps the push off the carry chain. This
+  serves the I/O context free list of ``pln_ctx``.
 - The W stage of ``pln_dma`` registers the first and last flags and the
   lanes of the coming beat beside the beat counter, with the rotation and
   the lanes taken from the host stream. The rotation drives more than 250
