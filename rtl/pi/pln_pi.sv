@@ -300,8 +300,16 @@ module pln_pi
 
   // WRITE DROP
   // After a failed or flagged write block, the channel's later blocks are
-  // read and discarded until a command's first block.
+  // read and discarded until a command's first block. A block's outcome is
+  // written into drop one cycle after its last beat, to keep the engine's
+  // checks off the drop flags, and a block of the same channel that starts in
+  // that cycle takes it from the late registers instead.
   logic      [NumChan-1:0] drop;
+  logic      [NumChan-1:0] drop_seen;
+  logic                    late_valid;
+  logic      [  ChanW-1:0] late_chan;
+  logic                    late_stop;  // dropped, flagged or a nodata frame
+  logic                    late_fail;
   logic                    blk_drop_q;
   logic                    blk_drop;
   logic                    blk_fail;
@@ -309,7 +317,12 @@ module pln_pi
   logic                    out_in_ready;
   out_beat_t               out_in;
 
-  assign blk_drop = e_first ? (drop[e_user.chan] && !e_user.cmd_first && e_user.to_media) :
+  always_comb begin
+    drop_seen = drop;
+    if (late_valid) drop_seen[late_chan] = late_stop || late_fail;
+  end
+
+  assign blk_drop = e_first ? (drop_seen[e_user.chan] && !e_user.cmd_first && e_user.to_media) :
       blk_drop_q;
   assign blk_fail = (e_status != ST_SUCCESS);
   assign out_push = e_valid && e_user.emit && !blk_drop;
@@ -319,11 +332,19 @@ module pln_pi
     if (!rst_n || init) begin
       drop       <= '0;
       blk_drop_q <= 1'b0;
-    end else if (en && e_valid) begin
-      blk_drop_q <= blk_drop;
-      if (e_last && e_user.to_media) begin
-        drop[e_user.chan] <= blk_drop || blk_fail || e_user.flag || e_user.nodata;
-      end
+      late_valid <= 1'b0;
+    end else begin
+      late_valid <= en && e_valid && e_last && e_user.to_media;
+      if (late_valid) drop[late_chan] <= late_stop || late_fail;
+      if (en && e_valid) blk_drop_q <= blk_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en && e_valid && e_last) begin
+      late_chan <= e_user.chan;
+      late_stop <= blk_drop || e_user.flag || e_user.nodata;
+      late_fail <= blk_fail;
     end
   end
 
