@@ -13,7 +13,10 @@ SLANG_WARN := -Wextra -Wno-useless-cast -Wno-case-redundant-default --error-limi
 
 all: lint test elab formal mutants coverage
 
-ci: lint test elab formal mutants coverage
+# The same six targets, with lint, elab, formal and the coverage builds beside
+# the regression and the mutants, as CI runs them.
+ci:
+	dv/ci.sh
 
 lint: $(BUILDS:%=lint-%) lint-format
 

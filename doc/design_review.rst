@@ -72,7 +72,7 @@ the plan added the rows marked C.
      - high
      - Per-context state in RAM. B-response counts per channel.
      - ``make synth``: the cell-area ratio of the two builds
-       (``doc/synthesis.rst``, Release figures)
+       (``doc/synthesis.rst``, Figures)
    * - R8
      - With 8 of 32 contexts reserved for admin, only 24 I/O commands fit,
        below the 32 of the throughput conditions.

@@ -85,15 +85,18 @@ Counting rules
   least 0 ps.
 - The depth of a path counts the cells after the launching register or port.
 
-Release figures
----------------
+Figures
+-------
 
 The figures of this section were measured by ``make synth`` on commit
-``ed84a53``, the RTL of release 1.0. The tables are filled from ``summary.txt``
-of the two builds, and the worst path by the layout estimate from
-``estimate.txt``.
+``166daa3``, the RTL with the 64-bit guard format. The tables are filled from
+``summary.txt`` of the two builds, and the worst path by the layout estimate
+from ``estimate.txt``. Release 1.0 (commit ``ed84a53``) gave a protection
+engine of 422 um2 (1.6% of the small build), a small build of 27,053 um2 and
+a large build of 28,699 um2, with slacks of 6.2 and 7.1 ps (small) and 46.4
+and 92.4 ps (large) by the layout estimate and at an ideal clock.
 
-.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``ed84a53``
+.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``166daa3``
    :header-rows: 1
 
    * - Unit
@@ -103,100 +106,100 @@ of the two builds, and the worst path by the layout estimate from
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 8,751
-     - 32.3%
+     - 9,427
+     - 32.5%
      - 871
-     - 8,834
+     - 9,479
      - 953
    * - ``pln_dma``
-     - 3,545
-     - 13.1%
+     - 3,543
+     - 12.2%
      - 0
-     - 3,558
+     - 3,552
      - 0
    * - ``pln_err``
-     - 2,308
-     - 8.5%
+     - 2,312
+     - 8.0%
      - 0
      - 3,231
      - 0
    * - ``pln_stage``
-     - 2,187
-     - 8.1%
+     - 2,184
+     - 7.5%
      - 11,008
-     - 2,196
+     - 2,186
      - 11,008
    * - ``pln_queue``
-     - 2,071
-     - 7.7%
+     - 2,137
+     - 7.4%
      - 0
-     - 2,332
+     - 2,336
      - 1,483
    * - ``pln_ctx``
-     - 1,627
-     - 6.0%
+     - 1,631
+     - 5.6%
      - 3,117
-     - 609
+     - 606
      - 16,486
    * - ``pln_mbox``
-     - 1,474
-     - 5.5%
+     - 1,622
+     - 5.6%
      - 0
-     - 1,407
+     - 1,994
      - 1,483
    * - ``pln_decode``
-     - 1,181
-     - 4.4%
+     - 1,251
+     - 4.3%
      - 0
-     - 1,238
+     - 1,317
      - 0
    * - ``pln_cpl``
-     - 1,128
-     - 4.2%
+     - 1,129
+     - 3.9%
      - 330
-     - 1,875
+     - 1,879
      - 3,956
    * - ``pln_intr``
-     - 800
-     - 3.0%
+     - 801
+     - 2.8%
      - 0
-     - 1,265
+     - 1,242
      - 742
    * - ``pln_pi`` without the engine
-     - 576
-     - 2.1%
+     - 756
+     - 2.6%
      - 0
-     - 576
+     - 755
      - 0
    * - ``pln_pi_engine``
-     - 422
-     - 1.6%
+     - 1,209
+     - 4.2%
      - 0
-     - 423
+     - 1,287
      - 0
    * - ``pln_be``
-     - 382
+     - 392
      - 1.4%
      - 0
-     - 382
+     - 393
      - 0
    * - ``pln_fetch``
      - 349
-     - 1.3%
+     - 1.2%
      - 989
-     - 518
+     - 516
      - 989
    * - ``pln_bar``
-     - 174
+     - 176
      - 0.6%
      - 0
-     - 178
+     - 177
      - 0
    * - ``pln_ctrl``
      - 74
      - 0.3%
      - 0
-     - 74
+     - 73
      - 0
    * - ``pln_top`` itself
      - 4
@@ -205,7 +208,7 @@ of the two builds, and the worst path by the layout estimate from
      - 6
      - 0
 
-.. list-table:: Totals and targets, ``make synth``, commit ``ed84a53``
+.. list-table:: Totals and targets, ``make synth``, commit ``166daa3``
    :header-rows: 1
 
    * - Figure
@@ -214,8 +217,8 @@ of the two builds, and the worst path by the layout estimate from
      - Target
      - Result
    * - Standard-cell area
-     - 28,699 um2
-     - 27,053 um2
+     - 31,031 um2
+     - 28,997 um2
      -
      -
    * - Macro area
@@ -224,47 +227,48 @@ of the two builds, and the worst path by the layout estimate from
      -
      -
    * - Cell ratio, large over small
-     - 1.06
+     - 1.07
      -
      - at most 1.6
      - met
    * - Engine share of the small build
      -
-     - 1.6%
+     - 4.2%
      - at most 10%
      - met
    * - ``pln_xfer`` cells in the small build
      -
-     - 8,751 um2
+     - 9,427 um2
      - at most 7,000 um2 (goal of the walk engine)
      - missed
 
-.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``ed84a53``
+.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``166daa3``
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Slack by the layout estimate
-     - 46.4 ps (met)
-     - 6.2 ps (met)
+     - 5.7 ps (met)
+     - 8.0 ps (met)
    * - Worst path by the layout estimate
-     - ``rst_n`` to ``pl_left`` of the walk engine's list planner
+     - ``rd_chan`` to ``c_page`` in the read stage of the walk engine
      - ``rd_chan`` to ``c_page`` in the read stage of the walk engine
    * - Slack at an ideal clock
-     - 92.4 ps (met)
-     - 7.1 ps (met)
+     - 53.1 ps (met)
+     - 29.6 ps (met)
    * - Worst path at an ideal clock, depth
-     - ``u_be`` read skid to ``u_stage/cur_page``, 24
-     - ``rst_n`` to a walk row of ``u_xfer``, 6
-   * - ``pln_xfer`` at an ideal clock
-     - 130.2 ps (``w_cut`` to ``d_len``)
-     - 7.1 ps (``rst_n`` to a walk row)
+     - ``u_mbox`` completion tag to the forward queue's held entry, 29
+     - ``rd_chan`` to ``c_page`` of the walk engine, 34
    * - Protection engine at an ideal clock
-     - 405.8 ps
-     - 526.3 ps
+     - 141.2 ps (``s1_side`` to the CRC-64 register)
+     - 123.7 ps (``s1_side`` to the CRC-64 register)
 
-No endpoint has a negative slack in either view of either build.
+No endpoint has a negative slack in either view of either build. The
+protection engine grew from 422 to 1,209 um2 in the small build with the
+CRC-64 stages, the 16-byte PI field logic and the storage tag check, and
+``pln_xfer`` from 8,751 to 9,427 um2 with the format fields of the channel
+rows and the registered issue room.
 
 Walk engine, before and after
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
