@@ -203,36 +203,38 @@ The tests are listed in ``dv/gls/gls.list`` and ``dv/gls/xstart.list``.
 A gate-level test is given 5,400 s instead of the regression's 900 s,
 because a netlist of cells runs slower than the RTL on a shared machine.
 
-Release figures
----------------
+Figures
+-------
 
-The figures below are of the small build at commit ``ed84a53``, the RTL of
-release 1.0, measured by ``make pnr`` in one run. Timing is the worst of the
-two corners. The large build was not laid out on this commit.
+The figures below are of the small build at commit ``166daa3``, the RTL with
+the 64-bit guard format, measured by ``make pnr`` in one run. Timing is the
+worst of the two corners. The large build was not laid out on this commit.
+Release 1.0 (commit ``ed84a53``) gave 303.1 ps of setup slack, 14.0 ps of
+hold slack and 1,248 hold buffers on 28,689 um2 of cells.
 
-.. list-table:: Sign-off of the small build, ``make pnr``, commit ``ed84a53``
+.. list-table:: Sign-off of the small build, ``make pnr``, commit ``166daa3``
    :header-rows: 1
 
    * - Figure
      - Small
      - Pass when
    * - Worst setup slack (WC)
-     - 303.1 ps
+     - 415.2 ps
      - at least 0
    * - Worst hold slack (BC)
-     - 14.0 ps
+     - 5.3 ps
      - at least 0
    * - Hold buffers (after the clock tree, after global routing)
-     - 1,248 (867, 381)
+     - 1,222 (186, 1,036)
      -
    * - Core area
-     - 110,165 um2
+     - 115,039 um2
      -
    * - Utilization (fill excluded)
-     - 41.5%
+     - 41.6%
      -
    * - Standard-cell area
-     - 28,689 um2
+     - 30,823 um2
      -
    * - Macro area
      - 17,063 um2
@@ -259,6 +261,10 @@ two corners. The large build was not laid out on this commit.
      - passed, 36 commands in 78,993 cycles, no unknown control output
      - pass
 
+The run took 28 minutes on a shared host (synthesis 4.8, layout 20.8,
+equivalence 1.5, the two gate-level runs 0.9). It ran on an export of the
+commit without its git history, so its summary line names no commit.
+
 Hold repair
 ~~~~~~~~~~~
 
@@ -272,7 +278,7 @@ that met hold until it reached its area limit, which took the small build
 from about 1,000 to about 3,800 hold buffers. With both sides on the
 reference pin the early side always lies before the late side, and the
 hold buffers that remain pad endpoints that meet hold by a narrow margin
-after global routing (Release figures).
+after global routing (Figures).
 
 Not covered
 -----------
@@ -284,8 +290,8 @@ Not covered
   back-annotated delays. Timing rests on static timing alone.
 - The RAM macros are black boxes in the equivalence proofs. Their models
   are checked in simulation only.
-- The large build was not laid out at the release commit. It was last laid
-  out by ``make pnr-large`` on commit ``f559848``, before SGL, the error
+- The large build was not laid out at the release commit or after it. It
+  was last laid out by ``make pnr-large`` on commit ``f559848``, before SGL, the error
   unit, the complete mailbox, the walk engine and the present input delay
   budget, and its netlists were neither proved equivalent nor simulated.
 - IR drop and power were not analysed beyond the flow's own report.
