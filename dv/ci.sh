@@ -6,7 +6,9 @@ cd "$(dirname "$0")/.."
 # Lint, elaboration, the proofs and the Verilator builds of coverage keep
 # few cores busy most of the time, so they run beside the regression and the
 # mutants. Coverage starts once they are done and reuses the builds. A
-# failure in either group fails the run.
+# failure in either group fails the run. The regression and the mutants run
+# at a lower priority, because each proof has a wall-clock limit and the
+# simulations would otherwise take its cores.
 side_log=$(mktemp)
 {
   side_rc=0
@@ -16,7 +18,7 @@ side_log=$(mktemp)
 } >"$side_log" 2>&1 &
 side=$!
 status=0
-make test mutants || status=1
+nice -n 10 make test mutants || status=1
 wait "$side" || status=1
 cat "$side_log"
 rm -f "$side_log"
