@@ -6,7 +6,8 @@ them. The main draw has thirty mutants across the units (``bar``, ``ctrl``,
 ``queue``, ``fetch``, ``decode``, ``ctx``, ``xfer``, ``dma``, ``stage``,
 ``pi``, ``be``, ``cpl``, ``intr`` and ``mbox``), 15 in control logic and 15
 in data logic. Units that came later (``err``, the SGL walker of ``xfer``
-and the walk engine that replaced the walkers) add rows of their own. The rows live in ``dv/mutants/table.rst``
+and the walk engine that replaced the walkers) and the 64-bit guard format
+add rows of their own. The rows live in ``dv/mutants/table.rst``
 with the old line, the new line and the test that should catch it. Every
 row is a deliberate test bug. A mutant is only ever applied to a copy of
 the tree under ``build/mutants/``, and nothing in the design can switch
@@ -71,7 +72,12 @@ even number. It shuffles only those lines, with the same random source,
 rules and faults, and adds that many rows, half control and half data.
 Every other row stays as it is. The table heading names the units or
 files of such a draw, and its rows do not count towards the 15 of each
-class that a top-up restores.
+class that a top-up restores. ``--since REV`` holds a draw to the lines that
+the drawn commit adds or changes against ``REV``, alone or together with
+``--files``, so the rows of a new feature come from its own lines. Rows 51
+to 56 were drawn that way from the lines of the 64-bit guard format in
+``rtl/pi``, ``pln_decode``, ``pln_mbox_ns``, ``pln_xfer_bind`` and
+``pln_be`` (three control and three data rows), and all six are killed.
 
 Running
 -------
