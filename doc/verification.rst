@@ -2170,13 +2170,13 @@ in the specification, each with what found it and the fix.
      - ``msix_window_edges`` (table RAM checker)
      - The table RAM is read only for window reads inside the table.
 
-Release figures
----------------
+Figures
+-------
 
-The release's figures are kept here and nowhere else in the verification
-notes. Each names the make target that measured it and the commit it was
-measured on. For a new release, every row is measured again on the release
-commit. ``make coverage`` writes the figures of each unit to
+The figures are kept here and nowhere else in the verification notes. Each
+names the make target that measured it and the commit it was measured on.
+The RTL of ``98642b3`` is that of ``166daa3``, on which the throughput was
+measured. ``make coverage`` writes the figures of each unit to
 ``build/cov/report.txt``.
 
 .. list-table::
@@ -2187,40 +2187,45 @@ commit. ``make coverage`` writes the figures of each unit to
      - Make target
      - Commit
    * - Regression under the simulator, runs of ``dv/tests.list`` passed
-     - 289 of 289
+     - 325 of 325
      - ``make test``
-     - ``763a56f``
+     - ``98642b3``
+   * - Model self-test
+     - 406 of 406 checks
+     - ``make test``
+     - ``98642b3``
    * - Regression under Verilator with coverage, runs of ``dv/tests.list``
        passed
-     - 289 of 289
+     - 325 of 325
      - ``make coverage``
-     - ``763a56f``
+     - ``98642b3``
    * - Line and branch coverage of the RTL, both builds and the unit
        testbenches merged
-     - 98.3% of 4,167 lines, 96.5% of 2,057 branches (large alone 98.2% and 96.4%, small alone 98.2% and 96.4%)
+     - 98.4% of 4,280 lines, 96.8% of 2,117 branches (large alone 98.4% and 96.7%, small alone 98.3% and 96.7%)
      - ``make coverage``
-     - ``763a56f``
+     - ``98642b3``
    * - Covergroup bins and cover properties hit
-     - 218 of 218 bins, 7 of 10 cover properties; ``c_clear_at_write``, ``c_kill_in_pipe`` and ``c_sgl_open_stopped`` of ``pln_xfer_walk_chk`` are not hit and stand in ``dv/known_issues.list``
+     - 218 of 218 bins, 17 of 17 cover properties
      - ``make coverage``
-     - ``763a56f``
+     - ``98642b3``
    * - Proofs passed
-     - 14 of 14
+     - 21 of 21
      - ``make formal``
-     - ``763a56f``
+     - ``98642b3``
    * - Mutant rows killed, proved, waived and failed
-     - 31, 3 (rows 9, 30 and 46), 0, 0 of 34
+     - 37, 3 (rows 9, 30 and 46), 0, 0 of 40
      - ``make mutants``
-     - ``763a56f``
+     - ``98642b3``
    * - Model check runs that ended as expected, and the states of the pass
        runs ``proto_reset``, ``proto_shared``, ``proto_two_fw`` and
        ``cpl_pipe``
-     - 13 of 13, with 358,928, 321,464, 191,160 and 103,780 states
+     - 13 of 13, with 358,928, 321,464, 191,160 and 103,780 states (not
+       rerun, the protocol models do not cover the protection engine)
      - ``make model``
      - ``763a56f``
 
 The throughput and latency figures below are per build, against the targets
-of the requirements. The RTL of ``ed84a53`` and ``763a56f`` is the same.
+of the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -2236,49 +2241,61 @@ of the requirements. The RTL of ``ed84a53`` and ``763a56f`` is the same.
      - 99.5%
      - at least 85% of 16 bytes a cycle
      - ``make perf``
-     - ``ed84a53``
+     - ``166daa3``
    * - ``perf_write``, 4 KiB writes without metadata
      - 90.1%
      - 90.2%
      - at least 85%
      - ``make perf``
-     - ``ed84a53``
+     - ``166daa3``
    * - ``perf_read_pi``, Type 1 PI stripped
      - 99.1%
      - 99.1%
      - at least 85%
      - ``make perf``
-     - ``ed84a53``
+     - ``166daa3``
    * - ``perf_write_pi``, PI checked and passed
      - 90.6%
      - 90.3%
      - at least 85%
      - ``make perf``
-     - ``ed84a53``
+     - ``166daa3``
+   * - ``perf_read_pi64``, 64-bit guard, Type 1, 16-byte PI stripped
+     - 99.1%
+     - 99.1%
+     - at least 85%
+     - ``make perf``
+     - ``166daa3``
+   * - ``perf_write_pi64``, 64-bit guard, 16 bytes checked and passed
+     - 90.5%
+     - 90.5%
+     - at least 85%
+     - ``make perf``
+     - ``166daa3``
    * - ``perf_sgl_read``
      - 99.5%
      - 99.5%
      - at least 85%
      - ``make perf``
-     - ``ed84a53``
+     - ``166daa3``
    * - ``perf_sgl_write``
      - 90.1%
      - 90.1%
      - at least 85%
      - ``make perf``
-     - ``ed84a53``
+     - ``166daa3``
    * - ``perf_short``, 800 one-block commands
      - 94.5%
      - 94.4%
      - at least 85%
      - ``make test``
-     - ``763a56f``
+     - ``166daa3``
    * - ``perf_latency``, doorbell to first backend descriptor
      - 30 cycles beyond host latency
      - 31 cycles beyond host latency
      - at most 40
      - ``make test``
-     - ``763a56f``
+     - ``166daa3``
 
 Not covered
 -----------
