@@ -2205,7 +2205,7 @@ measured. ``make coverage`` writes the figures of each unit to
      - ``make coverage``
      - ``98642b3``
    * - Covergroup bins and cover properties hit
-     - 218 of 218 bins, 17 of 17 cover properties
+     - 218 of 218 bins, 18 of 18 cover properties
      - ``make coverage``
      - ``98642b3``
    * - Proofs passed
