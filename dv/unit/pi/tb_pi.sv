@@ -442,6 +442,33 @@ module tb_pi;
     got = {};
   endtask
 
+  // JOB QUEUES
+  task automatic queue_block(input block_c blk);
+    jobs_to_send.push_back(blk);
+    results.push_back(blk);
+    if (blk.sent && blk.job.to_media) media_out.push_back(blk);
+    if (blk.sent && !blk.job.to_media) host_out.push_back(blk);
+  endtask
+
+  // Waits until every queued block is out or the timeout, and gives the
+  // beats sent and the cycles from the first of them to the end.
+  task automatic drain(output int unsigned cycles, output int unsigned beats,
+                       output int unsigned span);
+    int unsigned beats_before;
+    int unsigned start;
+    beats_before = out_beats_total;
+    cycles = 0;
+    start  = 0;
+    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
+           cycles < Timeout) begin
+      @(posedge clk);
+      cycles++;
+      if (start == 0 && out_beats_total != beats_before) start = cycles;
+    end
+    beats = out_beats_total - beats_before;
+    span  = cycles - start + 1;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       be_if.wr_ready  <= full_speed || ($urandom_range(0, 3) != 0);
@@ -508,8 +535,8 @@ module tb_pi;
     byte unsigned kat    [$];
     block_c       blk;
     int unsigned  cycles;
-    int unsigned  start;
     int unsigned  beats;
+    int unsigned  span;
     int unsigned  seed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -559,18 +586,10 @@ module tb_pi;
     // random traffic with random stalls
     for (int unsigned n = 0; n < NumJobs; n++) begin
       blk = make_job(n);
-      jobs_to_send.push_back(blk);
-      results.push_back(blk);
-      if (blk.sent && blk.job.to_media) media_out.push_back(blk);
-      if (blk.sent && !blk.job.to_media) host_out.push_back(blk);
+      queue_block(blk);
     end
     job_go = 1'b1;
-    cycles = 0;
-    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
-           cycles < Timeout) begin
-      @(posedge clk);
-      cycles++;
-    end
+    drain(cycles, beats, span);
     check(cycles < Timeout, "random traffic finished");
     check(
         seen_guard != 0 && seen_app != 0 && seen_ref != 0 && seen_drop != 0 && seen_err != 0 &&
@@ -628,22 +647,11 @@ module tb_pi;
       blk.sent = 1'b1;
       blk.res = '{chan: blk.job.chan, blk: blk.job.blk, dropped: 1'b0, status: ST_SUCCESS};
       drop_model[blk.job.chan] = 1'b0;
-      jobs_to_send.push_back(blk);
-      results.push_back(blk);
-      if (blk.job.to_media) media_out.push_back(blk);
-      else host_out.push_back(blk);
+      queue_block(blk);
     end
-    beats  = out_beats_total;
-    cycles = 0;
-    start  = 0;
-    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
-           cycles < Timeout) begin
-      @(posedge clk);
-      cycles++;
-      if (start == 0 && out_beats_total != beats) start = cycles;
-    end
-    $display("pi: %0d beats in %0d cycles", out_beats_total - beats, cycles - start + 1);
-    check(cycles - start + 1 <= 40 * 33 + 8, "back-to-back blocks, at most one idle cycle each");
+    drain(cycles, beats, span);
+    $display("pi: %0d beats in %0d cycles", beats, span);
+    check(span <= 40 * 33 + 8, "back-to-back blocks, at most one idle cycle each");
 
     // throughput: 512-byte blocks checked under the 64-bit guard, back to back
     for (int unsigned n = 0; n < 40; n++) begin
@@ -652,23 +660,11 @@ module tb_pi;
       blk.out_err = blk.job.to_media && (blk.res.status != ST_SUCCESS);
       blk.sent = 1'b1;
       drop_model[blk.job.chan] = 1'b0;
-      jobs_to_send.push_back(blk);
-      results.push_back(blk);
-      if (blk.job.to_media) media_out.push_back(blk);
-      else host_out.push_back(blk);
+      queue_block(blk);
     end
-    beats  = out_beats_total;
-    cycles = 0;
-    start  = 0;
-    while ((results.size() != 0 || media_out.size() != 0 || host_out.size() != 0) &&
-           cycles < Timeout) begin
-      @(posedge clk);
-      cycles++;
-      if (start == 0 && out_beats_total != beats) start = cycles;
-    end
-    $display("pi: %0d beats of 64-bit guard blocks in %0d cycles", out_beats_total - beats,
-             cycles - start + 1);
-    check(out_beats_total - beats >= 40 * 33 && cycles - start + 1 <= out_beats_total - beats + 48,
+    drain(cycles, beats, span);
+    $display("pi: %0d beats of 64-bit guard blocks in %0d cycles", beats, span);
+    check(beats >= 40 * 33 && span <= beats + 48,
           "back-to-back 64-bit guard blocks, at most one idle cycle each");
 
     repeat (10) @(posedge clk);
