@@ -325,7 +325,8 @@ module pln_top
       .pi_if   (pi_if),
       .stage_if(stage_if),
       .dma_if  (dma_if),
-      .be_if   (be_if)
+      .be_if   (be_if),
+      .mbox_if (mbox_if)
   );
 
   pln_be u_be (

@@ -63,11 +63,9 @@ module pln_decode_chk
   assert property (be_valid |-> be_cmd.pif inside {PifGuard16, PifGuard64});
   a_desc_guard16 :
   assert property (be_valid && be_cmd.pif != PifGuard64 |->
-      be_cmd.sts == '0 && be_cmd.tags.srtag[SrTagW-1:32] == '0 && !be_cmd.tags.stc);
+      be_cmd.sts == '0 && be_cmd.tags.srtag[SrTagW-1:32] == '0);
   a_desc_sts :
   assert property (be_valid && be_cmd.pif == PifGuard64 |-> 32'(be_cmd.sts) <= MaxSts);
-  a_desc_stc :
-  assert property (be_valid && be_cmd.tags.stc |-> be_cmd.sts != '0);
   a_desc_flush :
   assert property (be_valid && be_cmd.op == BE_OP_FLUSH |->
       be_cmd.pif == PifGuard16 && be_cmd.sts == '0 && be_cmd.tags == '0);

@@ -37,7 +37,7 @@ module pln_pi_chk
   end
 
   assign job_prot = job_take && (job.op != PI_OP_NONE) && !job.nodata && !job.discard &&
-      (job.mbox_beats == '0);
+      (job.frame_beats == '0);
   assign pi_size = job.pi64 ? 7'd16 : 7'd8;
 
   default clocking cb @(posedge clk);

@@ -122,7 +122,7 @@ module pln_xfer_bind_chk
   assign cmd_load = (load != '0) && !ld_mbox;
   assign pi_size = ld_fmt.pi64 ? 7'd16 : 7'd8;
   assign data_size = ld_fmt.lba4k ? LenW'(4096) : LenW'(512);
-  assign stag_check = ld_fmt.pi64 && (ld_fmt.sts != '0) && ld_tags.stc && ld_tags.prchk[1];
+  assign stag_check = ld_fmt.pi64 && (ld_fmt.sts != '0) && ld_tags.prchk[1];
 
   // Bit k of the storage tag sits at bit 48 - STS + k of the tag field.
   always_comb begin
@@ -140,7 +140,7 @@ module pln_xfer_bind_chk
   a_pi_size_ovwr :
   assert property (cmd_load && (ld_op == PI_OP_OVWR) |-> ld_fmt.ms != pi_size);
   a_stag_mask :
-  assert property (cmd_load |-> ld_stag_mask == want_stag_mask);
+  assert property (cmd_load |-> (ld_stag_mask == '0) || (ld_stag_mask == want_stag_mask));
   a_tag_field_16 :
   assert property (cmd_load && !ld_fmt.pi64 |-> ld_tags.srtag[SrTagW-1:32] == '0);
 

@@ -634,7 +634,6 @@ module pln_decode
       desc.pif        = s4_cmd.pif;
       desc.sts        = s4_cmd.sts;
       desc.tags.prchk = s4_cmd.prchk;
-      desc.tags.stc   = s4_cmd.stc;
       desc.tags.srtag = s4_cmd.srtag;
       desc.tags.lbat  = s4_cmd.cdw15[15:0];
       desc.tags.lbatm = s4_cmd.cdw15[31:16];

@@ -50,6 +50,8 @@ interface pln_mbox_if;
       output fwd_cid
   );
 
+  modport pi(input ns_fmt);
+
   modport xfer(
       input ns_fmt,
       input xjob_valid,

@@ -9,7 +9,8 @@ module pln_pi
     pln_pi_if.pi    pi_if,
     pln_stage_if.pi stage_if,
     pln_dma_if.pi   dma_if,
-    pln_be_if.pi    be_if
+    pln_be_if.pi    be_if,
+    pln_mbox_if.pi  mbox_if
 );
 
   localparam int unsigned BeatsW = 9;
@@ -91,10 +92,10 @@ module pln_pi
   logic  [BeatsW-1:0] pi_beat;
   logic  [BeatsW-1:0] staged_beats;
 
-  assign data_beats = (job.mbox_beats != '0) ? BeatsW'(job.mbox_beats) :
+  assign data_beats = (job.frame_beats != '0) ? BeatsW'(job.frame_beats) :
       job.lba4k ? BeatsW'(256) : BeatsW'(32);
   assign meta_beats = 3'((job.ms + 7'd15) >> 4);
-  assign pi_size = job.pi64 ? 7'd16 : 7'd8;
+  assign pi_size = pi_field_bytes(job.pi64);
   assign pi_off = (job.pi_first || (job.op == PI_OP_INSERT)) ? 7'd0 : job.ms - pi_size;
   assign pi_beat = data_beats + BeatsW'(pi_off >> 4);
   assign pi_split = job.pi64 ? (pi_off[3:2] != 2'd0) : (pi_off[3:2] == 2'd3);

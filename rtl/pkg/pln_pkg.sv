@@ -75,6 +75,11 @@ package pln_pkg;
   localparam logic [7:0] OPC_NVM_READ = 8'h02;
   localparam logic [7:0] OPC_NVM_COMPARE = 8'h05;
   localparam logic [7:0] OPC_NVM_WRITE_ZEROES = 8'h08;
+  localparam logic [7:0] OPC_NVM_DSM = 8'h09;
+
+  // Dataset Management: CDW10 bits 7:0 hold NR, CDW11 bit 2 is AD
+  localparam int unsigned DsmNrW = 8;
+  localparam int unsigned DsmAdBit = 2;
 
   localparam logic [7:0] FID_ARBITRATION = 8'h01;
   localparam logic [7:0] FID_NUM_QUEUES = 8'h07;
@@ -271,6 +276,11 @@ package pln_pkg;
     return mask;
   endfunction
 
+  // PI bytes of a block: 8 for the 16-bit guard, 16 for the 64-bit guard
+  function automatic logic [6:0] pi_field_bytes(input logic pi64);
+    return pi64 ? 7'd16 : 7'd8;
+  endfunction
+
   // PROTECTION OPERATION OF A COMMAND
   typedef enum logic [2:0] {
     PI_OP_NONE   = 3'd0,  // plain pass, no PI handling
@@ -282,7 +292,6 @@ package pln_pkg;
 
   typedef struct packed {
     logic [2:0]        prchk;  // bit 2 guard, bit 1 application tag, bit 0 reference tag
-    logic              stc;    // storage tag check, CDW12 bit 24
     logic [SrTagW-1:0] srtag;  // tag field: storage tag above the initial reference tag
     logic [15:0]       lbat;
     logic [15:0]       lbatm;
@@ -296,7 +305,8 @@ package pln_pkg;
     BE_OP_WRITE_ZEROES = 3'd3,
     BE_OP_FLUSH        = 3'd4,
     BE_OP_FLUSH_ALL    = 3'd5,
-    BE_OP_CANCEL       = 3'd6
+    BE_OP_CANCEL       = 3'd6,
+    BE_OP_DEALLOCATE   = 3'd7
   } be_op_e;
 
   typedef enum logic [2:0] {
@@ -314,7 +324,7 @@ package pln_pkg;
     logic [CtxW-1:0] tag;
     logic [NsW-1:0]  ns;
     logic [63:0]     slba;
-    logic [15:0]     nlb;    // zero based
+    logic [15:0]     nlb;    // zero based; Deallocate: NR, ranges minus one
     logic            fua;
     logic            pract;
     logic [1:0]      pif;    // PI format code, 0 without PI
@@ -373,7 +383,8 @@ package pln_pkg;
     LOC_CDW11_LOW  = 4'd8,   // 002Ch
     LOC_CDW11_HIGH = 4'd9,   // 002Eh
     LOC_CDW12      = 4'd10,  // 0030h: NLB
-    LOC_CDW14      = 4'd11   // 0038h: ILBRT
+    LOC_CDW14      = 4'd11,  // 0038h: ILBRT, tag field bits 31:0
+    LOC_CDW3       = 4'd12   // 000Ch: tag field bits 47:32 of the 64-bit guard format
   } err_loc_e;
 
   // A failed completion from decode or the context unit has DW0 0, so its dw0
@@ -459,28 +470,30 @@ package pln_pkg;
 
   // BLOCK PIPE
   typedef struct packed {
-    logic [ChanW-1:0]  chan;
-    logic [CtxW-1:0]   ctx;
-    logic              to_media;    // 1: staging to be_wr, 0: staging to host writes
-    logic              first;       // first block of the command
-    logic              last;        // last block of the command
-    logic              nodata;      // flagged one-beat frame, nothing read from staging
-    logic              flag;        // send the block to the backend with its error flag
-    logic              discard;     // never written: free its staging pages unread
-    logic [BlkW-1:0]   blk;         // block index within the command
-    logic              lba4k;
-    logic [6:0]        ms;
-    logic [1:0]        pit;
-    logic              pi_first;
-    pi_op_e            op;
-    logic [2:0]        prchk;
-    logic              pi64;        // 64-bit guard format, 16-byte PI
-    logic [5:0]        sts;
-    logic [SrTagW-1:0] srtag;       // expected or generated storage and reference tag of this block
-    logic [SrTagW-1:0] stag_mask;   // storage tag bits checked, zero when not checked
-    logic [15:0]       lbat;
-    logic [15:0]       lbatm;
-    logic [8:0]        mbox_beats;  // nonzero: a mailbox block of this many beats, plain pass
+    logic [ChanW-1:0] chan;
+    logic [CtxW-1:0] ctx;
+    logic to_media;  // 1: staging to be_wr, 0: staging to host writes
+    logic first;  // first block of the command
+    logic last;  // last block of the command
+    logic nodata;  // flagged one-beat frame, nothing read from staging
+    logic flag;  // send the block to the backend with its error flag
+    logic discard;  // never written: free its staging pages unread
+    logic [BlkW-1:0] blk;  // block index within the command
+    logic lba4k;
+    logic [6:0] ms;
+    logic [1:0] pit;
+    logic pi_first;
+    pi_op_e op;
+    logic [2:0] prchk;
+    logic pi64;  // 64-bit guard format, 16-byte PI
+    logic [5:0] sts;
+    logic [SrTagW-1:0] srtag;  // expected or generated storage and reference tag of this block
+    logic [SrTagW-1:0] stag_mask;  // storage tag bits checked, zero when not checked
+    logic [15:0] lbat;
+    logic [15:0] lbatm;
+    logic [8:0]        frame_beats; // nonzero: a mailbox block or a range list of this many beats, plain pass
+    logic dsm;  // range list of a Deallocate, checked against NSZE of ns
+    logic [NsW-1:0] ns;
   } pi_job_t;
 
   typedef struct packed {
@@ -494,6 +507,28 @@ package pln_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic status_failed(input status_t status);
     return {status.sct, status.sc} != '0;
+  endfunction
+
+  // Rank of a failure within one block, lower wins: SGL errors, Data Transfer
+  // Error, media errors, then the guard, application, reference and storage
+  // tag checks. Every other failure ranks last.
+  function automatic logic [2:0] status_rank(input status_t status);
+    if ((status.sct == SCT_GENERIC) && ((status.sc == ST_SGL_SEG_INVALID.sc) ||
+        (status.sc == ST_SGL_DATA_LEN_INVALID.sc) || (status.sc == ST_SGL_META_LEN_INVALID.sc) ||
+        (status.sc == ST_SGL_TYPE_INVALID.sc)))
+      return 3'd0;
+    if ((status.sct == SCT_GENERIC) && (status.sc == ST_DATA_XFER_ERROR.sc)) return 3'd1;
+    if (status.sct == SCT_MEDIA) begin
+      case (status.sc)
+        ST_WRITE_FAULT.sc, ST_UNRECOVERED_READ.sc, ST_COMPARE_FAILURE.sc: return 3'd2;
+        ST_GUARD_CHECK.sc: return 3'd3;
+        ST_APPTAG_CHECK.sc: return 3'd4;
+        ST_REFTAG_CHECK.sc: return 3'd5;
+        ST_STAG_CHECK.sc: return 3'd6;
+        default: return 3'd7;
+      endcase
+    end
+    return 3'd7;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

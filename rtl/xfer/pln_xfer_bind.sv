@@ -391,7 +391,6 @@ module pln_xfer_bind
       field_fmt        <= fmt;
       field_op         <= op_next;
       field_tags.prchk <= pi_on ? prinfo[2:0] : 3'b000;
-      field_tags.stc   <= pi_on && stc;
       field_tags.srtag <= tag_field;
       field_stag_mask  <= stag_mask;
       field_tags.lbat  <= cdw15[15:0];

@@ -211,7 +211,7 @@ module pln_xfer_chan
     job.stag_mask = stag_mask;
     job.lbat = lbat;
     job.lbatm = lbatm;
-    job.mbox_beats = mbox ? mbox_beats : '0;
+    job.frame_beats = mbox ? mbox_beats : '0;
   end
 
   // The backend drops credited blocks that it has not started when the cancel
