@@ -262,7 +262,7 @@ Backend ports
    * - ``be_desc_slba``, ``be_desc_nlb``
      - out
      - 64, 16
-     - starting LBA and number of blocks minus one
+     - starting LBA and number of blocks minus one (NR for a Deallocate)
    * - ``be_desc_fua``
      - out
      - 1
@@ -578,19 +578,20 @@ Hardware and firmware commands
      - Identify, Get Log Page, other features and the rest
      - firmware
    * - I/O
-     - 00h, 01h, 02h, 05h, 08h
-     - Flush, Write, Read, Compare, Write Zeroes
+     - 00h, 01h, 02h, 05h, 08h, 09h
+     - Flush, Write, Read, Compare, Write Zeroes, Dataset Management
      - hardware
    * - I/O
      - any other
-     - Dataset Management and the rest
+     - vendor-specific opcodes and the rest
      - firmware
 
 Field checks
 ~~~~~~~~~~~~
 
 The checks of Read, Write, Compare and Write Zeroes are made in this order, and
-the first that fails gives the status:
+the first that fails gives the status. Dataset Management takes the first four
+(see `Dataset Management`_):
 
 .. list-table::
    :header-rows: 1
@@ -626,6 +627,50 @@ FUSE is not checked on Flush. Write Zeroes ignores PSDT. SGL descriptors are
 not checked at decode. Their errors are found while the data moves, as `SGL
 rules`_ describes. For a namespace without protection information the
 descriptor carries PRACT and PRCHK as 0.
+
+Dataset Management
+~~~~~~~~~~~~~~~~~~
+
+Dataset Management (NVM Command Set Specification, section 3.2.3) runs in
+hardware. Its Number of Ranges field (NR, CDW10 bits 7:0) gives NR + 1 ranges
+of 16 bytes each, and only its Attribute Deallocate bit (AD, CDW11 bit 2) has
+an effect. The Integral Dataset attributes (IDR, IDW) and the context
+attributes of each range are hints that the block does not use.
+
+Decode makes the FUSE, NSID, PSDT and PRP1 offset checks of `Field checks`_ in
+that order, with the same statuses, locations and DNR. There is no LBA range
+or transfer size check at decode, and PRACT, PRCHK and the namespace format
+have no effect on the command. A command that passes the checks goes on by AD:
+
+- AD clear: the command completes at once with Successful Completion. Its
+  range list is neither read nor checked, and no descriptor goes to the
+  backend. Earlier releases forwarded Dataset Management to firmware, which
+  read and checked the ranges of such a command as well.
+- AD set: the command takes a context, sends one Deallocate descriptor to the
+  backend (see `Deallocate`_) and waits for a DMA channel like a Write. Its
+  range list is moved like a Write of one block of (NR + 1) x 16 bytes with
+  no metadata and no protection information, whatever the namespace's block
+  size and format. The list is read through PRP1 and PRP2 (see `PRP rules`_;
+  it never needs a PRP list, because it is at most 4,096 bytes) or through
+  SGL1 with every rule of `SGL rules`_. A Bit Bucket descriptor drops its
+  bytes of the list, and the metadata pointer is not used.
+
+The list then goes to the backend as one frame of NR + 1 beats, one range a
+beat in list order, and the block checks each range as it passes. A range
+(context attributes in bytes 3:0, length in blocks in bytes 7:4, starting
+LBA in bytes 15:8, each little-endian) fails when its length is not 0 and
+its starting LBA plus its length is more than NSZE, or that 64-bit sum
+carries out. A range of length 0 never fails. When any range fails, the
+frame's last beat carries ``be_wr_err``, nothing is deallocated, and the
+command completes with LBA Out of Range (0h/80h) and DNR set. An SGL error or
+a Data Transfer Error while the list is read fails the command in the same
+way, with its own status (see `Status precedence`_), and the frame is then a
+single flagged beat. A command succeeds when every range passes and the
+backend's status is success.
+
+Abort, SQ deletion, a controller reset and shutdown treat a Dataset
+Management command with AD set like a Write. One that is aborted while it
+waits for a channel sends a cancel and no frame, so nothing is deallocated.
 
 Features
 ~~~~~~~~
@@ -888,9 +933,8 @@ the reference tag width R is 32 for the 16-bit guard and 48 - STS for the
 64-bit guard.
 
 The specification (section 5.3.1.3) makes the 64-bit guard format available
-only to namespaces of 4 KiB blocks or more. The block does not enforce this
-and runs it on 512-byte blocks as well. Firmware reports only the formats that
-it offers to the host.
+only to namespaces of 4 KiB blocks or more, so the namespace table ignores a
+format of 512-byte blocks with PIF 10b (see `Namespace table`_).
 
 - Guard, 16-bit format: CRC-16 with polynomial 8BB7h, initial value 0, no
   reflection and no final inversion. Its check value for the ASCII string
@@ -1013,16 +1057,22 @@ A command returns one status. The first failing block in LBA order decides.
 Within one block the order is an SGL error (see `SGL rules`_), then Data
 Transfer Error, then the media error (Unrecovered Read Error, Write Fault,
 Compare Failure), then the Guard, Application Tag, Reference Tag and Storage
-Tag Check Errors (2h/82h, 2h/83h, 2h/84h, 2h/88h). The order holds whichever
+Tag Check Errors (2h/82h, 2h/83h, 2h/84h, 2h/88h), then LBA Out of Range of a
+Deallocate range list. The order holds whichever
 of the errors the controller meets first. An SGL error is a fault of the
 command itself and carries DNR, so it is returned even when an error response
 to a data read or write of the same block came earlier, because a retry would
 meet it again. A
 Write or Compare block that fails its check on the way to the media is not
-written or compared, so it has no media error. Compare reports an unrecovered
+written or compared, so it has no media error. The backend reports a media
+error only at a block that it wrote or compared (see `Write data`_), so a
+Write whose block k fails its PI check and whose media would have failed at
+block k completes with the PI check status, and one whose media fails at a
+block before k completes with Write Fault at that block. Compare reports an unrecovered
 media read as Unrecovered Read Error, and Write Zeroes reports a media failure
 as Write Fault. After a Write Fault the failing block and the blocks after it
-hold undefined data. Unwritten media reads as zeros.
+hold undefined data. Never-written and deallocated blocks read as described
+under `Read data and credits`_.
 
 Host memory use
 ---------------
@@ -1121,6 +1171,9 @@ Descriptors
    * - 6
      - Cancel the command with this tag
      - none
+   * - 7
+     - Deallocate, ``be_desc_nlb`` holds NR (ranges minus one)
+     - one range list frame on ``be_wr``
 
 Each command has exactly one descriptor, and its tag is unique among the
 commands that have not yet returned a status. A cancel is sent only after the
@@ -1143,7 +1196,29 @@ The blocks of a Write or Compare arrive in LBA order. A block with
 ``be_wr_err`` on its last beat failed and must not be written, and no later
 block of the command follows. Such a block can be a single beat whose data is
 don't care. The backend returns the status once it has received the last block
-or the failed one.
+or the failed one. It reports a write fault or a compare mismatch only at a
+block that it wrote or compared, never at a flagged block or a block after
+it.
+
+Deallocate
+~~~~~~~~~~
+
+A Deallocate descriptor carries the tag, the namespace and NR in
+``be_desc_nlb``. Its other fields are 0. Its range list follows on ``be_wr``
+as one frame of NR + 1 beats with the command's tag, beat k holding range k
+as in host memory: context attributes in bits 31:0, length in blocks in bits
+63:32 and starting LBA in bits 127:64. ``be_wr_last`` marks beat NR.
+
+- The backend acts only on a whole frame whose last beat is not flagged. It
+  then deallocates the blocks of every range, in any order, and a range of
+  length 0 deallocates nothing. Ranges are within NSZE, because the block
+  flags the frame otherwise.
+- A frame whose last beat carries ``be_wr_err`` deallocates nothing. Such a
+  frame can be a single beat whose data is don't care.
+- The backend returns one status, success, after the frame's last beat.
+- A cancelled Deallocate deallocates nothing and returns its aborted status
+  without a frame, as every cancelled command does. The controller cancels a
+  Deallocate only before any beat of its frame.
 
 Read data and credits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1152,6 +1227,18 @@ Each credit (``be_credit_valid`` with a tag) allows the backend to send one more
 block of that command. The backend sends blocks only against credits, in LBA
 order, and returns the status after the last block. The backend accepts a
 credit in every cycle.
+
+A block that was never written, or was deallocated and not written since,
+reads as zero data and zero metadata, except that the PI field of a
+namespace with protection information (8 bytes for the 16-bit guard format,
+16 bytes for the 64-bit guard format, first or last in the metadata as the
+format places it) reads as all FFh bytes (NVM Command Set Specification,
+section 3.2.3.2.1). The check disable of every PI type passes such a block
+under any PRCHK, STC included, and the matching Deallocate Logical Block
+Features value (DLFEAT) is 01h: deallocated blocks read as zeros and the
+guard field as all ones. Compare compares against the same pattern. Write
+Zeroes writes zeros with the PI of `End-to-end protection`_, so a block it
+wrote is not deallocated.
 
 Status
 ~~~~~~
@@ -1205,7 +1292,10 @@ Backend contract
 
 - Every granted block is delivered without waiting on any other command.
 - ``be_wr_ready`` never waits on read traffic.
-- Exactly one status per command descriptor.
+- Exactly one status per command descriptor, after the last block or frame
+  beat of the command, or without data after a cancel.
+- A media error only at a block that was written, compared or read.
+- Never-written and deallocated blocks read alike, as above.
 
 Firmware mailbox
 ----------------
@@ -1376,7 +1466,8 @@ these holds:
 - PIT is not 0 and MS is below the PI size (8 for PIF 00b, 16 for PIF 10b);
 - PIF is 01b (32-bit guard) or 11b;
 - PIF is 00b and STS is not 0;
-- PIF is 10b and STS is above 48.
+- PIF is 10b and STS is above 48;
+- PIF is 10b and the data size is 512 bytes.
 
 The namespace registers of n at or above ``NumNs`` (NSZE, FMT and LBSTM) are
 unmapped. PIF and STS of a namespace without PI (PIT 0) are kept and read back but have
@@ -1775,7 +1866,7 @@ command errors, which take the log's write port first.
      - 0
 
 Namespace and LBA are filled for Read, Write, Compare, Write Zeroes and Flush
-on an I/O queue:
+on an I/O queue, and Namespace alone for Dataset Management, which logs LBA 0:
 
 - Namespace is the NSID of the command as written in the SQE, also when it
   failed as an invalid namespace.
@@ -1810,8 +1901,12 @@ Parameter Error Location gives the SQE byte (bits [7:0]) and bit (bits
      - 0028h
    * - transfer size (NLB)
      - 0030h
-   * - initial reference tag, both PI formats
+   * - initial reference tag, 16-bit guard format, and 64-bit guard format
+       with a mismatch in bits 31:0 of the tag field
      - 0038h
+   * - initial reference tag, 64-bit guard format with a mismatch in bits
+       47:32 of the tag field only
+     - 000Ch
    * - QID of a queue operation, also Invalid Queue Deletion
      - 0028h
    * - QSIZE
@@ -1869,6 +1964,11 @@ Requests that meet
      - See `Queue management`_.
    * - Two commands on overlapping LBAs or host buffers
      - Order free, as NVMe allows.
+   * - Deallocate and a Read, Write, Compare or Write Zeroes of the same
+       blocks, in flight together
+     - Order free, as NVMe allows. Each block reads either its data or the
+       deallocated pattern, and a written block holds either the new data or
+       the deallocated pattern afterwards.
    * - Namespace table write and commands to that namespace
      - Order free.
    * - Firmware completion (CPL_STATUS write) and CC.EN cleared
