@@ -188,17 +188,44 @@ struct pm_media_block *pm_media_find(int nsid, uint64_t lba, int create)
   block->lba = lba;
   block->next = pm.media[bucket];
   pm.media[bucket] = block;
+  pm.media_blocks++;
   return block;
+}
+
+/* Never-written and deallocated blocks read as zeros, except that the PI
+ * field reads as all ones on a namespace with PI. */
+static uint8_t pattern_byte(int nsid, int offset)
+{
+  const struct pm_ns *ns;
+  int pi_size;
+  int pi_offset;
+
+  if (nsid < 1 || nsid > PM_MAX_NS)
+    return 0;
+  ns = &pm.ns[nsid];
+  pi_size = ns->pif == 2 ? 16 : 8;
+  if (ns->pit == 0 || ns->ms < pi_size)
+    return 0;
+  pi_offset = (ns->lba4k ? 4096 : 512) + (ns->pi_first ? 0 : ns->ms - pi_size);
+  return offset >= pi_offset && offset < pi_offset + pi_size ? 0xff : 0;
+}
+
+static void media_pattern(int nsid, uint8_t *bytes, int len)
+{
+  int i;
+
+  for (i = 0; i < len; i++)
+    bytes[i] = pattern_byte(nsid, i);
 }
 
 void pm_media_get(int nsid, uint64_t lba, uint8_t *bytes, int len)
 {
   struct pm_media_block *block = pm_media_find(nsid, lba, 0);
 
-  if (block)
+  if (block && block->written)
     memcpy(bytes, block->bytes, (size_t)len);
   else
-    memset(bytes, 0, (size_t)len);
+    media_pattern(nsid, bytes, len);
 }
 
 void pm_media_put(int nsid, uint64_t lba, const uint8_t *bytes, int len)
@@ -223,6 +250,47 @@ void pm_media_mark(int nsid, uint64_t lba, int len)
     block->dontcare[i / 8] |= (uint8_t)(1u << (i % 8));
 }
 
+void pm_media_deallocate(int nsid, uint64_t lba)
+{
+  struct pm_media_block *block = pm_media_find(nsid, lba, 0);
+
+  if (!block)
+    return;
+  pm_err_note_media(nsid, lba);
+  block->written = 0;
+  memset(block->bytes, 0, sizeof(block->bytes));
+  memset(block->dontcare, 0, sizeof(block->dontcare));
+}
+
+/* Every stored block of the namespace from LBA first on, count of them. A
+ * short range is looked up block by block and a long one found by a scan of
+ * every stored block, so a range of 2^32 blocks costs no more than the
+ * image. */
+void pm_media_each(int nsid, uint64_t first, uint64_t count,
+                   void (*action)(struct pm_media_block *block, void *context), void *context)
+{
+  struct pm_media_block *block;
+  struct pm_media_block *next;
+  uint64_t index;
+  int bucket;
+
+  if (count <= (uint64_t)pm.media_blocks) {
+    for (index = 0; index < count; index++) {
+      block = pm_media_find(nsid, first + index, 0);
+      if (block)
+        action(block, context);
+    }
+    return;
+  }
+  for (bucket = 0; bucket < PM_HASH_BUCKETS; bucket++) {
+    for (block = pm.media[bucket]; block; block = next) {
+      next = block->next;
+      if (block->nsid == nsid && block->lba - first < count)
+        action(block, context);
+    }
+  }
+}
+
 int pm_media_error_of(int nsid, uint64_t lba)
 {
   struct pm_media_block *block = pm_media_find(nsid, lba, 0);
@@ -243,6 +311,8 @@ void pm_media_write32(int nsid, long long lba, int offset, int data)
   if (!media_offset_ok(offset))
     return;
   block = pm_media_find(nsid, (uint64_t)lba, 1);
+  if (!block->written)
+    media_pattern(nsid, block->bytes, PM_MAX_BLOCK_BYTES);
   for (i = 0; i < 4; i++) {
     block->bytes[offset + i] = (uint8_t)((uint32_t)data >> (8 * i));
     block->dontcare[(offset + i) / 8] &= (uint8_t)~(1u << ((offset + i) % 8));
@@ -256,10 +326,11 @@ int pm_media_read32(int nsid, long long lba, int offset)
   uint32_t value = 0;
   int i;
 
-  if (!block || !media_offset_ok(offset))
+  if (!media_offset_ok(offset))
     return 0;
   for (i = 3; i >= 0; i--)
-    value = (value << 8) | block->bytes[offset + i];
+    value = (value << 8) | (block && block->written ? block->bytes[offset + i]
+                                                      : pattern_byte(nsid, offset + i));
   return (int)value;
 }
 
@@ -324,6 +395,7 @@ void pm_reset(void)
 
   free_images();
   pm_err_reset();
+  pm_fw_reset();
   memset(&pm, 0, sizeof(pm));
   pm.num_ioq = num_ioq;
   pm.num_io_ctx = num_io_ctx;
@@ -390,6 +462,8 @@ void pm_set_ns(int nsid, long long nsze, int lba4k, int ms, int ext, int pit, in
   if (nsid < 1 || nsid > PM_MAX_NS)
     return;
   ns = &pm.ns[nsid];
+  pm.ns_before[nsid] = *ns;
+  pm.ns_staged[nsid] = 1;
   ns->nsze = (uint64_t)nsze;
   ns->lba4k = lba4k != 0;
   ns->ms = ms;
@@ -404,16 +478,24 @@ void pm_set_ns(int nsid, long long nsze, int lba4k, int ms, int ext, int pit, in
 void pm_set_ns_pi(int nsid, int pif, int sts, long long lbstm)
 {
   struct pm_ns *ns;
+  int staged;
 
   if (nsid < 1 || nsid > PM_MAX_NS)
     return;
-  /* The FMT register ignores these formats, and a wider STS would leave a
-     negative reference tag width. */
-  if (!((pif == 0 && sts == 0) || (pif == 2 && sts >= 0 && sts <= 48))) {
-    fprintf(stderr, "pln_model: pm_set_ns_pi ignores PIF %d with STS %d\n", pif, sts);
+  ns = &pm.ns[nsid];
+  staged = pm.ns_staged[nsid];
+  pm.ns_staged[nsid] = 0;
+
+  /* The FMT register ignores these formats as a whole, so the format that
+     pm_set_ns replaced comes back. A wider STS would also leave a negative
+     reference tag width. */
+  if (!((pif == 0 && sts == 0) || (pif == 2 && sts >= 0 && sts <= 48 && ns->lba4k))) {
+    fprintf(stderr, "pln_model: pm_set_ns_pi ignores PIF %d with STS %d on %d-byte blocks\n",
+            pif, sts, ns->lba4k ? 4096 : 512);
+    if (staged)
+      *ns = pm.ns_before[nsid];
     return;
   }
-  ns = &pm.ns[nsid];
   ns->pif = pif;
   ns->sts = sts;
   ns->lbstm = (uint64_t)lbstm & 0xffffffffffffull;
@@ -440,6 +522,8 @@ int pm_ns_fmt_readback(int old_value, int written_value)
   if (pif == 0 && sts != 0)
     return old_value;
   if (pif == 2 && sts > 48)
+    return old_value;
+  if (pif == 2 && !(value & 2))
     return old_value;
   return (int)(value & FMT_FIELDS);
 }

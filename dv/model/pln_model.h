@@ -82,15 +82,17 @@ void pm_feature(const char *name, int value);
 
 /* Namespace NSID 1 to NumNs. lba4k selects 4096 data bytes a block (else
  * 512), ms is 0 or 8 to 64, ext selects extended LBAs, pit is the PI type,
- * pi_first puts the PI in the first 8 metadata bytes. Changing the format
- * keeps the media bytes by LBA and offset. */
+ * pi_first puts the PI first in the metadata. Changing the format keeps the
+ * media bytes by LBA and offset. */
 void pm_set_ns(int nsid, long long nsze, int lba4k, int ms, int ext, int pit,
                int pi_first, int active);
 
 /* PI format of a namespace, called after pm_set_ns, which sets PIF and STS
  * to 0 like a FMT write without them. pif is 0 (16-bit guard) or 2 (64-bit
  * guard), sts the storage tag size and lbstm the storage tag mask (the
- * LBSTM registers, which pm_set_ns keeps). */
+ * LBSTM registers, which pm_set_ns keeps). A format that the FMT register
+ * ignores (PIF 2 on 512-byte blocks or with STS above 48, PIF 0 with STS,
+ * any other PIF) leaves the namespace as it was before that pm_set_ns. */
 void pm_set_ns_pi(int nsid, int pif, int sts, long long lbstm);
 
 /* What FMT reads after written_value is written over old_value: the written
@@ -116,7 +118,10 @@ void pm_host_clear_dontcare(void);
 
 /* MEDIA
  * offset is the byte offset in the media format of the block: data bytes,
- * then metadata bytes. Unwritten blocks read as 0. */
+ * then metadata bytes. A block that was never written, or was deallocated
+ * since, reads as zeros with the PI field all FFh on a namespace with PI,
+ * in the namespace's format at the time of the read. The first
+ * pm_media_write32 to such a block starts from that pattern. */
 void pm_media_write32(int nsid, long long lba, int offset, int data);
 int pm_media_read32(int nsid, long long lba, int offset);
 
@@ -125,7 +130,8 @@ int pm_media_read32(int nsid, long long lba, int offset);
  * clears the mark. The backend model must use the same marks. */
 void pm_media_error(int nsid, long long lba, int kind);
 
-/* 1 when the block was written by pm_media_write32 or by a command. */
+/* 1 when the block was written by pm_media_write32 or by a command and not
+ * deallocated since. */
 int pm_media_written(int nsid, long long lba);
 
 /* 1 when the backend may leave the byte in any state. */
@@ -151,12 +157,17 @@ int pm_last_fail_block(void);
 /* FIRMWARE
  * Commands that the hardware forwards are answered as the testbench's
  * firmware model serves them: Identify CNS 00h, 01h and 02h, Get Log Page
- * for the Error Information log, Dataset Management, and Invalid Command
- * Opcode or Invalid Field in Command for the rest. chunk is the firmware's
- * largest transfer request in bytes (4096 by default), sgls the SGLS field
- * of its Identify Controller data (0 by default, so SGL data pointers of
- * firmware commands complete with Invalid Field in Command). */
+ * for the Error Information log, Firmware Image Download, the vendor
+ * specific I/O opcode 81h, and Invalid Command Opcode or Invalid Field in
+ * Command for the rest. chunk is the firmware's largest transfer request in
+ * bytes (4096 by default), sgls the SGLS field of its Identify Controller
+ * data (0 by default, so SGL data pointers of the commands that read host
+ * data complete with Invalid Field in Command). */
 void pm_fw_config(int chunk, int sgls);
+
+/* Dword of the firmware image at byte offset, as the downloads so far have
+ * left it. pm_reset clears the image. */
+int pm_fw_image_read32(int offset);
 
 /* QUEUES AND INTERRUPTS
  * Queue sizes are entries (not zero based). Unknown queues return 0. */

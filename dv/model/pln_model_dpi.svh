@@ -35,6 +35,7 @@ import "DPI-C" function int pm_last_fail_block();
 
 // FIRMWARE
 import "DPI-C" function void pm_fw_config(input int chunk, input int sgls);
+import "DPI-C" function int pm_fw_image_read32(input int offset);
 
 // QUEUES AND INTERRUPTS
 import "DPI-C" function int pm_sq_exists(input int sqid);

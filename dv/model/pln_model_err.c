@@ -20,6 +20,7 @@
 #define OPC_NVM_READ 0x02
 #define OPC_NVM_COMPARE 0x05
 #define OPC_NVM_WRITE_ZEROES 0x08
+#define OPC_NVM_DSM 0x09
 
 /* OUTSTANDING COMMANDS
  * One record per command between pm_submit and its CQE. A record keeps what
@@ -277,6 +278,7 @@ void pm_err_begin(int sqid, const uint32_t *sqe)
       record->nsid = sqe[1];
       break;
     case OPC_NVM_FLUSH:
+    case OPC_NVM_DSM:
       record->nsid = sqe[1];
       break;
     default:

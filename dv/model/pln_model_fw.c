@@ -8,7 +8,8 @@
 #define OPC_ADM_IDENTIFY 0x06
 #define OPC_ADM_SET_FEATURES 0x09
 #define OPC_ADM_GET_FEATURES 0x0a
-#define OPC_NVM_DSM 0x09
+#define OPC_ADM_FW_DOWNLOAD 0x11
+#define OPC_NVM_VENDOR_SUM 0x81
 
 #define CNS_NAMESPACE 0x00
 #define CNS_CONTROLLER 0x01
@@ -18,7 +19,8 @@
 #define ERROR_LOG_BYTES (16 * 64)
 
 #define IDENTIFY_BYTES 4096
-#define DSM_RANGE_BYTES 16
+#define FW_IMAGE_BYTES (1 << 20)
+#define VENDOR_SUM_BYTES 4096
 
 #define PM_INVALID_LOG_PAGE (PM_DNR | PM_ST(1, 0x09))
 
@@ -29,7 +31,8 @@ static struct {
   int chunk;
   uint32_t sgls;
   int reject;
-} fw = {4096, 0, 0};
+  uint8_t image[FW_IMAGE_BYTES];
+} fw = {4096, 0, 0, {0}};
 
 void pm_fw_config(int chunk, int sgls)
 {
@@ -39,6 +42,23 @@ void pm_fw_config(int chunk, int sgls)
   }
   fw.chunk = chunk;
   fw.sgls = (uint32_t)sgls;
+}
+
+void pm_fw_reset(void)
+{
+  memset(fw.image, 0, sizeof(fw.image));
+}
+
+int pm_fw_image_read32(int offset)
+{
+  uint32_t value = 0;
+  int i;
+
+  if (offset < 0 || offset > FW_IMAGE_BYTES - 4)
+    return 0;
+  for (i = 3; i >= 0; i--)
+    value = (value << 8) | fw.image[offset + i];
+  return (int)value;
 }
 
 int pm_fw_switch(const char *name, int value)
@@ -266,37 +286,56 @@ static int get_log_page(const uint32_t *sqe)
   return status;
 }
 
-/* I/O COMMANDS */
-static int dataset_management(const uint32_t *sqe)
+/* HOST TO CONTROLLER COMMANDS
+ * Both read their data the way the firmware model does, and both take an
+ * SGL only while SGLS says so. */
+static int data_pointer_ok(const uint32_t *sqe)
 {
-  uint32_t nsid = sqe[1];
   int psdt = (int)((sqe[0] >> 14) & 3);
-  size_t ranges = (sqe[10] & 0xff) + 1;
-  uint8_t list[256 * DSM_RANGE_BYTES];
-  size_t r;
+
+  return psdt != 3 && (psdt == 0 || (fw.sgls & 3));
+}
+
+/* Firmware Image Download: NUMD in CDW10 and OFST in CDW11, both in dwords */
+static int image_download(const uint32_t *sqe)
+{
+  uint64_t bytes = ((uint64_t)sqe[10] + 1) * 4;
+  uint64_t offset = (uint64_t)sqe[11] * 4;
+  uint8_t *data;
   int status;
 
-  if (nsid == 0 || nsid > (uint32_t)pm.num_ns || !pm.ns[nsid].active)
-    return PM_INVALID_NAMESPACE;
-  if (psdt == 3 || (psdt != 0 && !(fw.sgls & 3)))
+  if (!data_pointer_ok(sqe) || bytes > PM_MDTS_BYTES || offset + bytes > FW_IMAGE_BYTES)
     return PM_INVALID_FIELD;
+  data = malloc((size_t)bytes);
+  if (!data) {
+    fprintf(stderr, "pln_model: out of memory\n");
+    abort();
+  }
+  status = from_host(sqe, data, (size_t)bytes);
+  if (status == PM_SUCCESS)
+    memcpy(fw.image + offset, data, (size_t)bytes);
+  free(data);
+  return status;
+}
 
-  status = from_host(sqe, list, ranges * DSM_RANGE_BYTES);
+/* Vendor specific 81h: NUMD in CDW10, and DW0 the sum of the dwords */
+static int vendor_sum(const uint32_t *sqe, uint32_t *dw0)
+{
+  uint64_t bytes = ((uint64_t)sqe[10] + 1) * 4;
+  uint8_t data[VENDOR_SUM_BYTES];
+  uint32_t sum = 0;
+  size_t i;
+  int status;
+
+  if (!data_pointer_ok(sqe) || bytes > VENDOR_SUM_BYTES)
+    return PM_INVALID_FIELD;
+  status = from_host(sqe, data, (size_t)bytes);
   if (status != PM_SUCCESS)
     return status;
-  for (r = 0; r < ranges; r++) {
-    const uint8_t *range = list + r * DSM_RANGE_BYTES;
-    uint64_t blocks = 0;
-    uint64_t slba = 0;
-    int i;
-
-    for (i = 3; i >= 0; i--)
-      blocks = (blocks << 8) | range[4 + i];
-    for (i = 7; i >= 0; i--)
-      slba = (slba << 8) | range[8 + i];
-    if (slba + blocks < slba || slba + blocks > pm.ns[nsid].nsze)
-      return PM_LBA_OUT_OF_RANGE;
-  }
+  for (i = 0; i < bytes; i += 4)
+    sum += (uint32_t)data[i] | (uint32_t)data[i + 1] << 8 | (uint32_t)data[i + 2] << 16 |
+           (uint32_t)data[i + 3] << 24;
+  *dw0 = sum;
   return PM_SUCCESS;
 }
 
@@ -321,11 +360,13 @@ int pm_fw_command(int admin, const uint32_t *sqe, uint32_t *dw0)
     case OPC_ADM_SET_FEATURES:
     case OPC_ADM_GET_FEATURES:
       return PM_INVALID_FIELD;
+    case OPC_ADM_FW_DOWNLOAD:
+      return image_download(sqe);
     default:
       return PM_INVALID_OPCODE;
     }
   }
-  if (opcode == OPC_NVM_DSM)
-    return dataset_management(sqe);
+  if (opcode == OPC_NVM_VENDOR_SUM)
+    return vendor_sum(sqe, dw0);
   return PM_INVALID_OPCODE;
 }

@@ -92,12 +92,15 @@ struct pm_model {
 
   struct pm_host_page *host[PM_HASH_BUCKETS];
   struct pm_media_block *media[PM_HASH_BUCKETS];
+  size_t media_blocks;
   struct pm_window windows[PM_MAX_WINDOWS];
   int num_windows;
 
   struct pm_sq sq[PM_MAX_Q];
   struct pm_cq cq[PM_MAX_Q];
   struct pm_ns ns[PM_MAX_NS + 1];
+  struct pm_ns ns_before[PM_MAX_NS + 1]; /* format before the last pm_set_ns */
+  int ns_staged[PM_MAX_NS + 1];          /* pm_set_ns waits for its pm_set_ns_pi */
   struct pm_switches sw;
   struct pm_features feat;
 
@@ -123,6 +126,9 @@ struct pm_media_block *pm_media_find(int nsid, uint64_t lba, int create);
 void pm_media_get(int nsid, uint64_t lba, uint8_t *bytes, int len);
 void pm_media_put(int nsid, uint64_t lba, const uint8_t *bytes, int len);
 void pm_media_mark(int nsid, uint64_t lba, int len);
+void pm_media_deallocate(int nsid, uint64_t lba);
+void pm_media_each(int nsid, uint64_t first, uint64_t count,
+                   void (*action)(struct pm_media_block *block, void *context), void *context);
 int pm_media_error_of(int nsid, uint64_t lba);
 
 /* COMMAND SETS */
@@ -141,6 +147,7 @@ void pm_err_reset(void);
 /* FIRMWARE COMMANDS */
 int pm_fw_command(int admin, const uint32_t *sqe, uint32_t *dw0);
 int pm_fw_switch(const char *name, int value);
+void pm_fw_reset(void);
 int pm_map_buffer(const uint32_t *sqe, size_t len, int to_host, uint64_t **addr);
 
 /* PROTECTION INFORMATION */

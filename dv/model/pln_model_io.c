@@ -9,6 +9,11 @@
 #define OPC_READ 0x02
 #define OPC_COMPARE 0x05
 #define OPC_WRITE_ZEROES 0x08
+#define OPC_DSM 0x09
+
+#define DSM_AD (1u << 2)
+#define DSM_RANGE_BYTES 16
+#define DSM_MAX_RANGES 256
 
 #define PRCHK_GUARD 4
 #define PRCHK_APPTAG 2
@@ -596,28 +601,24 @@ static void do_write(struct io_cmd *cmd, struct io_result *result, int compare)
     if (!cmd->pract)
       pi_status = pi_check(cmd, block, index);
 
-    /* an SGL fault of the block wins over an error response of its data */
+    /* An SGL fault of the block wins over an error response of its data. A
+       block that fails its PI check goes to the backend flagged, and the
+       backend neither writes nor compares it, so it has no media error. */
     if (span_lost(cmd, index, 0)) {
       status = span_lost(cmd, index, 0);
     } else if (span_window(cmd, index) == WINDOW_HIT) {
       status = PM_DATA_XFER_ERROR;
+    } else if (pi_status != PM_SUCCESS) {
+      status = pi_status;
     } else if (compare) {
       pm_media_get(cmd->nsid, lba, media, cmd->media_bytes);
       if (error == PM_MEDIA_UNRECOVERED)
         status = PM_UNRECOVERED_READ;
       else if (blocks_differ(cmd, block, media))
         status = PM_COMPARE_FAILURE;
-      else
-        status = pi_status;
-      /* A block that fails its PI check is flagged to the backend, which
-         may then skip the compare. */
-      if (status == PM_COMPARE_FAILURE && pi_status != PM_SUCCESS)
-        result->alt_status = pi_status;
     } else if (error == PM_MEDIA_WRITE_FAULT) {
       status = PM_WRITE_FAULT;
       write_fault = 1;
-    } else {
-      status = pi_status;
     }
     result_fail(result, index, status);
 
@@ -738,6 +739,7 @@ static int nsid_ok(uint32_t nsid)
 #define LOC_SLBA 0x0028
 #define LOC_NLB 0x0030
 #define LOC_ILBRT 0x0038
+#define LOC_CDW3 0x000c
 
 static int field_error(int status, int location)
 {
@@ -745,11 +747,11 @@ static int field_error(int status, int location)
   return status;
 }
 
-static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
+/* FUSE, NSID, PSDT and PRP1 offset, the checks that Dataset Management
+ * shares with the data commands. */
+static int check_entry(const uint32_t *sqe, struct io_cmd *cmd)
 {
   int data_command = cmd->opcode != OPC_WRITE_ZEROES;
-  uint64_t last;
-  uint64_t bytes;
 
   if ((sqe[0] >> 8) & 3)
     return field_error(PM_INVALID_FIELD, LOC_FUSE);
@@ -757,12 +759,24 @@ static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
     return field_error(PM_INVALID_NAMESPACE, LOC_NSID);
   cmd->nsid = (int)sqe[1];
   cmd->ns = &pm.ns[cmd->nsid];
-  derive_format(cmd);
 
   if (data_command && (cmd->psdt == 3 || (cmd->psdt != 0 && !pm.sw.sgl)))
     return field_error(PM_INVALID_FIELD, LOC_PSDT);
   if (data_command && cmd->psdt == 0 && (cmd->dptr1 & 3))
     return field_error(PM_PRP_OFFSET_INVALID, LOC_PRP1);
+  return PM_SUCCESS;
+}
+
+static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
+{
+  int data_command = cmd->opcode != OPC_WRITE_ZEROES;
+  uint64_t last;
+  uint64_t bytes;
+  int status = check_entry(sqe, cmd);
+
+  if (status != PM_SUCCESS)
+    return status;
+  derive_format(cmd);
 
   last = cmd->slba + (uint64_t)cmd->nblk;
   if (last < cmd->slba || last > cmd->ns->nsze)
@@ -773,9 +787,110 @@ static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
     return field_error(PM_INVALID_FIELD, LOC_NLB);
 
   if (cmd->ns->pit == 1 && cmd->pi_on && (cmd->prchk & PRCHK_REFTAG) && cmd->ref_bits > 0 &&
-      cmd->reftag != (cmd->slba & low_bits(cmd->ref_bits)))
-    return field_error(PM_INVALID_PI, LOC_ILBRT);
+      cmd->reftag != (cmd->slba & low_bits(cmd->ref_bits))) {
+    uint64_t differ = (cmd->reftag ^ cmd->slba) & low_bits(cmd->ref_bits);
+
+    return field_error(PM_INVALID_PI, (differ & 0xffffffffu) ? LOC_ILBRT : LOC_CDW3);
+  }
   return PM_SUCCESS;
+}
+
+/* DATASET MANAGEMENT
+ * The range list moves like a Write of one block of (NR + 1) x 16 bytes
+ * with no metadata. A Bit Bucket is allowed and its bytes reach the range
+ * check as zeros. */
+static void range_fields(const uint8_t *range, uint64_t *slba, uint64_t *blocks)
+{
+  int i;
+
+  *blocks = 0;
+  *slba = 0;
+  for (i = 3; i >= 0; i--)
+    *blocks = (*blocks << 8) | range[4 + i];
+  for (i = 7; i >= 0; i--)
+    *slba = (*slba << 8) | range[8 + i];
+}
+
+static int range_fails(const uint8_t *range, uint64_t nsze)
+{
+  uint64_t slba;
+  uint64_t blocks;
+
+  range_fields(range, &slba, &blocks);
+  return blocks != 0 && (slba + blocks < slba || slba + blocks > nsze);
+}
+
+static void deallocate_block(struct pm_media_block *block, void *context)
+{
+  pm_media_deallocate(block->nsid, block->lba);
+  if (*(const int *)context)
+    pm_media_mark(block->nsid, block->lba, PM_MAX_BLOCK_BYTES);
+}
+
+static void deallocate_ranges(const struct io_cmd *cmd, const uint8_t *list, int ranges, int mark)
+{
+  uint64_t slba;
+  uint64_t blocks;
+  int r;
+
+  for (r = 0; r < ranges; r++) {
+    range_fields(list + r * DSM_RANGE_BYTES, &slba, &blocks);
+    pm_media_each(cmd->nsid, slba, blocks, deallocate_block, &mark);
+  }
+}
+
+static void dataset_management(const uint32_t *sqe, struct io_cmd *cmd, struct io_result *result)
+{
+  uint8_t list[DSM_MAX_RANGES * DSM_RANGE_BYTES];
+  int ranges = (int)(sqe[10] & 0xff) + 1;
+  int status = check_entry(sqe, cmd);
+  int uncertain;
+  int r;
+
+  if (status != PM_SUCCESS) {
+    result->status = status;
+    return;
+  }
+  if (!(sqe[11] & DSM_AD))
+    return;
+
+  cmd->nblk = 1;
+  cmd->host_data = ranges * DSM_RANGE_BYTES;
+  cmd->host_meta = 0;
+  if (!stream_alloc(&cmd->data, (size_t)cmd->host_data) || !stream_alloc(&cmd->meta, 0)) {
+    fprintf(stderr, "pln_model: out of memory\n");
+    abort();
+  }
+  if (cmd->psdt != 0) {
+    struct pm_sgl_loss loss;
+
+    pm_sgl_loss_init(&loss);
+    pm_sgl_map_data(cmd->dptr1, cmd->dptr2, 1, cmd->data.addr, cmd->data.len, &loss);
+    stream_sgl_loss(&cmd->data, &loss);
+  } else {
+    prp_walk(cmd, &cmd->data);
+  }
+
+  status = span_lost(cmd, 0, 0);
+  if (status == PM_SUCCESS && span_window(cmd, 0) == WINDOW_HIT)
+    status = PM_DATA_XFER_ERROR;
+  uncertain = span_lost(cmd, 0, 1) != PM_SUCCESS || span_window(cmd, 0) == WINDOW_MAYBE;
+  if (status == PM_SUCCESS) {
+    stream_gather(&cmd->data, 0, cmd->host_data, list);
+    for (r = 0; r < ranges && status == PM_SUCCESS; r++)
+      if (range_fails(list + r * DSM_RANGE_BYTES, cmd->ns->nsze))
+        status = PM_LBA_OUT_OF_RANGE;
+  }
+  result_fail(result, 0, status);
+
+  /* A list read that may fail leaves the ranges either deallocated or as
+     they were. */
+  if (status == PM_SUCCESS)
+    deallocate_ranges(cmd, list, ranges, uncertain);
+  if (uncertain)
+    allow_transfer_error(result, 0);
+  stream_free(&cmd->data);
+  stream_free(&cmd->meta);
 }
 
 /* NVM COMMAND SET */
@@ -797,6 +912,11 @@ int pm_io_command(const uint32_t *sqe, uint32_t *dw0)
   switch (cmd.opcode) {
   case OPC_FLUSH:
     return flush(sqe);
+  case OPC_DSM:
+    result_init(&result);
+    dataset_management(sqe, &cmd, &result);
+    pm.alt_status = result.alt_status;
+    return result.status;
   case OPC_WRITE:
   case OPC_READ:
   case OPC_COMPARE:

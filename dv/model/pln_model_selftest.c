@@ -23,6 +23,7 @@ static void expect(const char *name, long long got, long long want)
 #define META_BUF 0x300000LL
 #define LIST_BUF 0x400000LL
 #define LIST_BUF2 0x480000LL
+#define RANGE_BUF 0x500000LL
 
 static void host_fill(long long addr, int len, unsigned seed)
 {
@@ -365,16 +366,6 @@ static void test_io_checks(void)
   expect("flush ignores fuse", io(sqe), 0);
   sqe[1] = -1;
   expect("flush all ns", io(sqe), 0x400b);
-  sqe_clear(sqe, 0x09, 1);
-  sqe[1] = 1;
-  sqe[6] = 0x71000;
-  pm_host_write32(0x71004, 2);
-  pm_host_write32(0x71008, 10);
-  expect("dsm in range", io(sqe), 0);
-  pm_host_write32(0x7100c, 1);
-  expect("dsm past nsze", io(sqe), 0x4080);
-  sqe[0] |= 1 << 14;
-  expect("dsm sgl without sgls", io(sqe), 0x4002);
   sqe_clear(sqe, 0x83, 1);
   expect("vendor io opcode", io(sqe), 0x4001);
   sqe_clear(sqe, 0x04, 1);
@@ -614,12 +605,13 @@ static void test_protection_more(void)
   sqe_pi(sqe, 0, 7, 10, 0x0001, 0xffff);
   expect("pass through", io(sqe), 0);
 
-  /* Compare: a block that differs and also fails its guard. */
+  /* Compare: a block that differs and also fails its guard goes to the
+     backend flagged, so it is never compared. */
   pm_host_write8(DATA_BUF + 5, pm_host_read8(DATA_BUF + 5) ^ 0x80);
   sqe_rw(sqe, 0x05, 1, 10, 1, DATA_BUF, 0);
   sqe_pi(sqe, 0, 7, 10, 0x0001, 0xffff);
-  expect("compare before guard", io(sqe), 0x0285);
-  expect("compare guard alt", pm_alt_status(), 0x0282);
+  expect("compare flagged block", io(sqe), 0x0282);
+  expect("compare flagged block alt", pm_alt_status(), PM_NO_ALT);
   pm_host_write8(DATA_BUF + 5, pm_host_read8(DATA_BUF + 5) ^ 0x80);
   expect("compare same", io(sqe), 0);
 
@@ -1289,22 +1281,28 @@ static void test_guard64_known(void)
   expect("g64 zeroes last space", (long long)media_be(1, 300, 4122, 6), 300);
 }
 
-/* 512-byte blocks with 16 bytes of metadata, built by hand on the host. */
+/* 4 KiB blocks with 16 bytes of metadata, built by hand on the host. Two of
+ * them take three pages, so PRP2 points to a list of the next two. */
+#define G64_BLOCK (4096 + 16)
+#define G64_LIST (DATA_BUF + 0xf0000)
+
 static void host_block64(long long addr, int seed, int apptag, unsigned long long space,
                          int bad_guard)
 {
-  unsigned char block[528];
+  static unsigned char block[G64_BLOCK];
   long long crc;
   int i;
 
-  for (i = 0; i < 512; i++)
+  for (i = 0; i < 4096; i++)
     block[i] = (unsigned char)(seed + i * 5);
   crc = pm_crc64_start();
-  for (i = 0; i < 512; i++)
+  for (i = 0; i < 4096; i++)
     crc = pm_crc64_byte(crc, block[i]);
-  set_pi64(block + 512, (unsigned long long)pm_crc64_final(crc) ^ (unsigned)bad_guard, apptag,
+  set_pi64(block + 4096, (unsigned long long)pm_crc64_final(crc) ^ (unsigned)bad_guard, apptag,
            space);
-  host_write_bytes(addr, block, 528);
+  host_write_bytes(addr, block, G64_BLOCK);
+  host_write64(G64_LIST, DATA_BUF + 0x1000);
+  host_write64(G64_LIST + 8, DATA_BUF + 0x2000);
 }
 
 static int write64(long long slba, int nblk, int prchk, int stc, unsigned long long field,
@@ -1312,7 +1310,7 @@ static int write64(long long slba, int nblk, int prchk, int stc, unsigned long l
 {
   int sqe[16];
 
-  sqe_rw(sqe, 0x01, 1, slba, nblk, DATA_BUF, DATA_BUF + 0x1000);
+  sqe_rw(sqe, 0x01, 1, slba, nblk, DATA_BUF, G64_LIST);
   sqe_pi64(sqe, 0, prchk, stc, field, lbat, lbatm);
   return io(sqe);
 }
@@ -1324,29 +1322,29 @@ static void test_guard64_checks(void)
   setup();
 
   /* Type 1, STS 16: storage tag 5A5Ah, reference tags 32 bits wide. */
-  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns(1, 1000, 1, 16, 1, 1, 0, 1);
   pm_set_ns_pi(1, 2, 16, 0x00ff);
   host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000011ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a5a00000011ull, 0);
   expect("g64 check pass", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
   expect("g64 check written", pm_media_written(1, 17), 1);
 
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000011ull, 1);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a5a00000011ull, 1);
   expect("g64 reftag", write64(20, 2, 7, 1, 0x5a5a00000014ull, 0x42, 0xffff), 0x0284);
   expect("g64 reftag block", pm_last_fail_block(), 0);
   expect("g64 guard", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0282);
   expect("g64 guard block", pm_last_fail_block(), 1);
   expect("g64 guard unchecked", write64(16, 2, 3, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
 
-  host_block64(DATA_BUF + 528, 2, 0x0043, 0x5a5a00000011ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0043, 0x5a5a00000011ull, 0);
   expect("g64 apptag", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0283);
   expect("g64 apptag masked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xfffe), 0);
 
   /* Application tag before reference tag before storage tag. */
-  host_block64(DATA_BUF + 528, 2, 0x0043, 0x5b4a00000099ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0043, 0x5b4a00000099ull, 0);
   expect("g64 apptag first", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0283);
   expect("g64 reftag first", write64(16, 2, 5, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0284);
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a4a00000011ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a4a00000011ull, 0);
   expect("g64 storage", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0288);
   expect("g64 storage block", pm_last_fail_block(), 1);
   expect("g64 storage media before", pm_media_written(1, 16), 1);
@@ -1354,9 +1352,9 @@ static void test_guard64_checks(void)
   expect("g64 storage without prchk 1", write64(16, 2, 5, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
 
   /* LBSTM 00FFh compares the low byte only. */
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0xa55a00000011ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0xa55a00000011ull, 0);
   expect("g64 storage masked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5b00000011ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a5b00000011ull, 0);
   expect("g64 storage mask bit", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0288);
   pm_set_ns_pi(1, 2, 49, 0);
   pm_set_ns_pi(1, 1, 0, 0);
@@ -1372,8 +1370,8 @@ static void test_guard64_checks(void)
     int dw0;
 
     host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000030ull, 0);
-    host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a0000000031ull, 0);
-    sqe_rw(sqe, 0x01, 1, 0x30, 2, DATA_BUF, 0);
+    host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a0000000031ull, 0);
+    sqe_rw(sqe, 0x01, 1, 0x30, 2, DATA_BUF, G64_LIST);
     sqe[0] = (sqe[0] & 0xffff) | (0x61 << 16);
     sqe_pi64(sqe, 0, 7, 1, 0x5a5a00000030ull, 0x42, 0xffff);
     expect("g64 storage log", io(sqe), 0x0288);
@@ -1389,31 +1387,31 @@ static void test_guard64_checks(void)
 
   /* Check disable of types 1 and 2 by the application tag alone. */
   host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
-  host_block64(DATA_BUF + 528, 2, 0xffff, 0x000000000000ull, 1);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0xffff, 0x000000000000ull, 1);
   expect("g64 type 1 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
-  pm_set_ns(1, 1000, 0, 16, 1, 2, 0, 1);
+  pm_set_ns(1, 1000, 1, 16, 1, 2, 0, 1);
   pm_set_ns_pi(1, 2, 16, 0x00ff);
   expect("g64 type 2 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
 
   /* Type 3: the reference tag bits all ones as well, whatever the storage tag. */
-  pm_set_ns(1, 1000, 0, 16, 1, 3, 0, 1);
+  pm_set_ns(1, 1000, 1, 16, 1, 3, 0, 1);
   pm_set_ns_pi(1, 2, 16, 0x00ff);
   host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
-  host_block64(DATA_BUF + 528, 2, 0xffff, 0x1234ffffffffull, 1);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0xffff, 0x1234ffffffffull, 1);
   expect("g64 type 3 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
-  host_block64(DATA_BUF + 528, 2, 0xffff, 0x1234fffffffeull, 1);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0xffff, 0x1234fffffffeull, 1);
   expect("g64 type 3 checked", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0x0282);
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000010ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a5a00000010ull, 0);
   expect("g64 type 3 fixed reftag", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
 
   /* STS 48: no reference tag, the application tag alone disables. */
   pm_set_ns_pi(1, 2, 48, 0xffffffffffffll);
-  host_block64(DATA_BUF + 528, 2, 0xffff, 0x000000000000ull, 1);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0xffff, 0x000000000000ull, 1);
   expect("g64 sts 48 disable", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
-  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns(1, 1000, 1, 16, 1, 1, 0, 1);
   pm_set_ns_pi(1, 2, 48, 0xffffffffffffll);
   host_block64(DATA_BUF, 1, 0x0042, 0x5a5a00000010ull, 0);
-  host_block64(DATA_BUF + 528, 2, 0x0042, 0x5a5a00000010ull, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0x0042, 0x5a5a00000010ull, 0);
   expect("g64 sts 48 no reftag", write64(16, 2, 7, 1, 0x5a5a00000010ull, 0x42, 0xffff), 0);
   expect("g64 sts 48 no initial check", write64(16, 2, 7, 1, 0x5a5a00000099ull, 0x42, 0xffff),
          0x0288);
@@ -1421,22 +1419,22 @@ static void test_guard64_checks(void)
 
 static void test_guard64_layouts(void)
 {
-  unsigned char block[544];
+  static unsigned char block[4128];
   int sqe[16];
   int i;
 
   setup();
 
   /* The reference tag wraps in its 32 bits and leaves the storage tag alone. */
-  pm_set_ns(1, 1000, 0, 16, 1, 2, 0, 1);
+  pm_set_ns(1, 1000, 1, 16, 1, 2, 0, 1);
   pm_set_ns_pi(1, 2, 16, 0xffff);
-  host_fill(DATA_BUF, 1024, 3);
-  sqe_rw(sqe, 0x01, 1, 40, 2, DATA_BUF, 0);
+  host_fill(DATA_BUF, 8192, 3);
+  sqe_rw(sqe, 0x01, 1, 40, 2, DATA_BUF, DATA_BUF + 0x1000);
   sqe_pi64(sqe, 1, 7, 1, 0x7777ffffffffull, 0, 0);
   expect("g64 wrap insert", io(sqe), 0);
-  expect("g64 wrap block 0", (long long)media_be(1, 40, 522, 6), 0x7777ffffffffll);
-  expect("g64 wrap block 1", (long long)media_be(1, 41, 522, 6), 0x777700000000ll);
-  sqe_rw(sqe, 0x02, 1, 40, 2, READ_BUF, 0);
+  expect("g64 wrap block 0", (long long)media_be(1, 40, 4106, 6), 0x7777ffffffffll);
+  expect("g64 wrap block 1", (long long)media_be(1, 41, 4106, 6), 0x777700000000ll);
+  sqe_rw(sqe, 0x02, 1, 40, 2, READ_BUF, READ_BUF + 0x1000);
   sqe_pi64(sqe, 1, 7, 1, 0x7777ffffffffull, 0, 0);
   expect("g64 wrap strip", io(sqe), 0);
   sqe_pi64(sqe, 1, 7, 1, 0x7777fffffffeull, 0, 0);
@@ -1444,32 +1442,33 @@ static void test_guard64_layouts(void)
 
   /* STS 0: the wrap is at 2^48. */
   pm_set_ns_pi(1, 2, 0, 0);
-  sqe_rw(sqe, 0x01, 1, 42, 2, DATA_BUF, 0);
+  sqe_rw(sqe, 0x01, 1, 42, 2, DATA_BUF, DATA_BUF + 0x1000);
   sqe_pi64(sqe, 1, 0, 0, 0xffffffffffffull, 0, 0);
   expect("g64 wrap 48", io(sqe), 0);
-  expect("g64 wrap 48 block 1", (long long)media_be(1, 43, 522, 6), 0);
+  expect("g64 wrap 48 block 1", (long long)media_be(1, 43, 4106, 6), 0);
 
   /* 32 bytes of metadata with PRACT overwrite the last 16 and pass on read. */
-  pm_set_ns(1, 1000, 0, 32, 1, 1, 0, 1);
+  pm_set_ns(1, 1000, 1, 32, 1, 1, 0, 1);
   pm_set_ns_pi(1, 2, 0, 0);
-  host_fill(DATA_BUF, 544, 11);
-  sqe_rw(sqe, 0x01, 1, 50, 1, DATA_BUF, 0);
+  host_fill(DATA_BUF, 4128, 11);
+  sqe_rw(sqe, 0x01, 1, 50, 1, DATA_BUF, DATA_BUF + 0x1000);
   sqe_pi64(sqe, 1, 0, 0, 50, 0x0a0b, 0);
   expect("g64 overwrite", io(sqe), 0);
-  for (i = 0; i < 528; i++)
+  for (i = 0; i < 4112; i++)
     block[i] = (unsigned char)pm_host_read8(DATA_BUF + i);
   {
     long long crc = pm_crc64_start();
 
-    for (i = 0; i < 528; i++)
+    for (i = 0; i < 4112; i++)
       crc = pm_crc64_byte(crc, block[i]);
-    expect("g64 overwrite guard", (long long)media_be(1, 50, 528, 8), pm_crc64_final(crc));
+    expect("g64 overwrite guard", (long long)media_be(1, 50, 4112, 8), pm_crc64_final(crc));
   }
-  expect("g64 overwrite keeps metadata", pm_media_read32(1, 50, 512), pm_host_read32(DATA_BUF + 512));
-  sqe_rw(sqe, 0x02, 1, 50, 1, READ_BUF, 0);
+  expect("g64 overwrite keeps metadata", pm_media_read32(1, 50, 4096),
+         pm_host_read32(DATA_BUF + 4096));
+  sqe_rw(sqe, 0x02, 1, 50, 1, READ_BUF, READ_BUF + 0x1000);
   sqe_pi64(sqe, 1, 7, 0, 50, 0x0a0b, 0xffff);
   expect("g64 overwrite read", io(sqe), 0);
-  expect("g64 overwrite read passes pi", pm_host_read32(READ_BUF + 540), 0x32000000);
+  expect("g64 overwrite read passes pi", pm_host_read32(READ_BUF + 4124), 0x32000000);
 
   /* A 16-bit guard namespace with 16 bytes overwrites, and ignores CDW3 and STC. */
   pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
@@ -1482,16 +1481,16 @@ static void test_guard64_layouts(void)
   expect("g16 overwrite keeps metadata", pm_media_read32(1, 60, 516), pm_host_read32(DATA_BUF + 516));
 
   /* Separate metadata: insert and strip leave MPTR alone, PRACT 0 moves 16 bytes. */
-  pm_set_ns(1, 1000, 0, 16, 0, 1, 1, 1);
+  pm_set_ns(1, 1000, 1, 16, 0, 1, 1, 1);
   pm_set_ns_pi(1, 2, 8, 0xff);
   pm_host_write32(META_BUF, 0x5a5a5a5a);
-  host_fill(DATA_BUF, 1024, 17);
-  sqe_rw(sqe, 0x01, 1, 70, 2, DATA_BUF, 0);
+  host_fill(DATA_BUF, 8192, 17);
+  sqe_rw(sqe, 0x01, 1, 70, 2, DATA_BUF, DATA_BUF + 0x1000);
   sqe[4] = (int)META_BUF;
   sqe_pi64(sqe, 1, 0, 0, 0x210000000046ull, 0x77, 0);
   expect("g64 insert separate", io(sqe), 0);
-  expect("g64 insert separate space", (long long)media_be(1, 71, 522, 6), 0x210000000047ll);
-  sqe_rw(sqe, 0x02, 1, 70, 2, READ_BUF, 0);
+  expect("g64 insert separate space", (long long)media_be(1, 71, 4106, 6), 0x210000000047ll);
+  sqe_rw(sqe, 0x02, 1, 70, 2, READ_BUF, READ_BUF + 0x1000);
   sqe[4] = (int)META_BUF;
   sqe_pi64(sqe, 1, 7, 1, 0x210000000046ull, 0x77, 0xffff);
   expect("g64 strip separate", io(sqe), 0);
@@ -1508,20 +1507,569 @@ static void test_guard64_layouts(void)
   sqe[0] |= 1 << 14;
   sqe[4] = (int)(META_BUF + 0x100);
   sqe[6] = (int)READ_BUF;
-  sqe[8] = 1024;
+  sqe[8] = 8192;
   sqe[9] = 0;
   sqe_pi64(sqe, 0, 7, 1, 0x210000000046ull, 0x77, 0xffff);
   expect("g64 sgl read", io(sqe), 0);
   expect("g64 sgl meta", pm_host_read32(META_BUF + 0x100 + 28), 0x47000000);
 
   /* A bad second block leaves exactly the first on the media. */
-  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns(1, 1000, 1, 16, 1, 1, 0, 1);
   pm_set_ns_pi(1, 2, 0, 0);
   host_block64(DATA_BUF, 1, 0, 0x80, 0);
-  host_block64(DATA_BUF + 528, 2, 0, 0x82, 0);
+  host_block64(DATA_BUF + G64_BLOCK, 2, 0, 0x82, 0);
   expect("g64 write stops", write64(0x80, 2, 7, 0, 0x80, 0, 0), 0x0284);
   expect("g64 write stops first", pm_media_written(1, 0x80), 1);
   expect("g64 write stops second", pm_media_written(1, 0x81), 0);
+}
+
+/* DATASET MANAGEMENT */
+static void dsm_range(long long list, int index, long long slba, unsigned blocks)
+{
+  pm_host_write32(list + 16 * index, 0x5a000000 | index);
+  pm_host_write32(list + 16 * index + 4, (int)blocks);
+  host_write64(list + 16 * index + 8, slba);
+}
+
+static void sqe_dsm(int *sqe, int cid, int nsid, int ranges, int ad, long long prp1,
+                    long long prp2)
+{
+  sqe_clear(sqe, 0x09, cid);
+  sqe[1] = nsid;
+  sqe[6] = (int)prp1;
+  sqe[7] = (int)(prp1 >> 32);
+  sqe[8] = (int)prp2;
+  sqe[9] = (int)(prp2 >> 32);
+  sqe[10] = ranges - 1;
+  sqe[11] = (ad ? 4 : 0) | 3;
+}
+
+static void media_blocks(int nsid, long long slba, int count, int bytes)
+{
+  int i;
+  int offset;
+
+  for (i = 0; i < count; i++)
+    for (offset = 0; offset < bytes; offset += 4)
+      pm_media_write32(nsid, slba + i, offset, (int)(0x3c000000u | (unsigned)(slba + i) << 12 |
+                                                     (unsigned)offset));
+}
+
+static int written_count(int nsid, long long slba, int count)
+{
+  int written = 0;
+  int i;
+
+  for (i = 0; i < count; i++)
+    written += pm_media_written(nsid, slba + i);
+  return written;
+}
+
+static int log_has(int sqid, int cid, int status, int location, int nsid, long long lba)
+{
+  int entry[16];
+
+  memset(entry, 0, sizeof(entry));
+  entry[0] = pm_err_log_count();
+  entry[2] = sqid | (cid << 16);
+  entry[3] = (int)(((unsigned)status << 1) | 1 | ((unsigned)location << 16));
+  entry[4] = (int)lba;
+  entry[5] = (int)(lba >> 32);
+  entry[6] = nsid;
+  return pm_err_log_match(entry) >= 0;
+}
+
+static void test_dsm(void)
+{
+  unsigned char list[4096];
+  int sqe[16];
+  int dw0;
+  int i;
+
+  setup();
+  pm_set_ns(2, 100, 0, 0, 0, 0, 0, 0);
+  media_blocks(1, 0, 8, 512);
+  media_blocks(1, 995, 5, 512);
+
+  /* Decode checks in the order of Read and Write, whatever AD says */
+  dsm_range(RANGE_BUF, 0, 0, 1);
+  sqe_dsm(sqe, 1, 0, 1, 1, RANGE_BUF, 0);
+  sqe[0] |= 1 << 8;
+  expect("dsm fuse before nsid", io(sqe), 0x4002);
+  sqe[0] &= ~(3 << 8);
+  expect("dsm nsid 0", io(sqe), 0x400b);
+  sqe[1] = 2;
+  expect("dsm nsid inactive", io(sqe), 0x400b);
+  sqe[1] = 1;
+  sqe[0] |= 3 << 14;
+  sqe[6] = (int)RANGE_BUF + 2;
+  expect("dsm psdt before prp1", io(sqe), 0x4002);
+  sqe[0] &= ~(3 << 14);
+  expect("dsm prp1 offset", io(sqe), 0x4013);
+  sqe[11] = 0;
+  expect("dsm prp1 offset ad clear", io(sqe), 0x4013);
+  sqe[6] = (int)RANGE_BUF;
+  sqe[0] |= 1 << 14;
+  pm_feature("sgl", 0);
+  expect("dsm sgl off", io(sqe), 0x4002);
+  pm_feature("sgl", 1);
+
+  /* AD clear: the list is neither read nor checked */
+  dsm_range(RANGE_BUF, 0, 2, 3);
+  dsm_range(RANGE_BUF, 1, 999, 5);
+  sqe_dsm(sqe, 1, 1, 2, 0, RANGE_BUF, 0);
+  pm_host_err_window(RANGE_BUF, 16, 1);
+  expect("dsm ad clear", io(sqe), 0);
+  expect("dsm ad clear alt", pm_alt_status(), PM_NO_ALT);
+  expect("dsm ad clear keeps media", written_count(1, 2, 3), 3);
+  pm_host_err_window(RANGE_BUF, 16, 0);
+
+  /* One range one block past NSZE, or wrapping in 64 bits, fails the list */
+  dsm_range(RANGE_BUF, 0, 2, 3);
+  dsm_range(RANGE_BUF, 1, 995, 5);
+  dsm_range(RANGE_BUF, 2, 5000, 0);
+  dsm_range(RANGE_BUF, 3, -1LL, 0);
+  dsm_range(RANGE_BUF, 4, 996, 5);
+  sqe_dsm(sqe, 1, 1, 5, 1, RANGE_BUF, 0);
+  expect("dsm one past nsze", io(sqe), 0x4080);
+  expect("dsm failure keeps media", written_count(1, 0, 8) + written_count(1, 995, 5), 13);
+  dsm_range(RANGE_BUF, 4, -1LL, 1);
+  expect("dsm carry at 2^64", io(sqe), 0x4080);
+  dsm_range(RANGE_BUF, 4, (long long)0xfffffffffffffff0ull, 0x20);
+  expect("dsm carry", io(sqe), 0x4080);
+  dsm_range(RANGE_BUF, 4, 1000, 1);
+  expect("dsm slba at nsze", io(sqe), 0x4080);
+
+  /* Every range passes: one ends exactly at NSZE, two of length 0 lie past it */
+  dsm_range(RANGE_BUF, 4, 999, 1);
+  expect("dsm ranges pass", io(sqe), 0);
+  expect("dsm deallocated", written_count(1, 2, 3) + written_count(1, 995, 5), 0);
+  expect("dsm kept before", written_count(1, 0, 2), 2);
+  expect("dsm kept after", written_count(1, 5, 3), 3);
+  expect("dsm reads zero", pm_media_read32(1, 3, 100), 0);
+  sqe_rw(sqe, 0x02, 1, 2, 2, READ_BUF, 0);
+  host_fill(READ_BUF, 1024, 7);
+  expect("dsm read deallocated", io(sqe), 0);
+  expect("dsm read zeros", pm_host_read32(READ_BUF + 0) | pm_host_read32(READ_BUF + 1020), 0);
+  pm_media_write32(1, 3, 8, 0x11111111);
+  expect("dsm rewrite starts from zeros", pm_media_read32(1, 3, 4), 0);
+  expect("dsm rewrite written", pm_media_written(1, 3), 1);
+
+  /* 256 ranges from an offset in the first page into PRP2 */
+  media_blocks(1, 10, 256, 512);
+  for (i = 0; i < 256; i++) {
+    int b;
+
+    for (b = 0; b < 16; b++)
+      list[16 * i + b] = 0;
+    list[16 * i + 4] = (unsigned char)(i % 2);
+    list[16 * i + 8] = (unsigned char)(10 + i);
+    list[16 * i + 9] = (unsigned char)((10 + i) >> 8);
+  }
+  for (i = 0; i < 4096; i++)
+    pm_host_write8(i < 48 ? RANGE_BUF + 0x1000 - 48 + i : RANGE_BUF + 0x3000 + i - 48, list[i]);
+  sqe_dsm(sqe, 1, 1, 256, 1, RANGE_BUF + 0x1000 - 48, RANGE_BUF + 0x3000);
+  pm_host_err_window(RANGE_BUF + 0x3000 + 2000, 4, 1);
+  expect("dsm list error", io(sqe), 0x0004);
+  expect("dsm list error keeps media", written_count(1, 10, 256), 256);
+  pm_host_err_window(RANGE_BUF + 0x3000 + 2000, 4, 0);
+  expect("dsm 256 ranges", io(sqe), 0);
+  expect("dsm odd ranges", written_count(1, 10, 256), 128);
+  expect("dsm length 0 keeps", pm_media_written(1, 10), 1);
+  expect("dsm length 1", pm_media_written(1, 265), 0);
+
+  /* SGL: a data block, a short list, a keyed block, and a bit bucket whose
+     bytes count as a range of length 0 */
+  media_blocks(1, 20, 4, 512);
+  dsm_range(RANGE_BUF + 0x2003, 0, 20, 2);
+  dsm_range(RANGE_BUF + 0x2003, 1, 5000, 9);
+  sqe_dsm(sqe, 1, 1, 2, 1, RANGE_BUF + 0x2003, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 16;
+  expect("dsm sgl short", io(sqe), 0x400f);
+  sqe[9] = 0x40 << 24;
+  expect("dsm sgl keyed", io(sqe), 0x4011);
+  sgl_desc(LIST_BUF, RANGE_BUF + 0x2003, 16, 0x00);
+  sgl_desc(LIST_BUF + 16, 0, 16, 0x10);
+  sqe[6] = (int)LIST_BUF;
+  sqe[7] = 0;
+  sqe[8] = 32;
+  sqe[9] = 0x30 << 24;
+  expect("dsm sgl bucket", io(sqe), 0);
+  expect("dsm sgl deallocated", written_count(1, 20, 4), 2);
+  sgl_desc(LIST_BUF + 16, RANGE_BUF + 0x2013, 16, 0x00);
+  expect("dsm sgl two pieces", io(sqe), 0x4080);
+
+  /* A window in the beat below an unaligned PRP1 may be read */
+  media_blocks(1, 30, 2, 512);
+  dsm_range(RANGE_BUF + 0x104, 0, 30, 2);
+  sqe_dsm(sqe, 1, 1, 1, 1, RANGE_BUF + 0x104, 0);
+  pm_host_err_window(RANGE_BUF + 0x100, 4, 1);
+  expect("dsm beat head", io(sqe), 0);
+  expect("dsm beat head alt", pm_alt_status(), 0x0004);
+  expect("dsm beat head media", pm_media_dontcare(1, 31, 0), 1);
+  pm_host_err_window(RANGE_BUF + 0x100, 4, 0);
+  pm_media_clear_dontcare();
+
+  /* Error log: the NSID as written, LBA 0, and the locations of decode */
+  dsm_range(RANGE_BUF, 0, 990, 20);
+  sqe_dsm(sqe, 0x70, 1, 1, 1, RANGE_BUF, 0);
+  expect("dsm log range", io(sqe), 0x4080);
+  expect("dsm log range cqe", cqe(1, 0x70, 0x4080, 0, &dw0), -2);
+  expect("dsm log range entry", log_has(1, 0x70, 0x4080, 0xffff, 1, 0), 1);
+  sqe_dsm(sqe, 0x71, 7, 1, 0, RANGE_BUF, 0);
+  expect("dsm log nsid", io(sqe), 0x400b);
+  expect("dsm log nsid cqe", cqe(1, 0x71, 0x400b, 0, &dw0), -2);
+  expect("dsm log nsid entry", log_has(1, 0x71, 0x400b, 0x0004, 7, 0), 1);
+  sqe_dsm(sqe, 0x72, 1, 1, 1, RANGE_BUF + 1, 0);
+  expect("dsm log prp1", io(sqe), 0x4013);
+  expect("dsm log prp1 cqe", cqe(1, 0x72, 0x4013, 0, &dw0), -2);
+  expect("dsm log prp1 entry", log_has(1, 0x72, 0x4013, 0x0018, 1, 0), 1);
+
+  /* An aborted Deallocate deallocates nothing */
+  pm_err_journal(1);
+  media_blocks(1, 40, 1, 512);
+  dsm_range(RANGE_BUF, 0, 40, 1);
+  sqe_dsm(sqe, 0x73, 1, 1, 1, RANGE_BUF, 0);
+  expect("dsm abort target", io(sqe), 0);
+  expect("dsm abort target deallocates", pm_media_written(1, 40), 0);
+  abort_sqe(sqe, 0x74, 1, 0x73);
+  expect("dsm abort armed", submit(0, sqe, NULL), PM_NO_COMPLETION);
+  expect("dsm aborted", cqe(1, 0x73, PM_ABORT_REQUESTED, 0, &dw0), PM_ABORT_REQUESTED);
+  expect("dsm aborted keeps media", pm_media_written(1, 40), 1);
+  expect("dsm aborted media data", pm_media_read32(1, 40, 0), 0x3c028000);
+  expect("dsm abort entry", log_has(1, 0x73, PM_ABORT_REQUESTED, 0xffff, 1, 0), 1);
+  expect("dsm abort cqe", cqe(0, 0x74, 0, 0, &dw0), 0);
+  pm_err_journal(0);
+}
+
+/* NEVER-WRITTEN AND DEALLOCATED BLOCKS */
+static int host_pattern_errors(long long addr, int len, int pi_offset, int pi_size)
+{
+  int errors = 0;
+  int i;
+
+  for (i = 0; i < len; i++) {
+    int want = i >= pi_offset && i < pi_offset + pi_size ? 0xff : 0;
+
+    errors += pm_host_read8(addr + i) != want;
+  }
+  return errors;
+}
+
+static void test_read_pattern(void)
+{
+  int sqe[16];
+
+  setup();
+
+  /* 16-bit guard, PI last and first in 16 bytes of metadata */
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  host_fill(READ_BUF, 1056, 1);
+  sqe_rw(sqe, 0x02, 1, 300, 2, READ_BUF, 0);
+  sqe_pi(sqe, 0, 7, 300, 0x1234, 0xffff);
+  expect("g16 last never written", io(sqe), 0);
+  expect("g16 last pattern", host_pattern_errors(READ_BUF, 528, 520, 8) +
+         host_pattern_errors(READ_BUF + 528, 528, 520, 8), 0);
+  expect("g16 last media read", pm_media_read32(1, 301, 520), -1);
+  expect("g16 last media data", pm_media_read32(1, 301, 512), 0);
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 1, 1);
+  expect("g16 first never written", io(sqe), 0);
+  expect("g16 first pattern", host_pattern_errors(READ_BUF, 528, 512, 8), 0);
+
+  /* Type 3 needs the reference tag all ones too, which the pattern has */
+  pm_set_ns(1, 1000, 0, 8, 1, 3, 0, 1);
+  sqe_rw(sqe, 0x02, 1, 300, 1, READ_BUF, 0);
+  sqe_pi(sqe, 0, 7, 5, 0x1234, 0xffff);
+  expect("g16 type 3 never written", io(sqe), 0);
+  expect("g16 type 3 pattern", host_pattern_errors(READ_BUF, 520, 512, 8), 0);
+
+  /* PRACT 1 strips the PI and hands zeros to the host */
+  pm_set_ns(1, 1000, 0, 8, 0, 2, 0, 1);
+  host_fill(READ_BUF, 512, 2);
+  sqe_rw(sqe, 0x02, 1, 310, 1, READ_BUF, 0);
+  sqe_pi(sqe, 1, 7, 310, 0x1234, 0xffff);
+  expect("g16 strip never written", io(sqe), 0);
+  expect("g16 strip zeros", host_pattern_errors(READ_BUF, 512, 0, 0), 0);
+
+  /* 64-bit guard, PI last and first in 32 bytes, STC and every PRCHK bit */
+  pm_set_ns(1, 1000, 1, 32, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 16, 0xffff);
+  host_fill(READ_BUF, 4128, 3);
+  sqe_rw(sqe, 0x02, 1, 320, 1, READ_BUF, READ_BUF + 0x1000);
+  sqe_pi64(sqe, 0, 7, 1, 0x5a5a00000140ull, 0x1234, 0xffff);
+  expect("g64 last never written", io(sqe), 0);
+  expect("g64 last pattern", host_pattern_errors(READ_BUF, 4128, 4112, 16), 0);
+  pm_set_ns(1, 1000, 1, 32, 1, 3, 1, 1);
+  pm_set_ns_pi(1, 2, 16, 0xffff);
+  expect("g64 first type 3", io(sqe), 0);
+  expect("g64 first pattern", host_pattern_errors(READ_BUF, 4128, 4096, 16), 0);
+  expect("g64 first media read", pm_media_read32(1, 320, 4108), -1);
+  expect("g64 first media tail", pm_media_read32(1, 320, 4112), 0);
+  pm_set_ns_pi(1, 2, 48, 0xffffffffffffll);
+  expect("g64 sts 48 never written", io(sqe), 0);
+
+  /* A block written with PI and then deallocated reads the same way */
+  pm_set_ns(1, 1000, 1, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+  host_fill(DATA_BUF, 4096, 4);
+  sqe_rw(sqe, 0x01, 1, 330, 1, DATA_BUF, 0);
+  sqe_pi64(sqe, 1, 0, 0, 330, 0x77, 0);
+  expect("g64 written", io(sqe), 0);
+  dsm_range(RANGE_BUF, 0, 330, 1);
+  sqe_dsm(sqe, 1, 1, 1, 1, RANGE_BUF, 0);
+  expect("g64 deallocate", io(sqe), 0);
+  expect("g64 deallocated", pm_media_written(1, 330), 0);
+  sqe_rw(sqe, 0x02, 1, 330, 1, READ_BUF, READ_BUF + 0x1000);
+  sqe_pi64(sqe, 0, 7, 0, 330, 0x77, 0xffff);
+  expect("g64 read deallocated", io(sqe), 0);
+  expect("g64 deallocated pattern", host_pattern_errors(READ_BUF, 4112, 4096, 16), 0);
+
+  /* Compare takes the same pattern */
+  sqe_rw(sqe, 0x05, 1, 330, 1, READ_BUF, READ_BUF + 0x1000);
+  sqe_pi64(sqe, 0, 7, 0, 330, 0x77, 0xffff);
+  expect("g64 compare pattern", io(sqe), 0);
+  pm_host_write8(READ_BUF + 4100, 0);
+  sqe_pi64(sqe, 0, 0, 0, 330, 0x77, 0xffff);
+  expect("g64 compare zero pi", io(sqe), 0x0285);
+  sqe_rw(sqe, 0x05, 1, 330, 1, DATA_BUF, 0);
+  host_fill(DATA_BUF, 4096, 0);
+  memset(sqe + 14, 0, 2 * sizeof(int));
+  {
+    int i;
+
+    for (i = 0; i < 4096; i++)
+      pm_host_write8(DATA_BUF + i, 0);
+  }
+  sqe_pi64(sqe, 1, 0, 0, 330, 0x77, 0);
+  expect("g64 compare generated pi", io(sqe), 0x0285);
+
+  /* Write Zeroes writes the block, so it is not deallocated */
+  sqe_rw(sqe, 0x08, 1, 340, 1, 0, 0);
+  expect("zeroes", io(sqe), 0);
+  expect("zeroes written", pm_media_written(1, 340), 1);
+  expect("zeroes pi", pm_media_read32(1, 340, 4096), 0);
+}
+
+/* WRITE FAULT AT A FLAGGED BLOCK */
+static void host_block16(long long addr, int seed, unsigned reftag, int bad_guard)
+{
+  unsigned char block[520];
+  int i;
+
+  for (i = 0; i < 512; i++)
+    block[i] = (unsigned char)(seed + i * 3);
+  set_pi(block + 512, (unsigned)pm_crc16(block, 512) ^ (unsigned)bad_guard, 0x0001, reftag);
+  host_write_bytes(addr, block, 520);
+}
+
+static void test_write_fault_rule(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 0, 8, 1, 1, 0, 1);
+  host_block16(DATA_BUF, 1, 600, 0);
+  host_block16(DATA_BUF + 520, 2, 601, 1);
+  host_block16(DATA_BUF + 1040, 3, 602, 0);
+  sqe_rw(sqe, 0x01, 1, 600, 3, DATA_BUF, 0);
+  sqe_pi(sqe, 0, 7, 600, 0x0001, 0xffff);
+
+  /* A fault at the flagged block is never reported */
+  pm_media_error(1, 601, PM_MEDIA_WRITE_FAULT);
+  expect("fault at flagged block", io(sqe), 0x0282);
+  expect("fault at flagged block index", pm_last_fail_block(), 1);
+  expect("fault at flagged block alt", pm_alt_status(), PM_NO_ALT);
+  expect("fault at flagged block media", written_count(1, 600, 3), 1);
+  expect("fault at flagged block kept", pm_media_dontcare(1, 601, 0), 0);
+  pm_media_error(1, 601, PM_MEDIA_OK);
+
+  /* nor one after it */
+  pm_media_error(1, 602, PM_MEDIA_WRITE_FAULT);
+  expect("fault after flagged block", io(sqe), 0x0282);
+  pm_media_error(1, 602, PM_MEDIA_OK);
+
+  /* A fault before it is */
+  pm_media_error(1, 600, PM_MEDIA_WRITE_FAULT);
+  expect("fault before flagged block", io(sqe), 0x0280);
+  expect("fault before flagged block index", pm_last_fail_block(), 0);
+  expect("fault before flagged block media", pm_media_dontcare(1, 600, 0), 1);
+  pm_media_error(1, 600, PM_MEDIA_OK);
+  pm_media_clear_dontcare();
+
+  /* Compare: an unrecovered block that fails its check is not compared */
+  pm_media_error(1, 601, PM_MEDIA_UNRECOVERED);
+  sqe[0] = (sqe[0] & ~0xff) | 0x05;
+  expect("unrecovered at flagged block", io(sqe), 0x0282);
+  pm_media_error(1, 601, PM_MEDIA_OK);
+}
+
+/* INITIAL REFERENCE TAG LOCATION */
+static void test_tag_location(void)
+{
+  int sqe[16];
+  int dw0;
+
+  setup();
+  pm_set_ns(1, 1000, 1, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+
+  /* STS 0: a 48-bit reference tag, bits 47:32 from CDW3 */
+  sqe_rw(sqe, 0x01, 1, 0x30, 1, DATA_BUF, 0);
+  sqe[0] = (sqe[0] & 0xffff) | (0x80 << 16);
+  sqe_pi64(sqe, 0, 1, 0, 0x000100000030ull, 0, 0);
+  expect("tag high only", io(sqe), 0x4181);
+  expect("tag high only cqe", cqe(1, 0x80, 0x4181, 0, &dw0), -2);
+  expect("tag high only entry", log_has(1, 0x80, 0x4181, 0x000c, 1, 0x30), 1);
+
+  sqe[0] = (sqe[0] & 0xffff) | (0x81 << 16);
+  pi_clear(sqe);
+  sqe_pi64(sqe, 0, 1, 0, 0x000000000031ull, 0, 0);
+  expect("tag low", io(sqe), 0x4181);
+  expect("tag low cqe", cqe(1, 0x81, 0x4181, 0, &dw0), -2);
+  expect("tag low entry", log_has(1, 0x81, 0x4181, 0x0038, 1, 0x30), 1);
+
+  sqe[0] = (sqe[0] & 0xffff) | (0x82 << 16);
+  pi_clear(sqe);
+  sqe_pi64(sqe, 0, 1, 0, 0x000100000031ull, 0, 0);
+  expect("tag both", io(sqe), 0x4181);
+  expect("tag both cqe", cqe(1, 0x82, 0x4181, 0, &dw0), -2);
+  expect("tag both entry", log_has(1, 0x82, 0x4181, 0x0038, 1, 0x30), 1);
+
+  /* STS 16: the reference tag is CDW14 alone */
+  pm_set_ns_pi(1, 2, 16, 0xffff);
+  sqe[0] = (sqe[0] & 0xffff) | (0x83 << 16);
+  pi_clear(sqe);
+  sqe_pi64(sqe, 0, 1, 0, 0x5a5a00000031ull, 0, 0);
+  expect("tag sts 16", io(sqe), 0x4181);
+  expect("tag sts 16 cqe", cqe(1, 0x83, 0x4181, 0, &dw0), -2);
+  expect("tag sts 16 entry", log_has(1, 0x83, 0x4181, 0x0038, 1, 0x30), 1);
+
+  /* 16-bit guard: CDW14 */
+  pm_set_ns(1, 1000, 0, 8, 1, 1, 0, 1);
+  sqe[0] = (sqe[0] & 0xffff) | (0x84 << 16);
+  pi_clear(sqe);
+  sqe_pi64(sqe, 0, 1, 0, 0x000100000031ull, 0, 0);
+  expect("tag g16", io(sqe), 0x4181);
+  expect("tag g16 cqe", cqe(1, 0x84, 0x4181, 0, &dw0), -2);
+  expect("tag g16 entry", log_has(1, 0x84, 0x4181, 0x0038, 1, 0x30), 1);
+}
+
+/* FIRMWARE COMMANDS WITH HOST DATA */
+static unsigned host_sum(long long addr, int bytes)
+{
+  unsigned sum = 0;
+  int i;
+
+  for (i = 0; i < bytes; i += 4)
+    sum += (unsigned)pm_host_read32(addr + i);
+  return sum;
+}
+
+static void sqe_fw(int *sqe, int opcode, int cid, unsigned numd, unsigned cdw11, long long prp1,
+                   long long prp2)
+{
+  sqe_clear(sqe, opcode, cid);
+  sqe[1] = 1;
+  sqe[6] = (int)prp1;
+  sqe[7] = (int)(prp1 >> 32);
+  sqe[8] = (int)prp2;
+  sqe[9] = (int)(prp2 >> 32);
+  sqe[10] = (int)numd;
+  sqe[11] = (int)cdw11;
+}
+
+static void test_fw_commands(void)
+{
+  int sqe[16];
+  int dw0;
+
+  setup();
+  pm_fw_config(4096, 0);
+  host_fill(DATA_BUF, 0x3000, 91);
+
+  /* Firmware Image Download in two pieces, the second across a page */
+  sqe_fw(sqe, 0x11, 0x90, 1023, 0, DATA_BUF, 0);
+  expect("image first piece", submit(0, sqe, &dw0), 0);
+  expect("image first piece dw0", dw0, 0);
+  expect("image byte 0", pm_fw_image_read32(0), pm_host_read32(DATA_BUF));
+  expect("image byte 4092", pm_fw_image_read32(4092), pm_host_read32(DATA_BUF + 4092));
+  sqe_fw(sqe, 0x11, 0x91, 511, 1024, DATA_BUF + 0x1c00, DATA_BUF + 0x2000);
+  expect("image second piece", submit(0, sqe, NULL), 0);
+  expect("image offset", pm_fw_image_read32(4096), pm_host_read32(DATA_BUF + 0x1c00));
+  expect("image second page", pm_fw_image_read32(4096 + 1024), pm_host_read32(DATA_BUF + 0x2000));
+  expect("image end", pm_fw_image_read32(4096 + 2048), 0);
+  sqe_fw(sqe, 0x11, 0x92, 0, (1 << 18) - 1, DATA_BUF + 8, 0);
+  expect("image last dword", submit(0, sqe, NULL), 0);
+  expect("image last dword data", pm_fw_image_read32((1 << 20) - 4), pm_host_read32(DATA_BUF + 8));
+
+  /* Limits and data pointers */
+  sqe_fw(sqe, 0x11, 0x93, 1, (1 << 18) - 1, DATA_BUF, 0);
+  expect("image past end", submit(0, sqe, NULL), 0x4002);
+  sqe_fw(sqe, 0x11, 0x93, 32768, 0, DATA_BUF, 0);
+  expect("image over mdts", submit(0, sqe, NULL), 0x4002);
+  sqe_fw(sqe, 0x11, 0x93, 3, 0, DATA_BUF, 0);
+  sqe[0] |= 1 << 14;
+  expect("image sgl without sgls", submit(0, sqe, NULL), 0x4002);
+  sqe[0] |= 3 << 14;
+  expect("image psdt 11b", submit(0, sqe, NULL), 0x4002);
+
+  /* An error line in the third request of 1,000 bytes leaves the image */
+  pm_fw_config(1000, 0);
+  host_fill(DATA_BUF, 4096, 92);
+  pm_host_err_window(DATA_BUF + 2400, 16, 1);
+  sqe_fw(sqe, 0x11, 0x94, 1023, 0, DATA_BUF, 0);
+  expect("image error", submit(0, sqe, NULL), 0x0004);
+  expect("image error keeps image", pm_fw_image_read32(0) != pm_host_read32(DATA_BUF), 1);
+  pm_host_err_window(DATA_BUF + 2400, 16, 0);
+  expect("image in requests of 1,000", submit(0, sqe, NULL), 0);
+  expect("image in requests data", pm_fw_image_read32(3000), pm_host_read32(DATA_BUF + 3000));
+
+  /* SGL once SGLS allows it, and no bit bucket from the host */
+  pm_fw_config(4096, 0x000f0001);
+  sqe_fw(sqe, 0x11, 0x95, 255, 0, DATA_BUF + 0x2001, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 1024;
+  expect("image sgl", submit(0, sqe, NULL), 0);
+  expect("image sgl byte offset", pm_fw_image_read32(0), pm_host_read32(DATA_BUF + 0x2001));
+  sgl_desc(LIST_BUF, DATA_BUF, 512, 0x00);
+  sgl_desc(LIST_BUF + 16, 0, 512, 0x10);
+  sqe_fw(sqe, 0x11, 0x96, 255, 0, LIST_BUF, 0);
+  sqe[0] |= 1 << 14;
+  sqe[8] = 32;
+  sqe[9] = 0x30 << 24;
+  expect("image sgl bucket", submit(0, sqe, NULL), 0x0004);
+
+  /* Vendor specific 81h returns the sum of its dwords */
+  pm_fw_config(4096, 0);
+  sqe_fw(sqe, 0x81, 0xa0, 3, 0, DATA_BUF + 0x100, 0);
+  expect("sum of 16 bytes", submit(1, sqe, &dw0), 0);
+  expect("sum of 16 bytes dw0", dw0, (int)host_sum(DATA_BUF + 0x100, 16));
+  sqe_fw(sqe, 0x81, 0xa1, 1023, 0, DATA_BUF + 0x1004, DATA_BUF + 0x2000);
+  expect("sum of 4 KiB", submit(1, sqe, &dw0), 0);
+  expect("sum of 4 KiB dw0", dw0, (int)(host_sum(DATA_BUF + 0x1004, 4092) +
+                                        (unsigned)pm_host_read32(DATA_BUF + 0x2000)));
+  sqe_fw(sqe, 0x81, 0xa2, 1024, 0, DATA_BUF, DATA_BUF + 0x1000);
+  expect("sum over 4 KiB", submit(1, sqe, NULL), 0x4002);
+  sqe_fw(sqe, 0x81, 0xa3, 63, 0, DATA_BUF, 0);
+  pm_host_err_window(DATA_BUF + 64, 1, 1);
+  expect("sum error", submit(1, sqe, &dw0), 0x0004);
+  expect("sum error dw0", dw0, 0);
+  pm_host_err_window(DATA_BUF + 64, 1, 0);
+
+  /* Dataset Management stays in hardware whatever the firmware switches say */
+  dsm_range(RANGE_BUF, 0, 0, 1);
+  sqe_dsm(sqe, 0xa4, 1, 1, 0, RANGE_BUF, 0);
+  pm_feature("fw_reject", 1);
+  expect("dsm with firmware rejecting", io(sqe), 0);
+  sqe_fw(sqe, 0x81, 0xa5, 3, 0, DATA_BUF, 0);
+  expect("sum with firmware rejecting", submit(1, sqe, NULL), 0x4001);
+  pm_feature("fw_reject", 0);
+  pm_feature("mbox", 1);
+  expect("sum with the mailbox switch", submit(1, sqe, NULL), PM_NO_COMPLETION);
+  sqe_dsm(sqe, 0xa6, 1, 1, 0, RANGE_BUF, 0);
+  expect("dsm with the mailbox switch", io(sqe), 0);
+  pm_feature("mbox", 0);
 }
 
 static void test_fmt_readback(void)
@@ -1542,6 +2090,28 @@ static void test_fmt_readback(void)
   expect("fmt ms 68", pm_ns_fmt_readback(old, 0x00004403), old);
   expect("fmt 16-bit pi ms 4", pm_ns_fmt_readback(old, 0x00020403), old);
   expect("fmt unlisted bits", pm_ns_fmt_readback(old, (int)0x80c08003u | 0x00060803), 0x00060803);
+  expect("fmt 64-bit guard 512", pm_ns_fmt_readback(old, 0x00261001), old);
+  expect("fmt 64-bit guard 512 without pi", pm_ns_fmt_readback(old, 0x00201001), old);
+  expect("fmt 64-bit guard 4096", pm_ns_fmt_readback(old, 0x00261003), 0x00261003);
+  expect("fmt 16-bit guard 512", pm_ns_fmt_readback(old, 0x00061001), 0x00061001);
+}
+
+/* A refused PI format leaves the namespace as it was, here 4 KiB blocks
+ * without metadata, so 33 blocks still break MDTS. */
+static void test_fmt_kept(void)
+{
+  int sqe[16];
+
+  setup();
+  pm_set_ns(1, 1000, 1, 0, 0, 0, 0, 1);
+  pm_set_ns_pi(1, 0, 0, 0);
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 2, 0, 0);
+  sqe_rw(sqe, 0x02, 1, 0, 33, READ_BUF, LIST_BUF);
+  expect("fmt 512 refused", io(sqe), 0x4002);
+  pm_set_ns(1, 1000, 0, 16, 1, 1, 0, 1);
+  pm_set_ns_pi(1, 0, 0, 0);
+  expect("fmt 512 16-bit guard", io(sqe), 0);
 }
 
 int main(void)
@@ -1568,6 +2138,12 @@ int main(void)
   test_guard64_checks();
   test_guard64_layouts();
   test_fmt_readback();
+  test_fmt_kept();
+  test_dsm();
+  test_read_pattern();
+  test_write_fault_rule();
+  test_tag_location();
+  test_fw_commands();
 
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
