@@ -41,9 +41,7 @@ module tb_backend #(
 );
   import tb_pkg::*;
 
-  import "DPI-C" function longint pm_crc64_start();
-  import "DPI-C" function longint pm_crc64_byte(input longint crc, input int data);
-  import "DPI-C" function longint pm_crc64_final(input longint crc);
+  `include "pln_model_dpi.svh"
 
   localparam int unsigned NumTags = 512;
   localparam int unsigned TagFlushAll = 'h1FF;
@@ -55,7 +53,8 @@ module tb_backend #(
     OP_WRITE_ZEROES = 3,
     OP_FLUSH = 4,
     OP_FLUSH_ALL = 5,
-    OP_CANCEL = 6
+    OP_CANCEL = 6,
+    OP_DEALLOCATE = 7
   } op_e;
 
   typedef enum int unsigned {
@@ -71,14 +70,14 @@ module tb_backend #(
     op_e             op;
     int unsigned     ns;
     longint unsigned slba;
-    int unsigned     blocks;
+    int unsigned     blocks;     // ranges of a Deallocate
     bit              pract;
     longint unsigned srtag;
     int unsigned     lbat;
     int unsigned     credits;    // granted, not yet queued for delivery
     int unsigned     queued;     // blocks queued or sent on be_rd
     int unsigned     sent;       // blocks fully sent on be_rd
-    int unsigned     received;   // blocks taken on be_wr
+    int unsigned     received;   // blocks taken on be_wr, or beats of a range list
     bit              cancelled;
     bit              done;       // status decided
     code_e           code;
@@ -113,12 +112,16 @@ module tb_backend #(
   bit fmt_pi_first[NumNs];
   bit fmt_pi64[NumNs];
   int unsigned fmt_sts[NumNs];
+  longint unsigned fmt_nsze[NumNs];
 
   // CRC-64 guards of zero bytes, key is the byte count
   longint unsigned zero_guard[int unsigned];
 
   // MEDIA, key is {ns, lba, dword}
+  // A block holds data once its key with dword 0 is in written, and reads as
+  // deallocated otherwise.
   bit [31:0] media[longint unsigned];
+  bit written[longint unsigned];
   int unsigned fault[longint unsigned];  // 1 unrecovered read, 2 write fault
 
   // STATE
@@ -130,6 +133,7 @@ module tb_backend #(
   int unsigned frame_beat;
   bit frame_busy;
   bit [127:0] wr_block[$];
+  int unsigned wr_block_tag;
   bit status_busy;
   longint unsigned cycle;
   tb_rng rng;
@@ -153,6 +157,7 @@ module tb_backend #(
       fmt_pi_first[n] = 0;
       fmt_pi64[n] = 0;
       fmt_sts[n] = 0;
+      fmt_nsze[n] = 0;
     end
     foreach (desc_count[i]) desc_count[i] = 0;
   end
@@ -170,6 +175,10 @@ module tb_backend #(
     fmt_pi_first[ns] = pi_first;
     fmt_pi64[ns] = pi64;
     fmt_sts[ns] = sts;
+  endfunction
+
+  function automatic void set_size(int unsigned ns, longint unsigned nsze);
+    fmt_nsze[ns] = nsze;
   endfunction
 
   function automatic int unsigned pi_bytes(int unsigned ns);
@@ -206,16 +215,59 @@ module tb_backend #(
   endfunction
 
   // MEDIA ACCESS
+  // A deallocated or never-written block reads as zeros with the PI field
+  // all FFh, in the format the namespace has at the read.
+  function automatic int unsigned blank32(int unsigned ns, int unsigned offset);
+    int unsigned pi_offset;
+    int unsigned data;
+    data = 0;
+    if (fmt_pit[ns] == 0 || fmt_ms[ns] < pi_bytes(ns)) return 0;
+    pi_offset = (fmt_lba4k[ns] ? 4096 : 512) + (fmt_pi_first[ns] ? 0 : fmt_ms[ns] - pi_bytes(ns));
+    for (int unsigned b = 0; b < 4; b++)
+    if (offset + b >= pi_offset && offset + b < pi_offset + pi_bytes(ns)) data[8*b+:8] = 8'hFF;
+    return data;
+  endfunction
+
   function automatic int unsigned media_read32(int unsigned ns, longint unsigned lba,
                                                int unsigned offset);
     longint unsigned k;
+    if (!written.exists(key(ns, lba, 0))) return blank32(ns, offset);
     k = key(ns, lba, offset / 4);
     return media.exists(k) ? media[k] : 0;
   endfunction
 
+  // The first write to a deallocated block starts from what it reads.
   function automatic void media_write32(int unsigned ns, longint unsigned lba, int unsigned offset,
                                         int unsigned data);
+    if (!written.exists(key(ns, lba, 0))) begin
+      for (int unsigned o = 0; o < block_bytes(ns); o += 4) media[key(ns, lba, o/4)] = blank32(ns, o);
+      written[key(ns, lba, 0)] = 1;
+    end
     media[key(ns, lba, offset/4)] = data;
+  endfunction
+
+  // a whole block follows, so nothing needs to be filled first
+  function automatic void block_written(int unsigned ns, longint unsigned lba);
+    written[key(ns, lba, 0)] = 1;
+  endfunction
+
+  // Keys hold 48 LBA bits, so a long range is matched on those bits.
+  function automatic void deallocate(int unsigned ns, longint unsigned slba, longint unsigned count);
+    longint unsigned lbas[$];
+    if (count <= written.num()) begin
+      for (longint unsigned i = 0; i < count; i++)
+      if (written.exists(key(ns, slba + i, 0))) lbas.push_back(slba + i);
+    end else begin
+      foreach (written[k]) begin
+        longint unsigned lba;
+        lba = (k >> 12) & 64'hFFFF_FFFF_FFFF;
+        if ((k >> 60) == ns && ((lba - slba) & 64'hFFFF_FFFF_FFFF) < count) lbas.push_back(lba);
+      end
+    end
+    foreach (lbas[i]) begin
+      written.delete(key(ns, lbas[i], 0));
+      for (int unsigned o = 0; o < block_bytes(ns); o += 4) media.delete(key(ns, lbas[i], o / 4));
+    end
   endfunction
 
   function automatic void set_fault(int unsigned ns, longint unsigned lba, int unsigned kind);
@@ -239,6 +291,7 @@ module tb_backend #(
     ns = cmds[tag].ns;
     lba = cmds[tag].slba + index;
     data_bytes = fmt_lba4k[ns] ? 4096 : 512;
+    block_written(ns, lba);
     for (int unsigned offset = 0; offset < block_bytes(ns); offset += 4)
     media_write32(ns, lba, offset, 0);
     if (cmds[tag].pract && fmt_pit[ns] != 0 && fmt_ms[ns] >= pi_bytes(ns)) begin
@@ -286,6 +339,15 @@ module tb_backend #(
                      desc_srtag));
   endfunction
 
+  // A Deallocate carries its tag, namespace and NR alone.
+  function automatic void check_desc_dealloc(int unsigned tag);
+    if (desc_slba != 0 || desc_nlb[15:8] != 0 || desc_fua || desc_pract || desc_prchk != 0 ||
+        desc_srtag != 0 || desc_pif != 0 || desc_sts != 0 || desc_lbat != 0 || desc_lbatm != 0)
+      fail($sformatf({"tag %0h: Deallocate with slba %h nlb %h fua %b pract %b prchk %b srtag %h ",
+                      "pif %0d sts %0d lbat %h lbatm %h"}, tag, desc_slba, desc_nlb, desc_fua,
+                     desc_pract, desc_prchk, desc_srtag, desc_pif, desc_sts, desc_lbat, desc_lbatm));
+  endfunction
+
   function automatic void finish(int unsigned tag, code_e code, int unsigned blk);
     status_t status;
     cmds[tag].done = 1;
@@ -305,11 +367,14 @@ module tb_backend #(
     cmd_t        blank;
     tag = desc_tag;
     op  = op_e'(desc_op);
-    if (op <= OP_CANCEL) desc_count[op]++;
+    desc_count[op]++;
     last_desc_cycle = cycle;
     if (abort_req) fail($sformatf("descriptor tag %0h during abort", tag));
     if (op == OP_CANCEL) begin
       if (!cmds[tag].active) return;  // status already returned, ignored
+      if (cmds[tag].op == OP_DEALLOCATE && !cmds[tag].cancelled &&
+          (cmds[tag].received != 0 || (wr_block.size() != 0 && wr_block_tag == tag)))
+        fail($sformatf("cancel of Deallocate tag %0h after its frame started", tag));
       cmds[tag].cancelled = 1;
       if (!cmds[tag].done) begin
         // blocks not yet on the wire are dropped
@@ -318,17 +383,15 @@ module tb_backend #(
       end
       return;
     end
-    if (op > OP_CANCEL) begin
-      fail($sformatf("descriptor op %0d", op));
-      return;
-    end
     if (op == OP_FLUSH_ALL && tag != TagFlushAll) fail($sformatf("flush-all with tag %0h", tag));
     if (cmds[tag].active) begin
       fail($sformatf("descriptor for tag %0h, which has not returned its status", tag));
       return;
     end
-    if (op <= OP_FLUSH && desc_ns >= NumNs) fail($sformatf("descriptor ns %0d", desc_ns));
+    if ((op <= OP_FLUSH || op == OP_DEALLOCATE) && desc_ns >= NumNs)
+      fail($sformatf("descriptor ns %0d", desc_ns));
     else if (op <= OP_WRITE_ZEROES) check_desc_format(tag);
+    else if (op == OP_DEALLOCATE) check_desc_dealloc(tag);
     cmds[tag] = blank;
     cmds[tag].active = 1;
     cmds[tag].op = op;
@@ -418,6 +481,8 @@ module tb_backend #(
     lba = cmds[tag].slba + blk;
     cmds[tag].received++;
     write_blocks++;
+    // A flagged block is neither written nor compared, so a fault marked on
+    // it or on a later block is never reported.
     if (err) begin
       if (wr_block.size() != 1 && wr_block.size() != block_beats(ns))
         fail($sformatf("tag %0h block %0d failed with %0d beats", tag, blk, wr_block.size()));
@@ -446,6 +511,7 @@ module tb_backend #(
       cmds[tag].code = ST_UNREC_READ;
       cmds[tag].fail_blk = blk;
     end
+    if (cmds[tag].op == OP_WRITE && !cmds[tag].failed) block_written(ns, lba);
     for (int unsigned offset = 0; offset < block_bytes(ns); offset += 4) begin
       int unsigned data;
       data = wr_block[offset/16][(offset%16)*8+:32];
@@ -463,6 +529,42 @@ module tb_backend #(
              cmds[tag].failed ? cmds[tag].fail_blk : 0);
   endfunction
 
+  // RANGE LISTS
+  // Beat k holds range k: length in bits 63:32, starting LBA in bits 127:64.
+  // Only a whole unflagged frame deallocates, and the block flags every frame
+  // with a range past NSZE, so an unflagged one is a failure.
+  function automatic void take_range_frame(int unsigned tag, bit err);
+    int unsigned ns;
+    bit          bad;
+    ns = cmds[tag].ns;
+    cmds[tag].received = wr_block.size();
+    if (err) begin
+      if (wr_block.size() != 1 && wr_block.size() != cmds[tag].blocks)
+        fail($sformatf("tag %0h: flagged range list of %0d beats, NR %0d", tag, wr_block.size(),
+                       cmds[tag].blocks - 1));
+    end else if (wr_block.size() != cmds[tag].blocks) begin
+      fail($sformatf("tag %0h: range list of %0d beats, NR %0d", tag, wr_block.size(),
+                     cmds[tag].blocks - 1));
+    end else if (ns < NumNs) begin
+      bad = 0;
+      foreach (wr_block[k]) begin
+        longint unsigned blocks;
+        longint unsigned slba;
+        longint unsigned last;
+        blocks = wr_block[k][63:32];
+        slba = wr_block[k][127:64];
+        last = slba + blocks;
+        if (blocks != 0 && (last < slba || last > fmt_nsze[ns])) begin
+          fail($sformatf("tag %0h: unflagged range %0d of %0d blocks at %0h runs past NSZE %0h",
+                         tag, k, blocks, slba, fmt_nsze[ns]));
+          bad = 1;
+        end
+      end
+      if (!bad) foreach (wr_block[k]) deallocate(ns, wr_block[k][127:64], wr_block[k][63:32]);
+    end
+    finish(tag, ST_SUCCESS, 0);
+  endfunction
+
   function automatic void take_write_beat();
     int unsigned tag;
     tag = wr_tag;
@@ -470,7 +572,9 @@ module tb_backend #(
       fail($sformatf("write data for tag %0h during abort", tag));
       return;
     end
-    if (!cmds[tag].active || (cmds[tag].op != OP_WRITE && cmds[tag].op != OP_COMPARE)) begin
+    if (!cmds[tag].active ||
+        (cmds[tag].op != OP_WRITE && cmds[tag].op != OP_COMPARE && cmds[tag].op != OP_DEALLOCATE))
+    begin
       fail($sformatf("write data for tag %0h, which has no write outstanding", tag));
       return;
     end
@@ -478,7 +582,8 @@ module tb_backend #(
     if (cmds[tag].done) fail($sformatf("write data for tag %0h after its last block", tag));
     wr_block.push_back(wr_data);
     if (wr_last) begin
-      take_write_block(tag, wr_err);
+      if (cmds[tag].op == OP_DEALLOCATE) take_range_frame(tag, wr_err);
+      else take_write_block(tag, wr_err);
       wr_block.delete();
     end else if (wr_err) begin
       fail($sformatf("write error flag on tag %0h without last", tag));
@@ -502,8 +607,6 @@ module tb_backend #(
   endfunction
 
   // MAIN
-  int unsigned wr_block_tag;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_ready <= 1'b0;

@@ -41,6 +41,7 @@ class host_calls;
     pm_set_ns(nsid, nsze, lba4k, ms, ext, pit, pi_first, active);
     pm_set_ns_pi(nsid, pif, sts, lbstm);
     u_be.set_format(n, lba4k, ms, pit, pi_first, pif == 2, sts);
+    u_be.set_size(n, nsze);
     ns_pif[n] = pif;
     ns_sts[n] = sts;
     ns_lbstm[n] = lbstm & 64'hFFFF_FFFF_FFFF;
