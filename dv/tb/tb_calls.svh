@@ -178,6 +178,7 @@ class host_calls;
     reset_all();
     pm_reset();
     pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
+    fw_image.delete();
     fork
       firmware_loop();
     join_none

@@ -33,6 +33,11 @@ localparam int unsigned StFwInvalidNs = 'h400B;
 localparam int unsigned StFwLbaRange = 'h4080;
 localparam int unsigned StFwInvalidLog = 'h4109;
 
+localparam int unsigned FwOpcImageDownload = 'h11;
+localparam int unsigned FwOpcVendorSum = 'h81;
+localparam longint unsigned FwImageBytes = 1 << 20;
+localparam longint unsigned FwSumBytes = 4096;
+
 // FIRMWARE MODEL
 // One process serves the mailbox as firmware would. It answers the reset
 // cause, takes forwarded commands, moves their data through the region and
@@ -68,6 +73,7 @@ int unsigned fw_xfer_errors;
 int unsigned fw_popped;
 int unsigned fw_stale_sent;
 bit [7:0] fw_received[$];  // last buffer taken from the host
+bit [7:0] fw_image[int unsigned];  // downloaded image by byte offset, 0 where never written
 bit fw_ns_active[NumNs];
 process fw_process;
 
@@ -249,40 +255,60 @@ task automatic fw_get_log(fw_cmd_t command, output int unsigned status);
   status = ok ? StSuccess : StFwDataXfer;
 endtask
 
-task automatic fw_dataset_management(fw_cmd_t command, output int unsigned status);
-  int unsigned nsid;
-  int unsigned ranges;
+// Commands with host data take an SGL only while SGLS says so.
+function automatic bit fw_pointer_ok(fw_cmd_t command);
   int unsigned psdt;
+  psdt = (command.sqe[0] >> 14) & 3;
+  return psdt != 3 && (psdt == 0 || fw_sgls[1:0] != 0);
+endfunction
+
+// Firmware Image Download: NUMD in CDW10 and OFST in CDW11, both in dwords.
+// The image changes only when the whole piece has arrived.
+task automatic fw_image_download(fw_cmd_t command, output int unsigned status);
+  longint unsigned bytes;
+  longint unsigned offset;
   bit ok;
-  nsid   = command.sqe[1];
-  ranges = (command.sqe[10] & 'hFF) + 1;
-  psdt   = (command.sqe[0] >> 14) & 3;
-  if (nsid == 0 || nsid > NumNs || !fw_ns_active[nsid-1]) begin
-    status = StFwInvalidNs;
-    return;
-  end
-  if (psdt == 3 || (psdt != 0 && fw_sgls[1:0] == 0)) begin
+  bytes  = (64'(command.sqe[10]) + 1) * 4;
+  offset = 64'(command.sqe[11]) * 4;
+  if (!fw_pointer_ok(command) || bytes > 131072 || offset + bytes > FwImageBytes) begin
     status = StFwInvalidField;
     return;
   end
-  fw_from_host(command, ranges * 16, ok);
+  fw_from_host(command, bytes, ok);
   if (!ok) begin
     status = StFwDataXfer;
     return;
   end
+  foreach (fw_received[i]) fw_image[offset+i] = fw_received[i];
   status = StSuccess;
-  for (int unsigned r = 0; r < ranges; r++) begin
-    longint unsigned blocks;
-    longint unsigned slba;
-    blocks = 0;
-    slba   = 0;
-    for (int b = 3; b >= 0; b--) blocks = (blocks << 8) | fw_received[16*r+4+b];
-    for (int b = 7; b >= 0; b--) slba = (slba << 8) | fw_received[16*r+8+b];
-    if (slba + blocks < slba || slba + blocks > ns_nsze[nsid-1]) begin
-      status = StFwLbaRange;
-      break;
-    end
+endtask
+
+function automatic int unsigned fw_image_read32(int unsigned offset);
+  int unsigned data;
+  for (int b = 0; b < 4; b++) data[8*b+:8] = fw_image.exists(offset + b) ? fw_image[offset+b] : 0;
+  return data;
+endfunction
+
+// Vendor specific 81h: NUMD in CDW10, at most 4 KiB, and DW0 the sum of
+// the dwords modulo 2^32.
+task automatic fw_vendor_sum(fw_cmd_t command, output int unsigned status,
+                             output int unsigned dw0);
+  longint unsigned bytes;
+  bit ok;
+  dw0   = 0;
+  bytes = (64'(command.sqe[10]) + 1) * 4;
+  if (!fw_pointer_ok(command) || bytes > FwSumBytes) begin
+    status = StFwInvalidField;
+    return;
   end
+  fw_from_host(command, bytes, ok);
+  if (!ok) begin
+    status = StFwDataXfer;
+    return;
+  end
+  for (int unsigned i = 0; i < bytes; i += 4)
+  dw0 += {fw_received[i+3], fw_received[i+2], fw_received[i+1], fw_received[i]};
+  status = StSuccess;
 endtask
 
 task automatic fw_finish(fw_cmd_t command, int unsigned status, int unsigned dw0);
@@ -294,20 +320,30 @@ endtask
 
 task automatic fw_execute(fw_cmd_t command);
   int unsigned status;
+  int unsigned dw0;
   int unsigned opcode;
   opcode = command.sqe[0] & 'hFF;
+  dw0 = 0;
   if (command.sqid == 0) begin
     case (opcode)
       pln_pkg::OPC_ADM_IDENTIFY: fw_identify(command, status);
       pln_pkg::OPC_ADM_GET_LOG: fw_get_log(command, status);
       pln_pkg::OPC_ADM_SET_FEAT, pln_pkg::OPC_ADM_GET_FEAT: status = StFwInvalidField;
+      FwOpcImageDownload: fw_image_download(command, status);
       default: status = StFwInvalidOpcode;
     endcase
   end else begin
-    if (opcode == 'h09) fw_dataset_management(command, status);
-    else status = StFwInvalidOpcode;
+    case (opcode)
+      FwOpcVendorSum: fw_vendor_sum(command, status, dw0);
+      pln_pkg::OPC_NVM_DSM: begin
+        tb_fail($sformatf("SQ %0d CID %0h: Dataset Management reached firmware", command.sqid,
+                          command.sqe[0] >> 16));
+        status = StFwInvalidOpcode;
+      end
+      default: status = StFwInvalidOpcode;
+    endcase
   end
-  fw_finish(command, status, 0);
+  fw_finish(command, status, dw0);
 endtask
 
 // FORWARD QUEUE
