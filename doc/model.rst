@@ -19,7 +19,12 @@ Structure
 
 All state sits in one ``struct pm_model``. Host memory is a hash of 4 KiB
 pages and media is a hash of blocks keyed by NSID and LBA, each with a
-don't-care bit per byte. Unwritten host bytes and unwritten media read as 0.
+don't-care bit per byte. Unwritten host bytes read as 0. A media block either
+holds data or is deallocated, and a block that was never written counts as
+deallocated. A deallocated block reads as zero data and metadata with the PI
+field all FFh on a namespace with PI, in the namespace's format at the time
+of the read. The first ``pm_media_write32`` to such a block starts from that
+pattern.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +80,9 @@ Functions
        STS 0
    * - ``pm_set_ns_pi(nsid, pif, sts, lbstm)``
      - PI format (0 16-bit guard, 2 64-bit guard), STS and LBSTM of a
-       namespace, called after ``pm_set_ns``, which keeps LBSTM
+       namespace, called after ``pm_set_ns``, which keeps LBSTM. A format
+       that the FMT register ignores puts back the format that ``pm_set_ns``
+       replaced
    * - ``pm_ns_fmt_readback(old_value, written_value)``
      - the FMT value read after a write, which is ``old_value`` when the
        write is ignored
@@ -90,11 +97,13 @@ Functions
    * - ``pm_host_dontcare(addr)``, ``pm_host_clear_dontcare()``
      - don't-care marks of host bytes
    * - ``pm_media_write32(nsid, lba, offset, data)``, ``pm_media_read32(...)``
-     - media image; offset counts data bytes, then metadata bytes
+     - media image; offset counts data bytes, then metadata bytes, and a
+       deallocated block reads as its pattern
    * - ``pm_media_error(nsid, lba, kind)``
      - 1 unrecovered read, 2 write fault, 0 clears
    * - ``pm_media_written(nsid, lba)``
-     - 1 once the block was written by a command or the testbench
+     - 1 while the block holds data written by a command or the testbench,
+       0 once it is deallocated
    * - ``pm_media_dontcare(nsid, lba, offset)``, ``pm_media_clear_dontcare()``
      - don't-care marks of media bytes
    * - ``pm_submit(sqid, sqe[16], status, dw0)``
@@ -130,6 +139,9 @@ Functions
    * - ``pm_fw_config(chunk, sgls)``
      - largest transfer request of the firmware model in bytes, and the SGLS
        value it reports and accepts
+   * - ``pm_fw_image_read32(offset)``
+     - dword of the firmware model's image at a byte offset, 0 where nothing
+       was downloaded since ``pm_reset``
 
 The status is the 15-bit field of CQE DW3 bits 31:17 (DNR [14], M [13], CRD
 [12:11], SCT [10:8], SC [7:0]). ``pm_submit`` returns -1 for a command that
@@ -172,7 +184,33 @@ I/O commands are checked in the order of doc/interface.rst: FUSE, NSID,
 PSDT, PRP1 alignment, LBA range, MDTS and then the type 1 initial reference
 tag check. Flush
 checks the NSID alone. Read, Write and Compare then walk their host buffer and
-run block by block in LBA order.
+run block by block in LBA order. Dataset Management makes the first four
+checks and goes on as described below.
+
+Dataset Management
+~~~~~~~~~~~~~~~~~~
+
+Dataset Management runs in the model as the hardware runs it, and the
+firmware part never sees it.
+
+- With AD clear the command succeeds after the four checks. Its range list
+  is not read, so an error window on it or a bad range changes nothing.
+- With AD set the list of (NR + 1) x 16 bytes is mapped like the data of a
+  Write of one block, through PRP1 and PRP2 or SGL1, and takes the same Data
+  Transfer Error and SGL statuses. A Bit Bucket is allowed, and we take its
+  bytes as zeros, which makes its ranges length 0. The interface
+  specification says only that its bytes are dropped.
+- A range fails when its length is not 0 and SLBA + length is above NSZE or
+  carries out of 64 bits. One failing range gives LBA Out of Range with DNR,
+  and nothing is deallocated.
+- Otherwise every block of every range is deallocated. Only stored blocks
+  are visited, so a range of 2^32 blocks costs no more than the image.
+- A list read that may or may not fail (the same cases as for a Write) gives
+  Data Transfer Error as the alternative status, and the deallocated blocks
+  are marked as don't care.
+
+An aborted command is undone through the journal like a Write (see `Abort,
+events and the error log`_), so its blocks keep their data.
 
 Data path
 ~~~~~~~~~
@@ -293,6 +331,11 @@ storage tag (2h/88h).
 - Write, Compare and Write Zeroes stop at the failing block. The media holds
   the blocks before it and is unchanged from it on, except after a Write
   Fault, where the failing block and every later one are don't care.
+- A Write or Compare block that fails its PI check or a transfer goes to the
+  backend flagged and is neither written nor compared. A Write Fault,
+  Unrecovered Read Error or Compare Failure marked on it is never reported,
+  so the block gets its PI or transfer status. A fault marked on an earlier
+  block still ends the command there with Write Fault.
 - A Read delivers every block. A block with an Unrecovered Read Error or a
   failed host write is don't care in host memory, and the other blocks hold
   their media data. A failed list read leaves the whole host buffer don't care,
@@ -311,9 +354,6 @@ marks the affected bytes as don't care.
 - An error window lies in the beat below the first host byte of a run, which
   a burst with an aligned start address would touch (alternative Data
   Transfer Error).
-- A Compare block differs from the media and also fails its PI check. The
-  failed block is flagged to the backend, which may skip the compare
-  (alternative PI status).
 
 Abort, events and the error log
 -------------------------------
@@ -349,7 +389,11 @@ both outcomes where it does.
   ``pm_err_unmask``. After ``pm_err_shutdown`` no request completes.
 - The error log gets one record for every CQE whose status is not Successful
   Completion, with the phase tag of that CQE, and one for every invalid
-  doorbell. ``pm_err_log_match`` takes an entry read from ERROR_LOG and finds
+  doorbell. Dataset Management logs the NSID as written and LBA 0, with the
+  location of a failed decode check and FFFFh for a failed range. A type 1
+  initial reference tag that differs from SLBA only in bits 47:32 of the
+  64-bit guard tag field logs 000Ch (CDW3), and any other difference logs
+  0038h. ``pm_err_log_match`` takes an entry read from ERROR_LOG and finds
   an unmatched record with the same fields, so the ring is checked without
   assuming an order between CQs. ``pm_err_log_count`` gives the expected
   ERROR_COUNT.
@@ -391,22 +435,34 @@ from the design.
      - Invalid Log Page (1h/09h)
    * - Set and Get Features not served by hardware
      - Invalid Field in Command
-   * - Dataset Management
-     - Invalid Namespace or Format for an inactive NSID, Invalid Field for an
-       SGL while SGLS is 0, LBA Out of Range when a range runs past NSZE,
-       otherwise success
+   * - Firmware Image Download (admin 11h)
+     - NUMD + 1 dwords (CDW10, zero based) read from the host into the image
+       at dword OFST (CDW11), then success with DW0 0
+   * - vendor specific I/O opcode 81h
+     - NUMD + 1 dwords (CDW10, zero based) read from the host, then success
+       with DW0 the sum of the dwords modulo 2^32
    * - every other opcode
      - Invalid Command Opcode
 
+Both commands with host data complete with Invalid Field in Command, before
+any data moves, when PSDT is 11b, when PSDT is 01b or 10b while SGLS is 0,
+or when their length is out of bounds. The bounds are 128 KiB a download in
+an image of 1 MiB, and 4 KiB for opcode 81h. The image changes only when a
+download has read all of its data, and ``pm_reset`` clears it. Tests use
+opcode 81h to check that every byte arrived, and the image to check where the
+bytes went.
+
 Data moves in requests of ``chunk`` bytes from the start of the buffer, and
 the firmware stops at the first request that reports an error and completes
-with Data Transfer Error. The model therefore writes the requests before a
+with Data Transfer Error and DW0 0. The model therefore writes the requests before a
 failing one, marks the failing one as don't care and leaves the rest as it
 was. An error window in the beat below a run makes Data Transfer Error the
 alternative status and marks that request and every later one as don't care.
 The bytes of the error log come from the error unit, so the model marks them
 as don't care and the test compares them with what firmware read from
-ERROR_LOG. ``pm_map_buffer`` in ``pln_model_io.c`` gives the firmware model
+ERROR_LOG. A read from the host takes the same alternative, and then the
+expected DW0 of opcode 81h holds only for the model's status, so a test that
+places such a window must not compare DW0. ``pm_map_buffer`` in ``pln_model_io.c`` gives the firmware model
 the same PRP and SGL walk as the I/O commands.
 
 Not covered
@@ -439,7 +495,16 @@ then runs hand-worked cases of every command, check and error above in both
 PI formats, including both outcomes of an Abort, the limits, event masking,
 the log matching and the FMT write rule. The 64-bit guard cases use the
 specification's guards of 4 KiB blocks as known answers for an inserted PI
-and for Write Zeroes.
+and for Write Zeroes, and run on 4 KiB blocks only.
+
+The Dataset Management cases cover the decode checks, AD clear, ranges that
+end exactly at NSZE or one block past it, length 0 past NSZE, 64-bit carries,
+256 ranges across a page, SGL and Bit Bucket lists, list errors, the log
+entries and an aborted command. Further cases read never-written and
+deallocated blocks in both PI formats with the PI first and last, compare
+against them, place write faults at and before a flagged block, check the
+CDW3 location and the refused 64-bit guard format on 512-byte blocks, and
+run both firmware commands with host data.
 
 It is built and run by ``make model-selftest``, which ``make test`` runs ahead
 of the regression, and prints ``model: N passed, N failed``. The exit code is
