@@ -139,9 +139,9 @@ descriptors:
 - Write and Compare: beats are collected into blocks and checked for
   framing (the beat count of data plus metadata, or a single flagged beat,
   ``be_wr_err`` only with ``be_wr_last``, no beat of another tag inside a
-  block). A flagged block is not written and ends the command. Write faults
-  stop the writing at the marked block, and Compare reports the first block
-  that differs.
+  block). A flagged block is not written and ends the command, so a fault
+  marked on it or after it is never reported. Write faults stop the writing
+  at the marked block, and Compare reports the first block that differs.
 - Write Zeroes writes zero data and, with PRACT on a PI namespace, the
   generated PI of the descriptor's format. The 16-bit guard of zero bytes is
   0000h. The 64-bit guard is the CRC-64 of the zero bytes ahead of the PI,
@@ -151,7 +151,14 @@ descriptors:
   the marked block, which is reported as Write Fault. Flush and flush-all
   return success.
 - Compare reports a block marked with an unrecovered read error as
-  Unrecovered Read Error. Media that was never written reads as zeros.
+  Unrecovered Read Error. Each block holds data or is deallocated, and a
+  block that was never written is deallocated. A deallocated block reads as
+  zero data and metadata with the PI field all FFh on a PI namespace.
+- Deallocate takes one range list frame of NR + 1 beats, or a single flagged
+  beat, and returns success after its last beat. Only a whole unflagged
+  frame deallocates its ranges. A range past NSZE in an unflagged frame, a
+  cancel after the frame started and a beat of a cancelled Deallocate fail
+  the test.
 - Cancel drops blocks not yet on the wire, lets a block on the wire finish,
   and returns the aborted status once, with a random ``be_status_blk``
   because that field is don't care. A cancel of a command whose status
@@ -167,7 +174,8 @@ descriptors:
 - ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
   write data ready, so a test can slow the write path alone.
 
-Checks: one descriptor per tag until its status, ``be_desc_pif`` and
+Checks: one descriptor per tag until its status, a Deallocate with every
+field but its tag, namespace and NR at 0, ``be_desc_pif`` and
 ``be_desc_sts`` of a Read, Write, Compare or Write Zeroes equal to the
 namespace's format (both 0 without PI), no tag bits above bit 31 on a
 16-bit guard namespace, no credit beyond the
@@ -188,8 +196,10 @@ firmware would. It enables the FWD and RESET interrupts, and on ``fw_irq``
 and pops forwarded commands (FWD_HEAD, the 16 dwords of FWD_SQE, FWD_POP).
 Each command is answered from the model's own tables (see the firmware part
 of the reference model): Identify data is written to DATA and sent to the
-host, a Dataset Management range list is fetched into the region and read
-back, and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS.
+host, the data of a Firmware Image Download or of vendor opcode 81h is
+fetched into the region and read back (into the image, or summed into DW0),
+and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS. A
+Dataset Management command that reaches firmware fails the test.
 A transfer is a set of requests of at most ``fw_chunk`` bytes, each started
 by XFER_CTRL and polled on XFER_STATUS, and the first request that ends with
 ERROR or REFUSED makes the command complete with Data Transfer Error.
