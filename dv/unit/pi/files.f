@@ -4,6 +4,7 @@ rtl/if/pln_pi_if.sv
 rtl/if/pln_stage_if.sv
 rtl/if/pln_dma_if.sv
 rtl/if/pln_be_if.sv
+rtl/if/pln_mbox_if.sv
 rtl/common/pln_fifo.sv
 rtl/common/pln_skid.sv
 rtl/chk/pln_fifo_chk.sv

@@ -13,6 +13,7 @@ module tb_pi;
   pln_stage_if stage_if ();
   pln_dma_if dma_if ();
   pln_be_if be_if ();
+  pln_mbox_if mbox_if ();
 
   pln_pi u_pi (
       .clk     (clk),
@@ -21,7 +22,8 @@ module tb_pi;
       .pi_if   (pi_if),
       .stage_if(stage_if),
       .dma_if  (dma_if),
-      .be_if   (be_if)
+      .be_if   (be_if),
+      .mbox_if (mbox_if)
   );
 
   initial begin
@@ -564,6 +566,7 @@ module tb_pi;
     full_speed = 1'b0;
     ctrl_if.init_req = 1'b0;
     ctrl_if.halt = 1'b0;
+    mbox_if.ns_fmt = '0;
     rst_n = 1'b0;
 
     // known answer of the reference: CRC-16/T10-DIF of "123456789" is D0DBh
