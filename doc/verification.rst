@@ -1486,11 +1486,10 @@ that never runs in simulation is excluded.
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
    * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
-   * - ``rtl/pi/pln_pi_engine.sv`` 82 to 111
+   * - ``rtl/pi/pln_pi_crc.sv`` 28 to 32
+     - ``reverse()`` only computes the polynomial parameter
+   * - ``rtl/pi/pln_pi_crc.sv`` 44 to 77
      - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
-       parameters
-   * - ``rtl/pi/pln_pi_crc64.sv`` 27 to 56
-     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC-64 mask
        parameters
 
 Formal
@@ -1566,11 +1565,20 @@ reaches.
        request taken to its CQE write (2 to its list, 11 for each of up to
        6 pops of its CQ, 4 after its own pop) is asserted but not reached
    * - ``pi_crc64_bytes4`` to ``pi_crc64_bytes16``
-     - ``pln_pi_crc64``, both stages joined, 4, 8, 12 and 16 covered bytes
+     - ``pln_pi_crc`` as the CRC-64/NVME of the engine, both stages joined,
+       4, 8, 12 and 16 covered bytes
      - ABC's pdr after a BDD collapse of each output bit, unbounded
      - every bit of the updated CRC-64 register equals the bit-serial
-       reflected CRC-64 over the covered bytes, from any register value and
-       any data (10 to 25 s each)
+       reflected CRC-64 over the covered bytes, from any register value or
+       from the all-ones start of a block, and any data. The guard output is
+       the register inverted
+   * - ``pi_crc16_bytes4`` to ``pi_crc16_bytes16``
+     - ``pln_pi_crc`` as the CRC-16 of the engine, both stages joined, 4, 8,
+       12 and 16 covered bytes
+     - as ``pi_crc64``
+     - the same for the CRC-16 (8BB7h, most significant bit first), from any
+       register value or from the zero start of a block, with the guard
+       equal to the register
    * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
      - as above
      - cover, 8, 16 and 17 steps
@@ -1739,10 +1747,10 @@ Every proof must finish within the 240 s limit with a margin of at least
 twice its own run time, so that ``make formal`` also passes on a host that
 runs other jobs. The times below are wall times on a quiet host (load below
 4), measured on the release RTL with ``JOBS=4``. The four ``cpl_safety``
-tasks, run on the release RTL, and the ``pi_crc64`` proofs, run on the RTL
-with the 64-bit guard format, are given as CPU time instead (the time that
-SymbiYosys reports for the run and its engines), because no quiet host was
-free when they were measured. On a loaded host the CPU time of a proof
+tasks, run on the release RTL, and the ``pi_crc64`` and ``pi_crc16``
+proofs, run on the RTL with the shared CRC module, are given as CPU time
+instead (the time that SymbiYosys reports for the run and its engines),
+because no quiet host was free when they were measured. On a loaded host the CPU time of a proof
 is up to about 1.9 times its quiet wall time (190 s against 105 s for
 all ``cpl_safety`` properties in one run), so those figures are high.
 
@@ -1804,8 +1812,8 @@ all ``cpl_safety`` properties in one run), so those figures are high.
      - 13 s
      - 17 times the run time
    * - ``pi_crc64_bytes4``
-     - 1 s (CPU)
-     - 239 times the run time
+     - 2 s (CPU)
+     - 119 times the run time
    * - ``pi_crc64_bytes8``
      - 3 s (CPU)
      - 79 times the run time
@@ -1815,6 +1823,9 @@ all ``cpl_safety`` properties in one run), so those figures are high.
    * - ``pi_crc64_bytes16``
      - 5 s (CPU)
      - 47 times the run time
+   * - ``pi_crc16_bytes4`` to ``pi_crc16_bytes16``
+     - under 1 s to 1 s (CPU)
+     - at least 239 times the run time
 
 The longest proof keeps a margin of 2.9 times its run time. With about 12
 runnable processes per core, every proof took 5 to 30 times as long as on a

@@ -65,7 +65,7 @@ rtl/dma/pln_dma_wr.sv
 rtl/dma/pln_dma_b.sv
 rtl/dma/pln_dma.sv
 rtl/stage/pln_stage.sv
-rtl/pi/pln_pi_crc64.sv
+rtl/pi/pln_pi_crc.sv
 rtl/pi/pln_pi_engine.sv
 rtl/pi/pln_pi.sv
 rtl/be/pln_be.sv

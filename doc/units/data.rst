@@ -23,9 +23,9 @@ a cycle.
    * - ``pln_pi_engine``
      - ``rtl/pi/pln_pi_engine.sv``
      - guard CRCs, PI generation and checks
-   * - ``pln_pi_crc64``
-     - ``rtl/pi/pln_pi_crc64.sv``
-     - CRC-64 beat update of the engine
+   * - ``pln_pi_crc``
+     - ``rtl/pi/pln_pi_crc.sv``
+     - guard CRC beat update, one instance per guard format
    * - ``pln_be``
      - ``rtl/be/pln_be.sv``
      - backend ports
@@ -229,15 +229,49 @@ beat and 0 after it.
   and takes each byte least significant bit first. The known answer for
   "123456789" is AE8B1486_0A799888h.
 
-Both CRCs run on every beat, and the format picks the result. Each is split
-over the same two stages:
+Both CRCs run on every beat, and the format picks the result. The engine
+holds two instances of ``pln_pi_crc``, which takes the width, the polynomial
+in its normal form, the bit order, the initial value and the final XOR as
+parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - ``Width``
+     - ``Poly``
+     - ``Reflect``
+     - ``Init``
+     - ``XorOut``
+   * - ``u_crc16``
+     - 16
+     - 8BB7h
+     - 0
+     - 0
+     - 0
+   * - ``u_crc64``
+     - 64
+     - AD93D235_94C93659h
+     - 1
+     - all ones
+     - all ones
+
+A reflected instance shifts its register right against the bit-reversed
+polynomial and takes each byte least significant bit first. The other
+shifts left and takes each byte most significant bit first. Reflect covers
+both the input and the output, as CRC-64/NVME needs. The update is split
+over the same two stages for both:
 
 - Stage 1 computes the CRC of the beat's covered dwords alone, from a zero
   register. The covered dwords are moved behind leading zeros, which leave a
   zero register unchanged.
 - Stage 2 advances the running register over 4, 8, 12 or 16 zero bytes and
-  XORs in the stage 1 value. The CRC-64 register is loaded with all ones at
-  the first beat of a block, and the guard is the register XOR all ones.
+  XORs in the stage 1 value. At the first beat of a block it starts from
+  ``Init`` instead of the register.
+
+The stage 2 register sits in the engine, and the module gives it back as
+the guard with ``XorOut`` applied. The guard is read in the stage after the
+last covered beat.
 
 Both stages are XOR trees. Each register bit is the XOR of the input bits
 under a constant mask, and constant functions build the masks at elaboration
@@ -245,8 +279,8 @@ by running the bit-serial CRC on masks instead of bits. Stage 1 has one mask
 per register bit over the 128 data bits, and stage 2 one set of masks over
 the running register for each of 4, 8, 12 and 16 zero bytes. A bit-serial
 loop in the RTL would be kept by synthesis as a chain of some 60 cells, which
-does not fit the clock. The CRC-64 update sits in ``pln_pi_crc64``, so the
-formal proof can take it alone.
+does not fit the clock. The module has no state, so the formal proofs take
+it alone.
 
 Generation
 ~~~~~~~~~~
@@ -378,8 +412,9 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
   size that holds its PI (exactly the PI size for insert and strip), and a
   16-bit guard job has no storage tag bits. Staging requests and backend write
   beats hold while they wait;
-- protection engine: every CRC-64 beat update equals the bit-serial CRC-64
-  over the beat's covered bytes, no beat after the PI start is covered, and a
+- protection engine: every CRC-16 and CRC-64 beat update equals the
+  bit-serial CRC over the beat's covered bytes, from ``Init`` at the first
+  beat of a block, no beat after the PI start is covered, and a
   PI splits over two consecutive beats exactly when its format and ``pi_dw``
   say so;
 - backend port: quiet during and after reset and while ``be_abort_req`` is
@@ -397,11 +432,16 @@ CRC-16 and on the CRC-64 of the C reference model. It checks that 40
 pass-through blocks and 40 blocks checked under the 64-bit guard leave in one
 cycle per beat.
 
-The CRC-64 beat update is also proved formally (``dv/formal/pi_crc64.sby``,
-proofs ``pi_crc64_bytes4`` to ``pi_crc64_bytes16``). The harness joins both
-stages and compares every register bit with the bit-serial CRC-64 from a free
-register and free data, for 4, 8, 12 and 16 covered bytes. It is an unbounded
-proof by property-directed reachability on a design without state, after each
-output bit is collapsed to a BDD. Each bit is its own assertion, because a
-linear function has a small BDD and the OR of many does not. Each proof takes
-10 to 25 seconds.
+Both beat updates are also proved formally with the harness
+``dv/formal/fv_pi_crc.sv``, in ``dv/formal/pi_crc64.sby`` (proofs
+``pi_crc64_bytes4`` to ``pi_crc64_bytes16``) and ``dv/formal/pi_crc16.sby``
+(``pi_crc16_bytes4`` to ``pi_crc16_bytes16``). The harness sets the
+parameters of one guard, joins both stages and compares every register bit
+with the bit-serial CRC of that guard from a free register or from ``Init``,
+with free data, for 4, 8, 12 and 16 covered bytes. It also compares the
+guard output with the register under the final XOR. Its reference must give
+the check value of its guard for "123456789", or the harness does not
+elaborate. It is an unbounded proof by property-directed reachability on a
+design without state, after each output bit is collapsed to a BDD. Each bit
+is its own assertion, because a linear function has a small BDD and the OR
+of many does not. Each proof takes a few seconds.

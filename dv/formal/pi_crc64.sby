@@ -12,11 +12,11 @@ depth 1
 abc collapse; muxes; strash; pdr
 
 [script]
-bytes4: read_slang --top fv_pi_crc64 -GDwords=1 pln_pkg.sv pln_pi_crc64.sv fv_pi_crc64.sv
-bytes8: read_slang --top fv_pi_crc64 -GDwords=2 pln_pkg.sv pln_pi_crc64.sv fv_pi_crc64.sv
-bytes12: read_slang --top fv_pi_crc64 -GDwords=3 pln_pkg.sv pln_pi_crc64.sv fv_pi_crc64.sv
-bytes16: read_slang --top fv_pi_crc64 -GDwords=4 pln_pkg.sv pln_pi_crc64.sv fv_pi_crc64.sv
-prep -top fv_pi_crc64
+bytes4: read_slang --top fv_pi_crc -GCrc64=1 -GDwords=1 pln_pkg.sv pln_pi_crc.sv fv_pi_crc.sv
+bytes8: read_slang --top fv_pi_crc -GCrc64=1 -GDwords=2 pln_pkg.sv pln_pi_crc.sv fv_pi_crc.sv
+bytes12: read_slang --top fv_pi_crc -GCrc64=1 -GDwords=3 pln_pkg.sv pln_pi_crc.sv fv_pi_crc.sv
+bytes16: read_slang --top fv_pi_crc -GCrc64=1 -GDwords=4 pln_pkg.sv pln_pi_crc.sv fv_pi_crc.sv
+prep -top fv_pi_crc
 flatten
 opt -fast
 setundef -anyseq
@@ -24,5 +24,5 @@ opt -fast
 
 [files]
 ../../rtl/pkg/pln_pkg.sv
-../../rtl/pi/pln_pi_crc64.sv
-fv_pi_crc64.sv
+../../rtl/pi/pln_pi_crc.sv
+fv_pi_crc.sv

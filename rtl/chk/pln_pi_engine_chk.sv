@@ -12,7 +12,9 @@ module pln_pi_engine_chk
     input logic    [      2:0] s1_dwords,
     input logic                s1_lo,
     input logic    [      1:0] s1_pi_dw,
-    input logic    [     63:0] crc64_prev,
+    input logic    [     15:0] crc16_reg,
+    input logic    [     15:0] crc16_next,
+    input logic    [     63:0] crc64_reg,
     input logic    [     63:0] crc64_next,
     input logic                s2_valid,
     input logic                s2_first,
@@ -27,7 +29,25 @@ module pln_pi_engine_chk
     input status_t             st_now
 );
 
+  localparam logic [15:0] Poly16 = 16'h8BB7;
   localparam logic [63:0] PolyRefl = 64'h9A6C_9329_AC4B_C9B5;
+
+  // Bit-serial CRC-16 over the leading dwords of a beat, each byte most
+  // significant bit first.
+  function automatic logic [15:0] serial_crc16(
+      input logic [15:0] crc_start, input logic [DataW-1:0] data, input logic [2:0] dwords);
+    logic [15:0] crc;
+    logic        feedback;
+    crc = crc_start;
+    for (int unsigned i = 0; i < 4 * dwords; i++) begin
+      for (int b = 7; b >= 0; b--) begin
+        feedback = crc[15] ^ data[8*i+b];
+        crc = crc << 1;
+        if (feedback) crc = crc ^ Poly16;
+      end
+    end
+    return crc;
+  endfunction
 
   // Bit-serial reflected CRC-64 over the leading dwords of a beat.
   function automatic logic [63:0] serial_crc64(
@@ -43,12 +63,16 @@ module pln_pi_engine_chk
     return crc;
   endfunction
 
-  logic s1_move;
-  logic s2_move;
-  logic after_pi;  // stage 1 has passed the PI start of its block
-  logic pi_open;  // stage 2 holds the first half of a split PI
+  logic        s1_move;
+  logic        s2_move;
+  logic [15:0] crc16_prev;
+  logic [63:0] crc64_prev;
+  logic        after_pi;  // stage 1 has passed the PI start of its block
+  logic        pi_open;  // stage 2 holds the first half of a split PI
 
   assign s1_move = en && s1_valid;
+  assign crc16_prev = s1_first ? '0 : crc16_reg;
+  assign crc64_prev = s1_first ? '1 : crc64_reg;
   assign s2_move = en && s2_valid;
 
   always_ff @(posedge clk) begin
@@ -67,6 +91,10 @@ module pln_pi_engine_chk
   default disable iff (!rst_n || clr);
 
   // GUARD
+  a_crc16_beat :
+  assert property (s1_move && s1_dwords <= 3'd4 |-> crc16_next == serial_crc16(
+      crc16_prev, s1_data, s1_dwords
+  ));
   a_crc64_beat :
   assert property (s1_move && s1_dwords <= 3'd4 |-> crc64_next == serial_crc64(
       crc64_prev, s1_data, s1_dwords
@@ -114,7 +142,9 @@ bind pln_pi_engine pln_pi_engine_chk u_pln_pi_engine_chk (
     .s1_dwords (s1_side.dwords),
     .s1_lo     (s1_side.lo),
     .s1_pi_dw  (s1_side.pi_dw),
-    .crc64_prev(crc64_prev),
+    .crc16_reg (s2_crc16),
+    .crc16_next(crc16_next),
+    .crc64_reg (s2_crc64),
     .crc64_next(crc64_next),
     .s2_valid  (s2_valid),
     .s2_first  (s2_side.first),

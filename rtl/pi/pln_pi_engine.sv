@@ -40,8 +40,12 @@ module pln_pi_engine
     output logic                busy
 );
 
-  localparam logic [15:0] CrcPoly = 16'h8BB7;
   localparam int unsigned Lanes = DataW / 32;
+
+  localparam logic [15:0] Crc16Poly = 16'h8BB7;
+  localparam logic [15:0] Crc16Init = 16'h0000;
+  localparam logic [63:0] Crc64Poly = 64'hAD93_D235_94C9_3659;
+  localparam logic [63:0] Crc64Init = '1;
 
   typedef struct packed {
     logic              first;
@@ -72,103 +76,74 @@ module pln_pi_engine
     logic ref_set;  // reference tag bits not all ones
   } flags_t;
 
-  typedef logic [15:0][DataW-1:0] beat_masks_t;
-  typedef logic [15:0][15:0] crc_masks_t;
-
-  // CRC-16 MASKS
-  // Each function runs the bit-serial CRC on masks instead of bits, so bit k of
-  // the result is the set of inputs whose XOR gives CRC bit k. Bytes go in
-  // stream order, byte 0 first, each most significant bit first.
-  function automatic beat_masks_t beat_masks();
-    beat_masks_t crc;
-    logic [DataW-1:0] feedback;
-    crc = '0;
-    for (int unsigned i = 0; i < DataW / 8; i++) begin
-      for (int j = 7; j >= 0; j--) begin
-        feedback = crc[15];
-        feedback[8*i+j] = !feedback[8*i+j];
-        crc = {crc[14:0], {DataW{1'b0}}};
-        for (int unsigned k = 0; k < 16; k++) begin
-          if (CrcPoly[k]) crc[k] = crc[k] ^ feedback;
-        end
-      end
-    end
-    return crc;
-  endfunction
-
-  function automatic crc_masks_t zero_masks(input int unsigned bytes);
-    crc_masks_t crc;
-    logic [15:0] feedback;
-    for (int unsigned k = 0; k < 16; k++) crc[k] = 16'(1) << k;
-    for (int unsigned i = 0; i < 8 * bytes; i++) begin
-      feedback = crc[15];
-      crc = {crc[14:0], 16'h0000};
-      for (int unsigned k = 0; k < 16; k++) begin
-        if (CrcPoly[k]) crc[k] = crc[k] ^ feedback;
-      end
-    end
-    return crc;
-  endfunction
-
-  localparam beat_masks_t BeatMask = beat_masks();
-  localparam crc_masks_t Zeros4Mask = zero_masks(4);
-  localparam crc_masks_t Zeros8Mask = zero_masks(8);
-  localparam crc_masks_t Zeros12Mask = zero_masks(12);
-  localparam crc_masks_t Zeros16Mask = zero_masks(16);
-
-  function automatic logic [15:0] crc_zeros(input logic [15:0] crc_in, input crc_masks_t mask);
-    logic [15:0] crc;
-    for (int unsigned k = 0; k < 16; k++) crc[k] = ^(crc_in & mask[k]);
-    return crc;
-  endfunction
-
   // Big-endian word of a lane, PI byte 4j in bits 31:24.
   function automatic logic [31:0] swap_bytes(input logic [31:0] word);
     return {word[7:0], word[15:8], word[23:16], word[31:24]};
   endfunction
 
-  // STAGE 1: GUARD OF THE BEAT ALONE
-  // The covered dwords are moved to the end of the beat behind zeros. Leading
-  // zeros leave a zero CRC unchanged, so the result is the CRC of the covered
-  // bytes alone.
-  logic  [DataW-1:0] shifted;
-  logic  [     15:0] part;
-  logic  [     63:0] part64;
+  // PIPELINE REGISTERS
   logic              s1_valid;
   logic  [DataW-1:0] s1_data;
-  logic  [     15:0] s1_part;
+  logic  [     15:0] s1_part16;
   logic  [     63:0] s1_part64;
   side_t             s1_side;
   side_t             in_side;
+  logic              s2_valid;
+  logic  [DataW-1:0] s2_data;
+  logic  [     15:0] s2_crc16;
+  logic  [     63:0] s2_crc64;
+  // The dword count is spent by stage 2; the record is kept whole for clarity.
+  /* verilator lint_off UNUSEDSIGNAL */
+  side_t             s2_side;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    case (in_cover)
-      3'd1: shifted = {in_data[31:0], 96'h0};
-      3'd2: shifted = {in_data[63:0], 64'h0};
-      3'd3: shifted = {in_data[95:0], 32'h0};
-      3'd4: shifted = in_data;
-      default: shifted = '0;
-    endcase
-  end
+  // GUARD CRCS
+  // Each instance forms the beat's own CRC in stage 1 and advances the running
+  // register in stage 2. The guard is read from the stage 2 register.
+  logic  [     15:0] part16;
+  logic  [     63:0] part64;
+  logic  [     15:0] crc16_next;
+  logic  [     63:0] crc64_next;
+  logic  [     15:0] guard16;
+  logic  [     63:0] guard64;
 
-  always_comb begin
-    for (int unsigned k = 0; k < 16; k++) part[k] = ^(shifted & BeatMask[k]);
-  end
+  pln_pi_crc #(
+      .Width  (16),
+      .Poly   (Crc16Poly),
+      .Reflect(1'b0),
+      .Init   (Crc16Init),
+      .XorOut (16'h0000)
+  ) u_crc16 (
+      .data      (in_data),
+      .dwords    (in_cover),
+      .part      (part16),
+      .crc_first (s1_side.first),
+      .crc_in    (s2_crc16),
+      .crc_dwords(s1_side.dwords),
+      .crc_part  (s1_part16),
+      .crc_out   (crc16_next),
+      .guard     (guard16)
+  );
 
-  // CRC-64
-  logic [63:0] crc64_prev;
-  logic [63:0] crc64_next;
-
-  pln_pi_crc64 u_crc64 (
+  pln_pi_crc #(
+      .Width  (64),
+      .Poly   (Crc64Poly),
+      .Reflect(1'b1),
+      .Init   (Crc64Init),
+      .XorOut ('1)
+  ) u_crc64 (
       .data      (in_data),
       .dwords    (in_cover),
       .part      (part64),
-      .crc_in    (crc64_prev),
+      .crc_first (s1_side.first),
+      .crc_in    (s2_crc64),
       .crc_dwords(s1_side.dwords),
       .crc_part  (s1_part64),
-      .crc_out   (crc64_next)
+      .crc_out   (crc64_next),
+      .guard     (guard64)
   );
 
+  // STAGE 1: GUARD OF THE BEAT ALONE
   assign in_side = '{
           first: in_first,
           last: in_last,
@@ -197,49 +172,22 @@ module pln_pi_engine
   always_ff @(posedge clk) begin
     if (en && in_valid) begin
       s1_data   <= in_data;
-      s1_part   <= part;
+      s1_part16 <= part16;
       s1_part64 <= part64;
       s1_side   <= in_side;
     end
   end
 
   // STAGE 2: RUNNING GUARD
-  // The running value is advanced over as many zero bytes as the beat covers
-  // and the beat's own CRC is added. The CRC-64 register starts at all ones
-  // and is inverted only where the guard is read.
-  logic  [     15:0] crc_prev;
-  logic  [     15:0] crc_next;
-  logic              s2_valid;
-  logic  [DataW-1:0] s2_data;
-  logic  [     15:0] s2_crc;
-  logic  [     63:0] s2_crc64;
-  // The dword count is spent by stage 2; the record is kept whole for clarity.
-  /* verilator lint_off UNUSEDSIGNAL */
-  side_t             s2_side;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign crc_prev   = s1_side.first ? 16'h0000 : s2_crc;
-  assign crc64_prev = s1_side.first ? '1 : s2_crc64;
-
-  always_comb begin
-    case (s1_side.dwords)
-      3'd1: crc_next = crc_zeros(crc_prev, Zeros4Mask) ^ s1_part;
-      3'd2: crc_next = crc_zeros(crc_prev, Zeros8Mask) ^ s1_part;
-      3'd3: crc_next = crc_zeros(crc_prev, Zeros12Mask) ^ s1_part;
-      3'd4: crc_next = crc_zeros(crc_prev, Zeros16Mask) ^ s1_part;
-      default: crc_next = crc_prev;
-    endcase
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       s2_valid <= 1'b0;
-      s2_crc   <= '0;
-      s2_crc64 <= '1;
+      s2_crc16 <= Crc16Init;
+      s2_crc64 <= Crc64Init;
     end else if (en) begin
       s2_valid <= s1_valid;
       if (s1_valid) begin
-        s2_crc   <= crc_next;
+        s2_crc16 <= crc16_next;
         s2_crc64 <= crc64_next;
       end
     end
@@ -284,7 +232,7 @@ module pln_pi_engine
 
   always_comb begin
     if (s2_side.pi64) begin
-      guard_want  = ~s2_crc64;
+      guard_want  = guard64;
       guard_field = {pi_word[0], pi_word[1]};
       app_field   = pi_word[2][31:16];
       space_field = {pi_word[2][15:0], pi_word[3]};
@@ -292,7 +240,7 @@ module pln_pi_engine
       app_here    = lane_here[2];
       space_here  = {lane_here[2], lane_here[3]};
     end else begin
-      guard_want  = {48'h0, s2_crc};
+      guard_want  = {48'h0, guard16};
       guard_field = {48'h0, pi_word[0][31:16]};
       app_field   = pi_word[0][15:0];
       space_field = {16'h0, pi_word[1]};

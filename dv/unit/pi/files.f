@@ -11,7 +11,7 @@ rtl/chk/pln_fifo_chk.sv
 rtl/chk/pln_skid_chk.sv
 rtl/chk/pln_pi_chk.sv
 rtl/chk/pln_pi_engine_chk.sv
-rtl/pi/pln_pi_crc64.sv
+rtl/pi/pln_pi_crc.sv
 rtl/pi/pln_pi_engine.sv
 rtl/pi/pln_pi.sv
 dv/model/pln_model_crc.c
