@@ -1469,7 +1469,7 @@ many instances and runs hold it, and is hit when any of them hit it.
 Verilator does not count the taken side of an ``if`` that ends in
 ``return`` inside a function, so those lines read as not hit even when the
 tests reach them (``area_of`` in ``pln_bar``, ``status_rank`` in
-``pln_ctx_state``). We leave them in, so the figures are slightly low.
+``pln_pkg``). We leave them in, so the figures are slightly low.
 
 Exclusions
 ~~~~~~~~~~

@@ -425,7 +425,8 @@ of the row select.
 An ARM sets the need bits, SQ id and CID and clears the done bits and the
 status. An XFER or MEDIA event sets its done bit and, when it carries an
 error, replaces the stored status if there is none yet, if its block is
-lower, or if its block is equal and its rank is lower:
+lower, or if its block is equal and its rank is lower. The rank is
+``status_rank`` of ``pln_pkg``:
 
 .. list-table::
    :header-rows: 1
@@ -433,18 +434,20 @@ lower, or if its block is equal and its rank is lower:
    * - Rank
      - Status
    * - 0
-     - Data Transfer Error and the SGL errors
+     - the SGL errors
    * - 1
-     - Write Fault, Unrecovered Read Error, Compare Failure
+     - Data Transfer Error
    * - 2
-     - End-to-end Guard Check Error
+     - Write Fault, Unrecovered Read Error, Compare Failure
    * - 3
-     - End-to-end Application Tag Check Error
+     - End-to-end Guard Check Error
    * - 4
-     - End-to-end Reference Tag Check Error
+     - End-to-end Application Tag Check Error
    * - 5
-     - End-to-end Storage Tag Check Error
+     - End-to-end Reference Tag Check Error
    * - 6
+     - End-to-end Storage Tag Check Error
+   * - 7
      - any other error
 
 Success is any status with SCT 0 and SC 00h. Its block number is ignored. An

@@ -190,7 +190,7 @@ module fv_ctx_state
   // These tie the state RAM, the pipeline, the forwarding registers and the
   // completion queue to the shadow, which makes the induction step hold. An
   // arm keeps the old rank beside a cleared status, so a rank is only checked
-  // for a failed row.
+  // for a failed row. The rank registers hold the package's status_rank.
   typedef struct packed {
     logic            need_xfer;
     logic            need_media;
@@ -202,23 +202,6 @@ module fv_ctx_state
     logic [QidW-1:0] sqid;
     logic [15:0]     cid;
   } row_t;
-
-  function automatic logic [2:0] rank_of(input status_t status);
-    if (status.sct == SCT_GENERIC && (status.sc == ST_DATA_XFER_ERROR.sc ||
-        status.sc == ST_SGL_SEG_INVALID.sc || status.sc == ST_SGL_DATA_LEN_INVALID.sc ||
-        status.sc == ST_SGL_META_LEN_INVALID.sc || status.sc == ST_SGL_TYPE_INVALID.sc))
-      return 3'd0;
-    if (status.sct == SCT_MEDIA) begin
-      if (status.sc == ST_WRITE_FAULT.sc || status.sc == ST_UNRECOVERED_READ.sc ||
-          status.sc == ST_COMPARE_FAILURE.sc)
-        return 3'd1;
-      if (status.sc == ST_GUARD_CHECK.sc) return 3'd2;
-      if (status.sc == ST_APPTAG_CHECK.sc) return 3'd3;
-      if (status.sc == ST_REFTAG_CHECK.sc) return 3'd4;
-      if (status.sc == ST_STAG_CHECK.sc) return 3'd5;
-    end
-    return 3'd6;
-  endfunction
 
   row_t     ram_row [NumCtx];
   cpl_req_t out_slot[     4];
@@ -269,22 +252,24 @@ module fv_ctx_state
       if (u_dut.s2_valid) begin
         assert (32'(u_dut.s2_ev.ctx) < NumCtx && u_dut.s2_ev.kind != 2'd3);
         assert (u_dut.s2_failed == is_error(u_dut.s2_ev.status));
-        assert (u_dut.s2_ev_rank == rank_of(u_dut.s2_ev.status));
+        assert (u_dut.s2_ev_rank == status_rank(u_dut.s2_ev.status));
         assert (u_dut.s2_hit1 == (u_dut.hist1.valid && u_dut.hist1.ctx == u_dut.s2_ev.ctx));
         if (u_dut.s2_hit2 && !u_dut.s2_hit1) begin
           assert (u_dut.hist2_row == ram_row[u_dut.s2_ev.ctx]);
-          if (u_dut.hist2_row.failed) assert (u_dut.hist2_rank == rank_of(u_dut.hist2_row.status));
+          if (u_dut.hist2_row.failed)
+            assert (u_dut.hist2_rank == status_rank(u_dut.hist2_row.status));
         end
         if (!u_dut.s2_hit1 && !u_dut.s2_hit2) begin
           assert (u_dut.s2_ram_row == ram_row[u_dut.s2_ev.ctx]);
           if (u_dut.s2_ram_row.failed)
-            assert (u_dut.s2_ram_rank == rank_of(u_dut.s2_ram_row.status));
+            assert (u_dut.s2_ram_rank == status_rank(u_dut.s2_ram_row.status));
         end
       end
       if (u_dut.hist1.valid) begin
         assert (32'(u_dut.hist1.ctx) < NumCtx);
         assert (u_dut.hist1.row == ram_row[u_dut.hist1.ctx]);
-        if (u_dut.hist1.row.failed) assert (u_dut.hist1_rank == rank_of(u_dut.hist1.row.status));
+        if (u_dut.hist1.row.failed)
+          assert (u_dut.hist1_rank == status_rank(u_dut.hist1.row.status));
       end
       if (u_dut.s1_valid && !(u_dut.hist1.valid && u_dut.hist1.ctx == u_dut.s1_ev.ctx)) begin
         assert (row_t'(u_dut.rd_data) == ram_row[u_dut.s1_ev.ctx]);
@@ -298,8 +283,9 @@ module fv_ctx_state
           assert (out_slot[i].cid == cid[out_slot[i].ctx]);
           assert (is_error(out_slot[i].status) == failed[out_slot[i].ctx]);
           assert (out_slot[i].dw0_detail == failed[out_slot[i].ctx]);
-          if (out_slot[i].dw0_detail) assert (out_slot[i].dw0[31:16] == {12'd0, LOC_NONE});
-          else assert (out_slot[i].dw0 == '0);
+          if (out_slot[i].dw0_detail)
+            assert (out_slot[i].dw0[31:16] == {12'd0, LOC_NONE});
+            else assert (out_slot[i].dw0 == '0);
         end
       end
 
@@ -355,8 +341,9 @@ module fv_ctx_state
       assert (cpl_req.cid == cid[cpl_req.ctx]);
       assert (is_error(cpl_req.status) == failed[cpl_req.ctx]);
       assert (cpl_req.dw0_detail == failed[cpl_req.ctx]);
-      if (cpl_req.dw0_detail) assert (cpl_req.dw0[31:16] == {12'd0, LOC_NONE});
-      else assert (cpl_req.dw0 == '0);
+      if (cpl_req.dw0_detail)
+        assert (cpl_req.dw0[31:16] == {12'd0, LOC_NONE});
+        else assert (cpl_req.dw0 == '0);
     end
   end
 

@@ -81,22 +81,23 @@ module pln_ctx_state_chk
     return status.sct != SCT_GENERIC || status.sc != 8'h00;
   endfunction
 
-  // Order of the errors within one block: transfer and SGL, media, then the
+  // Order of the errors within one block: SGL, transfer, media, then the
   // guard, application, reference and storage tag checks.
   function automatic int unsigned order_of(input status_t status);
     if (status.sct == SCT_MEDIA) begin
-      if (status.sc == ST_STAG_CHECK.sc) return 5;
-      if (status.sc == ST_REFTAG_CHECK.sc) return 4;
-      if (status.sc == ST_APPTAG_CHECK.sc) return 3;
-      if (status.sc == ST_GUARD_CHECK.sc) return 2;
+      if (status.sc == ST_STAG_CHECK.sc) return 6;
+      if (status.sc == ST_REFTAG_CHECK.sc) return 5;
+      if (status.sc == ST_APPTAG_CHECK.sc) return 4;
+      if (status.sc == ST_GUARD_CHECK.sc) return 3;
       if (status.sc inside {ST_WRITE_FAULT.sc, ST_UNRECOVERED_READ.sc, ST_COMPARE_FAILURE.sc})
-        return 1;
-      return 6;
+        return 2;
+      return 7;
     end
-    if (status.sct == SCT_GENERIC && status.sc inside {ST_DATA_XFER_ERROR.sc, ST_SGL_SEG_INVALID.sc,
+    if (status.sct == SCT_GENERIC && status.sc == ST_DATA_XFER_ERROR.sc) return 1;
+    if (status.sct == SCT_GENERIC && status.sc inside {ST_SGL_SEG_INVALID.sc,
         ST_SGL_DATA_LEN_INVALID.sc, ST_SGL_META_LEN_INVALID.sc, ST_SGL_TYPE_INVALID.sc})
       return 0;
-    return 6;
+    return 7;
   endfunction
 
   function automatic logic first_error(input ctx_ev_t ev, input logic failed_before,

@@ -49,25 +49,6 @@ module pln_ctx_state
     row_t            row;
   } hist_t;
 
-  // Lower rank wins when two errors name the same block.
-  function automatic logic [2:0] status_rank(input logic [2:0] sct, input logic [7:0] sc);
-    if (sct == SCT_GENERIC && (sc == ST_DATA_XFER_ERROR.sc || sc == ST_SGL_SEG_INVALID.sc ||
-        sc == ST_SGL_DATA_LEN_INVALID.sc || sc == ST_SGL_META_LEN_INVALID.sc ||
-        sc == ST_SGL_TYPE_INVALID.sc))
-      return 3'd0;
-    if (sct == SCT_MEDIA) begin
-      case (sc)
-        ST_WRITE_FAULT.sc, ST_UNRECOVERED_READ.sc, ST_COMPARE_FAILURE.sc: return 3'd1;
-        ST_GUARD_CHECK.sc: return 3'd2;
-        ST_APPTAG_CHECK.sc: return 3'd3;
-        ST_REFTAG_CHECK.sc: return 3'd4;
-        ST_STAG_CHECK.sc: return 3'd5;
-        default: return 3'd6;
-      endcase
-    end
-    return 3'd6;
-  endfunction
-
   // EVENT ARBITER
   logic    [ NumSrc-1:0] src_req;
   logic    [ NumSrc-1:0] src_gnt;
@@ -187,8 +168,8 @@ module pln_ctx_state
       s2_hit1     <= s2_valid && (s2_ev.ctx == s1_ev.ctx);
       s2_hit2     <= hist1.valid && (hist1.ctx == s1_ev.ctx);
       s2_failed   <= status_failed(s1_ev.status);
-      s2_ev_rank  <= status_rank(s1_ev.status.sct, s1_ev.status.sc);
-      s2_ram_rank <= status_rank(rd_row.status.sct, rd_row.status.sc);
+      s2_ev_rank  <= status_rank(s1_ev.status);
+      s2_ram_rank <= status_rank(rd_row.status);
     end
   end
 
