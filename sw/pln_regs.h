@@ -99,8 +99,8 @@
 #define PLN_MB_NS_FMT(n)     (PLN_MB_NS_BASE + PLN_MB_NS_STRIDE * (unsigned)(n) + 0x8u)
 
 /* FMT fields. A write with an unsupported MS, with PI and MS below the PI size,
- * with PIF 01b or 11b, with PIF 00b and STS not 0, or with PIF 10b and STS above
- * 48 is ignored. */
+ * with PIF 01b or 11b, with PIF 00b and STS not 0, or with PIF 10b and either
+ * STS above 48 or 512-byte blocks (LBA4K clear) is ignored as a whole. */
 #define PLN_MB_FMT_ACTIVE    (1u << 0)
 #define PLN_MB_FMT_LBA4K     (1u << 1)
 #define PLN_MB_FMT_MS_SHIFT  8

@@ -305,11 +305,12 @@ first merged with the stored word under its byte enables and then taken or
 ignored whole. It is ignored when any of these holds:
 
 - MS is neither 0 nor a multiple of 4 from 8 to 64;
-- PIT is not 0 and MS is below the PI size (8 bytes for PIF 00b, 16 for
-  PIF 10b);
+- PIT is not 0 and MS is below the PI size (``pi_field_bytes`` of the
+  package, 8 bytes for PIF 00b and 16 for PIF 10b);
 - PIF is 01b or 11b;
 - PIF is 00b and STS is not 0;
-- PIF is 10b and STS is above 48.
+- PIF is 10b and STS is above 48;
+- PIF is 10b and the data size is 512 bytes (``lba4k`` clear).
 
 Every stored field reads back as written. ``mbox_if.ns_fmt`` gives ``pi64``
 for PIF 10b, STS in 6 bits and the whole LBSTM. The units that use them apply

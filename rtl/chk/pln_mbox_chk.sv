@@ -165,17 +165,19 @@ module pln_mbox_chk
   logic        [31:0] fmt_after;
 
   function automatic logic fmt_legal(input logic [31:0] word);
+    logic       lba4k;
     logic [6:0] ms;
     logic [1:0] pit;
     logic [1:0] pif;
     logic [6:0] sts;
-    ms  = word[14:8];
-    pit = word[18:17];
-    pif = word[21:20];
-    sts = word[30:24];
+    lba4k = word[1];
+    ms    = word[14:8];
+    pit   = word[18:17];
+    pif   = word[21:20];
+    sts   = word[30:24];
     return (ms == 0 || (ms inside {[8 : 64]} && ms % 4 == 0)) &&
         (pit == 0 || ms >= (pif == 2'b10 ? 16 : 8)) &&
-        ((pif == 2'b00 && sts == 0) || (pif == 2'b10 && sts <= 48));
+        ((pif == 2'b00 && sts == 0) || (pif == 2'b10 && sts <= 48 && lba4k));
   endfunction
 
   // Only PIF 00b and 10b can be held, so pi64 gives PIF.

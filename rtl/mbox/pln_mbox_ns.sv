@@ -47,6 +47,7 @@ module pln_mbox_ns
   logic                          ms_ok;
   logic                          pi_ok;
   logic                          pif_ok;
+  logic                          size_ok;
   logic                          fmt_ok;
   logic                          wr_ns;
   logic [NsIdxW-1:0]             wr_idx;
@@ -67,7 +68,7 @@ module pln_mbox_ns
   assign sts_new = fmt_new[FmtStsLo+:7];
 
   // FMT WRITE RULES
-  assign pi_size = (pif_new == PifGuard64) ? 7'd16 : 7'd8;
+  assign pi_size = pi_field_bytes(pif_new == PifGuard64);
   assign ms_ok = (ms_new == '0) || ((ms_new >= 7'd8) && (ms_new <= 7'd64) && (ms_new[1:0] == 2'b00));
   assign pi_ok = (pit_new == 2'd0) || (ms_new >= pi_size);
   always_comb begin
@@ -77,7 +78,8 @@ module pln_mbox_ns
       default:    pif_ok = 1'b0;
     endcase
   end
-  assign fmt_ok = ms_ok && pi_ok && pif_ok;
+  assign size_ok = (pif_new != PifGuard64) || fmt_new[FmtLba4k];
+  assign fmt_ok = ms_ok && pi_ok && pif_ok && size_ok;
 
   // The LBSTM dword pair of namespace n is at byte address bits 6:3 = n.
   assign wr_stm_ns = wr_stm && (32'(wr_word[4:1]) < NumNs);
