@@ -102,6 +102,7 @@ covergroup cg_status with function sample (int unsigned status, bit io);
     bins application_tag = {'h283};
     bins reference_tag = {'h284};
     bins compare_failure = {'h285};
+    bins storage_tag = {'h288};
   }
 endgroup
 
@@ -133,6 +134,88 @@ covergroup cg_msix_unmask with function sample (bit events);
   cp_events: coverpoint events;
 endgroup
 
+// PROTECTION INFORMATION
+// A Read, Write or Compare on a namespace with PI, by what the block does
+// with the PI of each block. The format is the one the host had given the
+// namespace when it submitted the command.
+localparam int unsigned PiInsert = 0;
+localparam int unsigned PiStrip = 1;
+localparam int unsigned PiOverwrite = 2;
+localparam int unsigned PiCheckPass = 3;
+localparam int unsigned PiPlainPass = 4;
+
+// Sampled on success only, so the action ran over every block.
+covergroup cg_pi_mode with function sample (
+    int unsigned pif, int unsigned pit, bit first, int unsigned mode
+);
+  option.per_instance = 1;
+  cp_guard: coverpoint pif {bins guard16 = {0}; bins guard64 = {2};}
+  cp_type: coverpoint pit {bins type1 = {1}; bins type2 = {2}; bins type3 = {3};}
+  cp_place: coverpoint first {bins last = {0}; bins first = {1};}
+  cp_mode: coverpoint mode {
+    bins insert = {PiInsert};
+    bins strip = {PiStrip};
+    bins overwrite = {PiOverwrite};
+    bins check_pass = {PiCheckPass};
+    bins plain_pass = {PiPlainPass};
+  }
+  x_guard_type_place_mode: cross cp_guard, cp_type, cp_place, cp_mode;
+endgroup
+
+// Storage tag size of a 64-bit guard command that moved its data, and the
+// PRCHK values that come with STC where the format has a storage tag.
+covergroup cg_pi64_tags with function sample (int unsigned sts, bit stc, int unsigned prchk);
+  option.per_instance = 1;
+  cp_sts: coverpoint sts {
+    bins none = {0};
+    bins short_tag = {[1 : 31]};
+    bins long_tag = {[32 : 47]};
+    bins no_reference = {48};
+  }
+  cp_stc_prchk: coverpoint prchk iff (stc && sts != 0) {
+    bins prchk0 = {0};
+    bins prchk1 = {1};
+    bins prchk2 = {2};
+    bins prchk3 = {3};
+    bins prchk4 = {4};
+    bins prchk5 = {5};
+    bins prchk6 = {6};
+    bins prchk7 = {7};
+  }
+endgroup
+
+// Check errors by guard format. The 16-bit guard has no storage tag.
+covergroup cg_pi_error with function sample (int unsigned pif, int unsigned status);
+  option.per_instance = 1;
+  cp_guard16: coverpoint status iff (pif == 0) {
+    bins guard = {'h282};
+    bins application_tag = {'h283};
+    bins reference_tag = {'h284};
+  }
+  cp_guard64: coverpoint status iff (pif == 2) {
+    bins guard = {'h282};
+    bins application_tag = {'h283};
+    bins reference_tag = {'h284};
+    bins storage_tag = {'h288};
+  }
+endgroup
+
+// DATASET MANAGEMENT
+// Every completion of a Dataset Management command with PSDT 00b, 01b or 10b.
+covergroup cg_dsm with function sample (bit ad, int unsigned nr, bit sgl, int unsigned status);
+  option.per_instance = 1;
+  cp_ad: coverpoint ad {bins clear = {0}; bins set = {1};}
+  cp_nr: coverpoint nr {bins one = {0}; bins some = {[1 : 254]}; bins all = {255};}
+  cp_psdt: coverpoint sgl {bins prp = {0}; bins sgl = {1};}
+  cp_outcome: coverpoint status {
+    bins success = {'h000};
+    bins lba_range = {'h080};
+    bins data_transfer = {'h004};
+    bins sgl_error = {'h00D, 'h00F, 'h011};
+    bins aborted = {'h007, 'h008};
+  }
+endgroup
+
 cg_io_command    cover_io = new();
 cg_admin_command cover_admin = new();
 cg_prp           cover_prp = new();
@@ -140,6 +223,28 @@ cg_status        cover_status = new();
 cg_wrap          cover_wrap = new();
 cg_msix_event    cover_msix = new();
 cg_msix_unmask   cover_unmask = new();
+cg_pi_mode       cover_pi_mode = new();
+cg_pi64_tags     cover_pi64_tags = new();
+cg_pi_error      cover_pi_error = new();
+cg_dsm           cover_dsm = new();
+
+// what the completion of an I/O command is sampled against, by command key
+typedef struct {
+  int unsigned opcode;
+  bit          has_pi;
+  int unsigned pif;
+  int unsigned pit;
+  bit          first;
+  int unsigned sts;
+  int unsigned mode;
+  bit          stc;
+  int unsigned prchk;
+  bit          ad;
+  int unsigned nr;
+  bit          sgl;
+} cover_cmd_t;
+
+cover_cmd_t      cover_cmds[int unsigned];
 
 int unsigned     masked_events[NumVec];
 
@@ -152,9 +257,70 @@ function automatic void cover_submit(int unsigned sqid, sqe_t sqe);
     cover_admin.sample(opcode);
     return;
   end
+  if (opcode == pln_pkg::OPC_NVM_DSM || (nsid >= 1 && nsid <= NumNs))
+    cover_note(cmd_key(sqid, sqe[0] >> 16), sqe);
   if (nsid < 1 || nsid > NumNs) return;
   cover_io.sample(opcode, ns_data_bytes(nsid), ns_ms[nsid-1] == 0 ? 0 : (ns_ext[nsid-1] ? 1 : 2),
                   ns_pit[nsid-1]);
+endfunction
+
+function automatic void cover_note(int unsigned key, sqe_t sqe);
+  cover_cmd_t  note;
+  int unsigned nsid;
+  int unsigned n;
+  bit          pract;
+  note = '{default: 0};
+  note.opcode = sqe[0] & 'hFF;
+  nsid = sqe[1];
+  if (note.opcode == pln_pkg::OPC_NVM_DSM) begin
+    if (sqe[0][15:14] == 2'b11) return;
+    note.ad = sqe[11][pln_pkg::DsmAdBit];
+    note.nr = sqe[10] & 'hFF;
+    note.sgl = sqe[0][15:14] != 0;
+    cover_cmds[key] = note;
+    return;
+  end
+  if (note.opcode != pln_pkg::OPC_NVM_READ && note.opcode != pln_pkg::OPC_NVM_WRITE &&
+      note.opcode != pln_pkg::OPC_NVM_COMPARE && note.opcode != pln_pkg::OPC_NVM_WRITE_ZEROES)
+    return;
+  n = nsid - 1;
+  note.has_pi = ns_pit[n] != 0;
+  note.pif = ns_pif[n];
+  note.pit = ns_pit[n];
+  note.first = ns_pi_first[n];
+  note.sts = ns_sts[n];
+  note.stc = sqe[12][24];
+  note.prchk = sqe[12][28:26];
+  pract = sqe[12][29];
+
+  // the actions of the End-to-end protection table
+  if (pract && ns_ms[n] == ns_pi_bytes(nsid))
+    note.mode = (note.opcode == pln_pkg::OPC_NVM_READ) ? PiStrip : PiInsert;
+  else if (pract && note.opcode != pln_pkg::OPC_NVM_READ) note.mode = PiOverwrite;
+  else note.mode = (note.prchk != 0) ? PiCheckPass : PiPlainPass;
+  cover_cmds[key] = note;
+endfunction
+
+// A completion of a command that cover_note kept. Data moved when the status
+// is success or one of the media and check errors (SCT 2h).
+function automatic void cover_complete(int unsigned key, int unsigned status);
+  cover_cmd_t note;
+  bit         moved;
+  if (!cover_cmds.exists(key)) return;
+  note = cover_cmds[key];
+  cover_cmds.delete(key);
+  if (note.opcode == pln_pkg::OPC_NVM_DSM) begin
+    cover_dsm.sample(note.ad, note.nr, note.sgl, status);
+    return;
+  end
+  if (!note.has_pi) return;
+  moved = status == 'h000 || status[10:8] == 3'h2;
+  cover_pi_error.sample(note.pif, status);
+  if (note.opcode == pln_pkg::OPC_NVM_WRITE_ZEROES) return;
+  if (status == 'h000) cover_pi_mode.sample(note.pif, note.pit, note.first, note.mode);
+  if (moved && note.pif == 2)
+    cover_pi64_tags.sample(note.sts, note.stc && note.mode != PiInsert &&
+                           note.mode != PiOverwrite, note.prchk);
 endfunction
 
 function automatic void cover_layout(int unsigned opcode, longint unsigned prp1);
@@ -195,4 +361,8 @@ function automatic void cover_report();
   $display("cover: msix_event %0.1f%%", cover_msix.get_inst_coverage());
   $display("cover: msix_unmask %0.1f%%", cover_unmask.get_inst_coverage());
   $display("cover: sgl %0.1f%%", cover_sgl_cg.get_inst_coverage());
+  $display("cover: pi_mode %0.1f%%", cover_pi_mode.get_inst_coverage());
+  $display("cover: pi64_tags %0.1f%%", cover_pi64_tags.get_inst_coverage());
+  $display("cover: pi_error %0.1f%%", cover_pi_error.get_inst_coverage());
+  $display("cover: dsm %0.1f%%", cover_dsm.get_inst_coverage());
 endfunction

@@ -423,6 +423,7 @@ function automatic void check_cqe(int unsigned cqid, int unsigned dw[4]);
   end
 
   cover_status.sample(status & 'h7FF, sqid != 0);
+  cover_complete(key, status & 'h7FF);
   cmds[key].done = 1;
   cmds[key].status = status;
   cmds[key].dw0 = dw[0];
