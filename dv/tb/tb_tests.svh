@@ -32,6 +32,7 @@
 `include "test_pi64.svh"
 `include "test_pi64_smoke.svh"
 `include "test_pi64_err.svh"
+`include "test_pi64_rules.svh"
 
 // TEST SELECTION
 initial begin
@@ -194,6 +195,9 @@ initial begin
     "pi64_fmt_limits": fork test_pi64_fmt_limits(); join
     "pi64_lbstm_regs": fork test_pi64_lbstm_regs(); join
     "pi64_wz": fork test_pi64_wz(); join
+    "pi64_ref_location": fork test_pi64_ref_location(); join
+    "pi64_write_fault": fork test_pi64_write_fault(); join
+    "pi64_modes": fork test_pi64_modes(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
