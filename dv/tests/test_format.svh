@@ -233,22 +233,25 @@ task automatic sweep_command(int unsigned sqid, int unsigned nsid, output int un
 endtask
 
 // A FMT write with a metadata size the table does not allow, with PI on less
-// than the PI size, or with a PIF or STS the table does not take must leave
-// the format as it was. LBSTM reads back as written.
+// than the PI size, with a PIF or STS the table does not take, or with the
+// 64-bit guard on 512-byte blocks must leave the format as it was. LBSTM
+// reads back as written.
 task automatic sweep_bad_format(int unsigned nsid);
   int unsigned n;
   int unsigned ms;
   int unsigned pit;
   int unsigned pif;
   int unsigned sts;
+  bit          lba4k;
   int unsigned written;
   int unsigned expected;
   int unsigned seen;
   n = nsid - 1;
   pif = 0;
   sts = 0;
+  lba4k = host_rng.range(0, 1);
   if (host_rng.chance(40)) begin
-    case (host_rng.range(0, 3))
+    case (host_rng.range(0, 4))
       0: begin
         pif = host_rng.chance(50) ? 1 : 3;
         sts = host_rng.range(0, 48);
@@ -258,13 +261,18 @@ task automatic sweep_bad_format(int unsigned nsid);
         pif = 2;
         sts = host_rng.range(49, 127);
       end
-      default: begin
+      3: begin
         pif = 2;
         sts = host_rng.range(0, 48);
       end
+      default: begin
+        pif = 2;
+        sts = host_rng.range(0, 48);
+        lba4k = 0;
+      end
     endcase
-    ms  = (sts <= 48 && pif == 2) ? 4 * host_rng.range(2, 3) : 4 * host_rng.range(4, 16);
-    pit = host_rng.range(1, 3);
+    ms  = (sts <= 48 && pif == 2 && lba4k) ? 4 * host_rng.range(2, 3) : 4 * host_rng.range(4, 16);
+    pit = (pif == 2 && !lba4k) ? host_rng.range(0, 3) : host_rng.range(1, 3);
   end else if (host_rng.chance(50)) begin
     ms  = 4 * host_rng.range(0, 1);
     pit = host_rng.range(1, 3);
@@ -279,7 +287,7 @@ task automatic sweep_bad_format(int unsigned nsid);
     else pit = host_rng.range(0, 3);
   end
   written = (sts << 24) | (pif << 20) | (host_rng.range(0, 1) << 19) | (pit << 17) |
-      (host_rng.range(0, 1) << 16) | (ms << 8) | (host_rng.range(0, 1) << 1) | 1;
+      (host_rng.range(0, 1) << 16) | (ms << 8) | (lba4k << 1) | 1;
   expected = pm_ns_fmt_readback(ns_fmt[n], written);
   if (expected != ns_fmt[n]) tb_fail($sformatf("ns %0d: FMT %h was drawn as bad", nsid, written));
   fw_write('h108 + 16 * n, written);
@@ -328,8 +336,9 @@ task automatic test_ns_format_sweep();
   sweep_lba = 0;
   for (int unsigned round = 0; round < rounds; round++) begin
     // Format walk over data size, PI type, extended LBAs and PI position. The
-    // guard format is drawn beside it, and a namespace without PI may keep a
-    // 64-bit guard PIF and STS, which must have no effect.
+    // guard format is drawn beside it on 4 KiB blocks, and a namespace
+    // without PI may keep a 64-bit guard PIF and STS, which must have no
+    // effect.
     for (int unsigned nsid = 1; nsid <= spaces; nsid++) begin
       int unsigned     pit;
       int unsigned     ms;
@@ -339,8 +348,9 @@ task automatic test_ns_format_sweep();
       bit              lba4k;
       lba4k = combo[0];
       pit   = combo[2:1];
-      pif   = host_rng.chance(40) ? 2 : 0;
+      pif   = host_rng.chance(60) ? 2 : 0;
       void'($value$plusargs("sweep_pif=%d", pif));
+      if (!lba4k) pif = 0;
       ms = (pif == 2) ? sweep_ms64() : sweep_ms(pit);
       if (pif == 2 && ms < 16) pif = 0;
       if (ms < 8) pit = 0;

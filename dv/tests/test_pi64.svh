@@ -571,7 +571,7 @@ task automatic test_pi64_formats();
     for (int unsigned s = 0; s < spaces; s++) begin
       int unsigned sts;
       sts = sts_pick[(round+s)%4];
-      pi64_namespace(s + 1, 1 << 22, (round + s) % 2, ms, s[1], 1 + (round + s) % 3, s[0], 2, sts,
+      pi64_namespace(s + 1, 1 << 22, 1, ms, s[1], 1 + (round + s) % 3, s[0], 2, sts,
                      pi64_random48());
     end
     for (int unsigned s = 0; s < spaces; s++) begin
@@ -825,10 +825,10 @@ task automatic test_pi64_prchk();
   create_pair(1, 32);
   pi64_lba = 0;
   spaces = (NumNs < 4) ? NumNs : 4;
-  pi64_namespace(1, 1 << 22, 0, 16, 1, 1, 0, 2, 16, 48'h0000_0000_F0F0);
-  pi64_namespace(2, 1 << 22, 0, 32, 0, 2, 0, 2, 32, 48'h0000_FFFF_FFFF);
+  pi64_namespace(1, 1 << 22, 1, 16, 1, 1, 0, 2, 16, 48'h0000_0000_F0F0);
+  pi64_namespace(2, 1 << 22, 1, 32, 0, 2, 0, 2, 32, 48'h0000_FFFF_FFFF);
   pi64_namespace(3, 1 << 22, 1, 24, 1, 3, 1, 2, 8, 48'h0000_0000_00A5);
-  pi64_namespace(4, 1 << 22, 0, 20, 0, 1, 1, 2, 47, 48'h5555_5555_5555);
+  pi64_namespace(4, 1 << 22, 1, 20, 0, 1, 1, 2, 47, 48'h5555_5555_5555);
   for (int unsigned nsid = 1; nsid <= spaces; nsid++) begin
     pi64_running++;
     fork
@@ -914,7 +914,7 @@ task automatic pi64_sts_round(int unsigned sqid, int unsigned sts);
   lbstm = (pi64_random48() | 64'h1) & ~64'h2;
   wrap = (r >= 12) ? (64'h1 << r) - 2 : ((64'h1 << r) * ((4096 >> r) + 1)) - 2;
   if (r == 0) wrap = 4096;
-  pi64_namespace(1, ((wrap > (64'h1 << 31)) ? wrap : (64'h1 << 31)) + 4096, 0, 16, 1, 1, 0, 2, sts,
+  pi64_namespace(1, ((wrap > (64'h1 << 31)) ? wrap : (64'h1 << 31)) + 4096, 1, 16, 1, 1, 0, 2, sts,
                  lbstm);
   pi64_namespace(2, ((wrap > (64'h1 << 31)) ? wrap : (64'h1 << 31)) + 4096, 1, 24, 0, 2, 1, 2, sts,
                  lbstm | 64'h2);
@@ -1077,8 +1077,8 @@ task automatic test_pi64_disable();
   foreach (types[t]) begin
     int unsigned nsid;
     nsid = 1 + t % spaces;
-    pi64_namespace(nsid, 1 << 22, t % 2, (t < 3) ? 16 : 32, t[1], types[t], t[0], formats[t],
-                   sizes[t], pi64_random48());
+    pi64_namespace(nsid, 1 << 22, (formats[t] == 2) || t[0], (t < 3) ? 16 : 32, t[1], types[t],
+                   t[0], formats[t], sizes[t], pi64_random48());
     for (int unsigned write = 0; write < 2; write++) begin
       for (int unsigned prchk = 0; prchk < 8; prchk += 7) begin
         bit gone;
@@ -1214,7 +1214,8 @@ task automatic test_pi64_mixed();
         default: sts = host_rng.range(1, 47);
       endcase
       if (pif != 2) sts = 0;
-      pi64_namespace(nsid, 1 << 22, host_rng.chance(30), 4 * host_rng.range((pif == 2) ? 4 : 2, 16),
+      pi64_namespace(nsid, 1 << 22, (pif == 2) || host_rng.chance(30),
+                     4 * host_rng.range((pif == 2) ? 4 : 2, 16),
                      host_rng.chance(50), pit, host_rng.chance(50), pif, sts, pi64_random48());
     end
     for (int unsigned i = 0; i < commands; i++) begin

@@ -177,9 +177,9 @@ task automatic test_pi64_check_errors();
   bring_up();
   create_pair(1, 32);
   pi64_lba = 0;
-  pi64_namespace(1, 1 << 22, 0, 16, 1, 1, 0, 2, 16, 48'h0000_0000_F0F1);
+  pi64_namespace(1, 1 << 22, 1, 16, 1, 1, 0, 2, 16, 48'h0000_0000_F0F1);
   pi64_namespace(2, 1 << 22, 1, 32, 0, 2, 1, 2, 32, 48'h0000_FFFF_0001);
-  pi64_namespace(3, 1 << 22, 0, 24, 1, 3, 1, 2, 8, 48'h0000_0000_00FF);
+  pi64_namespace(3, 1 << 22, 1, 24, 1, 3, 1, 2, 8, 48'h0000_0000_00FF);
   pi64_namespace(4, 1 << 22, 1, 16, 0, 1, 0, 2, 40, 48'h00AA_5555_5555);
   for (int unsigned nsid = 1; nsid <= 4; nsid++) pi64_err_checks_ns(nsid);
 endtask
@@ -200,8 +200,8 @@ task automatic test_pi64_straddle();
       int unsigned ms;
       ms = 16 + 4 * s;
       if (round == 1 && s == 0) ms = 32;
-      pi64_namespace(s + 1, 1 << 22, (s == 3 && round == 0), ms, round == 1 || s[0], 1 + s % 2,
-                     round, 2, 8 * s, 48'hFFFF_FFFF_FFFF);
+      pi64_namespace(s + 1, 1 << 22, 1, ms, round == 1 || s[0], 1 + s % 2, round, 2, 8 * s,
+                     48'hFFFF_FFFF_FFFF);
     end
     for (int unsigned nsid = 1; nsid <= spaces; nsid++) begin
       int unsigned blocks;
@@ -239,7 +239,8 @@ endtask
 // One FMT write that the table takes or ignores. A taken format is given to
 // the testbench and the model as well, and either way a command then runs.
 task automatic pi64_fmt_try(int unsigned nsid, int unsigned ms, int unsigned pit,
-                            int unsigned pif, int unsigned sts, bit taken, string what);
+                            int unsigned pif, int unsigned sts, bit taken, string what,
+                            input bit lba4k = 1);
   int unsigned n;
   int unsigned old;
   int unsigned written;
@@ -247,7 +248,7 @@ task automatic pi64_fmt_try(int unsigned nsid, int unsigned ms, int unsigned pit
   int unsigned seen;
   n = nsid - 1;
   old = ns_fmt[n];
-  written = (sts << 24) | (pif << 20) | (pit << 17) | (1 << 16) | (ms << 8) | 1;
+  written = (sts << 24) | (pif << 20) | (pit << 17) | (1 << 16) | (ms << 8) | (lba4k << 1) | 1;
   expected = taken ? written & Pi64FmtFields : old;
   what = $sformatf("%s: ns %0d FMT %h", what, nsid, written);
   if (pm_ns_fmt_readback(old, written) != expected)
@@ -256,7 +257,7 @@ task automatic pi64_fmt_try(int unsigned nsid, int unsigned ms, int unsigned pit
   fw_write('h108 + 16 * n, written);
   fw_read('h108 + 16 * n, seen);
   if (seen != expected) tb_fail($sformatf("%s reads %h, expected %h", what, seen, expected));
-  if (taken) pi64_namespace(nsid, ns_nsze[n], 0, ms, 1, pit, 0, pif, sts, pi64_lbstm[n]);
+  if (taken) pi64_namespace(nsid, ns_nsze[n], lba4k, ms, 1, pit, 0, pif, sts, pi64_lbstm[n]);
   pi64_fmt_io(nsid, what);
 endtask
 
@@ -266,7 +267,7 @@ task automatic test_pi64_fmt_limits();
   bring_up();
   create_pair(1, 32);
   pi64_lba = 0;
-  pi64_namespace(1, 1 << 22, 0, 16, 1, 1, 0, 2, 16, 48'h0000_0001_FFFF);
+  pi64_namespace(1, 1 << 22, 1, 16, 1, 1, 0, 2, 16, 48'h0000_0001_FFFF);
   pi64_namespace(2, 1 << 22, 0, 8, 1, 1, 0, 0, 0, 0);
   pi64_fmt_io(1, "64-bit guard start");
   pi64_fmt_io(2, "16-bit guard start");
@@ -278,11 +279,18 @@ task automatic test_pi64_fmt_limits();
   foreach (above[i]) pi64_fmt_try(1, 24, 2, 2, above[i], 0, "STS above 48");
   pi64_fmt_try(1, 16, 0, 2, 49, 0, "STS above 48 without PI");
 
+  // the 64-bit guard needs 4 KiB blocks, with or without PI
+  pi64_fmt_try(1, 16, 1, 2, 0, 0, "64-bit guard on 512-byte blocks", 0);
+  pi64_fmt_try(1, 64, 3, 2, 48, 0, "64-bit guard on 512-byte blocks, 64 bytes", 0);
+  pi64_fmt_try(1, 16, 0, 2, 16, 0, "64-bit guard without PI on 512-byte blocks", 0);
+  pi64_fmt_try(2, 16, 1, 2, 8, 0, "16-bit guard to a 64-bit guard on 512-byte blocks", 0);
+  pi64_fmt_try(2, 16, 1, 0, 0, 1, "16-bit guard on 512-byte blocks", 0);
+
   // the 16-bit guard keeps STS 0
-  pi64_fmt_try(2, 16, 1, 0, 1, 0, "16-bit guard with STS 1");
+  pi64_fmt_try(2, 16, 1, 0, 1, 0, "16-bit guard with STS 1", 0);
   pi64_fmt_try(2, 16, 1, 0, 8, 0, "16-bit guard with STS 8");
-  pi64_fmt_try(2, 16, 0, 0, 8, 0, "16-bit guard without PI, STS 8");
-  pi64_fmt_try(2, 16, 2, 0, 0, 1, "16-bit guard with STS 0");
+  pi64_fmt_try(2, 16, 0, 0, 8, 0, "16-bit guard without PI, STS 8", 0);
+  pi64_fmt_try(2, 16, 2, 0, 0, 1, "16-bit guard with STS 0", 0);
 
   // reserved guard formats
   pi64_fmt_try(1, 16, 1, 1, 0, 0, "PIF 01b");
@@ -297,13 +305,13 @@ task automatic test_pi64_fmt_limits();
   pi64_fmt_try(1, 16, 1, 2, 32, 1, "64-bit guard back to PI");
 
   // the metadata size rules of the 16-bit guard
-  pi64_fmt_try(2, 4, 0, 0, 0, 0, "MS 4");
-  pi64_fmt_try(2, 6, 0, 0, 0, 0, "MS 6");
-  pi64_fmt_try(2, 68, 0, 0, 0, 0, "MS 68");
-  pi64_fmt_try(2, 0, 1, 0, 0, 0, "PI on MS 0");
-  pi64_fmt_try(2, 64, 1, 0, 0, 1, "MS 64");
-  pi64_fmt_try(2, 0, 0, 0, 0, 1, "MS 0");
-  pi64_fmt_try(2, 8, 1, 0, 0, 1, "16-bit guard on 8 bytes");
+  pi64_fmt_try(2, 4, 0, 0, 0, 0, "MS 4", 0);
+  pi64_fmt_try(2, 6, 0, 0, 0, 0, "MS 6", 0);
+  pi64_fmt_try(2, 68, 0, 0, 0, 0, "MS 68", 0);
+  pi64_fmt_try(2, 0, 1, 0, 0, 0, "PI on MS 0", 0);
+  pi64_fmt_try(2, 64, 1, 0, 0, 1, "MS 64", 0);
+  pi64_fmt_try(2, 0, 0, 0, 0, 1, "MS 0", 0);
+  pi64_fmt_try(2, 8, 1, 0, 0, 1, "16-bit guard on 8 bytes", 0);
   pi64_check_round();
 endtask
 
@@ -365,7 +373,7 @@ task automatic test_pi64_lbstm_regs();
     sts = (pif == 2) ? host_rng.range(0, 48) : 0;
     ms = 4 * host_rng.range((pif == 2) ? 4 : 2, 16);
     written = (sts << 24) | (pif << 20) | (host_rng.range(0, 15) << 16) | (ms << 8) |
-        host_rng.range(0, 3);
+        host_rng.range(0, 3) | ((pif == 2) ? 2 : 0);
     written |= host_rng.next32() & ~Pi64FmtFields;
     pi64_reg_fmt[n] = written & Pi64FmtFields;
     if (pm_ns_fmt_readback(0, written) != pi64_reg_fmt[n])
@@ -479,7 +487,7 @@ task automatic test_pi64_wz();
       bit big;
       first = (s == 0 || s == 3) ^ round;
       big = s[0] ^ round;
-      pi64_namespace(s + 1, 64'h2 << 48, s == 2, big ? 32 : 16, s[1] ^ round, 1 + s % 2, first, 2,
+      pi64_namespace(s + 1, 64'h2 << 48, 1, big ? 32 : 16, s[1] ^ round, 1 + s % 2, first, 2,
                      sizes[s], 48'hFFFF_0000_0001 | pi64_random48());
     end
     for (int unsigned nsid = 1; nsid <= 4; nsid++) pi64_wz_ns(nsid);
