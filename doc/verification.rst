@@ -563,13 +563,14 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - 8 rounds, each giving four namespaces a new format (512 or 4,096 data
        bytes, metadata 0 or 8 to 64 bytes, extended or separate, PI type 0
        to 3, first or last), then 24 random Reads, Writes, Compares and
-       Write Zeroes with random PRACT, PRCHK, tags and buffers. In 40% of
-       the formats the guard is 64 bits, with 16 to 64 bytes of metadata, STS
-       0 to 48, a random LBSTM, random STC and storage tags, and random CDW3
-       bits that the format ignores. Some host
+       Write Zeroes with random PRACT, PRCHK, tags and buffers. In 60% of
+       the 4,096-byte formats the guard is 64 bits, with 16 to 64 bytes of
+       metadata, STS 0 to 48, a random LBSTM, random STC and storage tags,
+       and random CDW3 bits that the format ignores. Some host
        blocks and media blocks are spoiled, some carry another storage tag,
        some commands reach the transfer limit, and FMT writes with a size,
-       PIF or STS that is not allowed must be ignored. LBSTM must read back
+       PIF or STS that is not allowed, or with the 64-bit guard on 512-byte
+       blocks, must be ignored. LBSTM must read back
        as written. Host memory and media are checked after every round
    * - ``meet_sq_doorbell``, ``meet_cq_doorbell``, ``meet_msix_table``,
        ``meet_msix_function``, ``meet_delete_sq``, ``meet_fw_cpl_reset``,
@@ -955,8 +956,8 @@ format change.
      - What it does
    * - ``pi64_formats``
      - 13 rounds of metadata sizes 16 to 64 bytes in steps of 4, each on four
-       namespaces with the PI first and last, extended and separate, 512 and
-       4,096-byte blocks, Types 1 to 3 and STS 0, 8, 16 and 40: Write, Read,
+       namespaces of 4,096-byte blocks with the PI first and last, extended
+       and separate, Types 1 to 3 and STS 0, 8, 16 and 40: Write, Read,
        Compare and Write Zeroes with PRACT 0 and 1, a Compare with one wrong
        byte, and a read of Write Zeroes without PI that must fail its guard
    * - ``pi64_g1``
@@ -971,7 +972,8 @@ format change.
    * - ``pi64_prchk``
      - every PRCHK value with STC 0 and 1 against a wrong guard, application
        tag, reference tag, storage tag and all four, on reads and writes of
-       four formats (STS 8 to 47), differences inside and outside LBATM and
+       four formats of 4,096-byte blocks (STS 8 to 47), differences inside
+       and outside LBATM and
        LBSTM, a Type 2 write whose first reference tag is wrong while LBATM
        hides a wrong application tag, and a later check in an earlier block
        that wins over a guard error in the next one
@@ -995,7 +997,8 @@ format change.
    * - ``pi64_check_errors``
      - guard, application tag, reference tag and storage tag errors alone in
        the first, a middle and the last block of Reads and Writes on four
-       64-bit guard formats (Types 1 to 3, STS 8 to 40), then two, three or
+       64-bit guard formats of 4,096-byte blocks (Types 1 to 3, STS 8 to
+       40), then two, three or
        four wrong fields in one block, where the first in check order must
        win
    * - ``pi64_straddle``
@@ -1007,9 +1010,10 @@ format change.
      - plan review case G2: FMT writes at and past each limit read back
        against ``pm_ns_fmt_readback`` (STS 0, 1, 47 and 48 taken, 49, 64 and
        127 ignored, STS 1 and 8 on the 16-bit guard, PIF 01b and 11b,
-       metadata of 8, 12 and 16 bytes under the 64-bit guard, and the
-       metadata rules of the first release), each followed by a Write and a
-       checked Read on the format the namespace holds
+       metadata of 8, 12 and 16 bytes under the 64-bit guard, PIF 10b on
+       512-byte blocks ignored with and without PI, and the metadata rules
+       of the first release), each followed by a Write and a checked Read on
+       the format the namespace holds
    * - ``pi64_lbstm_regs``
      - plan review case G3: NSZE, FMT and both LBSTM dwords of every
        namespace read back after reset, after random formats with bits that
@@ -1022,13 +1026,35 @@ format change.
        metadata, then Reads with PRCHK 7, with and without STC, with another
        LBAT, storage tag or reference tag, and a Write Zeroes whose reference
        tag wraps to 0
+   * - ``pi64_ref_location``
+     - the Type 1 decode check of the initial reference tag with STS 0, 4,
+       8, 16, 32 and 48 on 4,096-byte blocks and on a 16-bit guard
+       namespace, for Reads, Writes, Compares and Write Zeroes at SLBAs with
+       bits 47:32 set: a wrong bit in tag field bits 47:32 alone must log
+       location 000Ch, one in bits 31:0 or in both halves 0038h, a CDW3 of 0
+       fails where bits 47:32 hold reference tag bits, and storage tag bits,
+       PRCHK bit 0 clear, STS 48, a Type 2 namespace and the CDW3 of a
+       16-bit guard command must pass decode
+   * - ``pi64_write_fault``
+     - Writes whose block k fails one check while the media has a write
+       fault at block k, at a block before k or after it, on two 64-bit and
+       two 16-bit guard formats: a fault at or after k must give the check
+       status and leave block k and the later ones as they were, and a
+       fault at j < k must give Write Fault at block j. Block k must come
+       flagged and last on ``be_wr`` either way
+   * - ``pi64_modes``
+     - each guard format, PI type and PI position with an insert, a strip,
+       an overwrite, check and pass and plain pass, a Compare, every PRCHK
+       value with STC on STS 8, 40 and 48, and each check error in block 1
+       of a Read
    * - ``perf_read_pi64``, ``perf_write_pi64``
      - ``perf_read_pi`` and ``perf_write_pi`` on a 64-bit guard namespace
        with 16 bytes of Type 1 PI, stripped on reads and checked and passed
        on writes, at least 85% of 16 bytes a cycle
 
 The tests from ``pi64_check_errors`` to ``pi64_wz`` are in
-``dv/tests/test_pi64_err.svh`` and use the same PI helpers. In
+``dv/tests/test_pi64_err.svh``, and the three after them in
+``dv/tests/test_pi64_rules.svh``. They use the same PI helpers. In
 ``pi64_check_errors`` and ``pi64_straddle`` the model must fail the block
 that the case spoiled, and the CQE must carry the check status with DNR
 clear. The newest error log entry
@@ -1036,6 +1062,11 @@ must hold the command's SQ, CID, status, NSID and the LBA of that block. A
 failing Write must put exactly the blocks before it on ``be_wr``, then that
 block with ``be_wr_err``. The media must then hold the host blocks before it
 and keep the failing block and every later one as they were filled.
+``pi64_write_fault`` makes the same checks, with the LBA of the block that
+decided the status and, after a Write Fault, no check of the blocks from the
+faulty one on. ``pi64_ref_location`` checks the newest error log entry of
+each decode failure, the location field included, and every test here
+compares the whole log with the model after each namespace or round.
 
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1288,6 +1319,35 @@ their own, with ``iff``. Each run prints one line per group starting with
      - every SGL Read, Write and Compare
      - opcode crossed with PSDT (01b, 10b) and with the number of segments
        (SGL1 only, 1, 2, more)
+   * - ``cg_pi_mode``
+     - every Read, Write and Compare on a namespace with PI that completes
+       with success
+     - guard format crossed with PI type (1 to 3), PI position (first,
+       last) and action (insert, strip, overwrite, check and pass, plain
+       pass), taken from PRACT, the metadata size and PRCHK as the
+       End-to-end protection table of the specification gives them
+   * - ``cg_pi64_tags``
+     - every Read, Write and Compare on a 64-bit guard namespace with PI
+       that completes with success or an SCT 2h status
+     - STS (0, 1 to 31, 32 to 47, 48), and each PRCHK value of a command
+       with STC set on a namespace with a storage tag, where the command
+       checks its PI (an insert or an overwrite is left out)
+   * - ``cg_pi_error``
+     - every I/O completion of a Read, Write, Compare or Write Zeroes on a
+       namespace with PI
+     - guard, application tag and reference tag check errors of each guard
+       format, and the storage tag check error of the 64-bit guard
+   * - ``cg_dsm``
+     - every Dataset Management completion with PSDT 00b, 01b or 10b
+     - AD (clear, set), NR (0, 1 to 254, 255), PRP or SGL, and outcome
+       (success, LBA Out of Range, Data Transfer Error, an SGL error,
+       Command Abort Requested or Aborted due to SQ Deletion)
+
+Each of these groups takes the namespace format that the host had given
+when it submitted the command, so a later format change does not move a
+sample. ``pi64_modes`` hits every bin of ``cg_pi_mode``, ``cg_pi64_tags``
+and ``cg_pi_error``. The bins of ``cg_dsm`` are left to the Dataset
+Management tests.
 
 The block pipe checkers add eight cover properties of the 64-bit guard
 format. ``pln_pi_engine_chk`` covers a guard check failure
