@@ -160,14 +160,20 @@ every two cycles. The stages are:
 
 #. Entry register. ``ent_wr`` writes the entry to the entry RAM. The opcode is
    classified, the namespace format is read from ``mbox_if.ns_fmt`` and the
-   early checks are made. The tag field is formed and its reference tag bits
-   are compared with SLBA bit by bit.
+   early checks are made. The tag field is formed.
 #. Low 32 bits of SLBA + NLB. Only bits 15:0 are added, and bits 31:16 are
-   chosen between SLBA and SLBA + 1 by the carry out of them. The 48 compare
-   bits of the reference tag are reduced to one flag.
+   chosen between SLBA and SLBA + 1 by the carry out of them. The tag field is
+   compared with SLBA under ``pi_ref_mask`` and the result reduced to a flag.
 #. High 32 bits with carry, low-half compare against NSZE.
 #. Route stage. The final status is chosen at the end of stage 3. The route
    stage holds the command until every handshake it needs is done.
+
+Stages 2 to 4 hold one command record with only the fields that the route
+stage reads. The check flags that stage 3 resolves travel beside it in
+stages 2 and 3 and are not carried further. The reference tag compare of
+stage 2 works on the tag field, SLBA, PIF and STS of that record, so no
+48-bit difference is registered and the compare stays clear of the format
+read in stage 1.
 
 I/O command checks
 ~~~~~~~~~~~~~~~~~~
@@ -267,8 +273,6 @@ others carry these fields:
      - CDW11:CDW10, CDW12[15:0], CDW12[30]
    * - ``pract``, ``tags.prchk``
      - CDW12[29], CDW12[28:26], both 0 with PI type 0
-   * - ``tags.stc``
-     - CDW12[24] on a 64-bit guard namespace with STS above 0, else 0
    * - ``tags.srtag``
      - the 48-bit tag field
    * - ``pif``, ``sts``
@@ -287,9 +291,8 @@ CDW3 is stored unchanged, because the binder takes bits 47:32 of the tag
 field from it.
 
 ``pln_decode_chk`` checks that the descriptor PIF is 00b or 10b, that a 16-bit
-guard descriptor has STS 0, tag field bits 47:32 at 0 and STC clear, that STS
-is at most 48, that STC is set only with STS above 0, and that a Flush
-descriptor carries no PI fields.
+guard descriptor has STS 0 and tag field bits 47:32 at 0, that STS is at most
+48, and that a Flush descriptor carries no PI fields.
 
 A queue operation leaves the route stage when ``qop_ready`` is seen and its
 context and CID go into a four-entry table. Results arrive in order and

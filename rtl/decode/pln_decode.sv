@@ -46,38 +46,40 @@ module pln_decode
     IVC_DONE
   } ivc_state_e;
 
-  // Raw command fields carried down the pipeline.
+  // Command fields that the route stage reads.
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
     logic [QidW-1:0]   sqid;
     logic [15:0]       cid;
     route_e            route;
-    logic              aer;          // ROUTE_ERR: Asynchronous Event Request, else Abort
-    status_t           status;       // ROUTE_CPL, or the first early failure of an I/O command
-    logic              early_fail;
-    logic              mdts_fail;
-    logic              reftag_fail;  // type 1 reference tag not the low SLBA bits
-    logic              check_lba;
+    logic              aer;     // ROUTE_ERR: Asynchronous Event Request, else Abort
+    status_t           status;  // ROUTE_CPL, or the first early failure of an I/O command
     be_op_e            op;
-    logic              data;         // dispatch to pln_xfer
+    logic              data;    // dispatch to pln_xfer
     qop_e              qop;
     feat_e             feat;
-    logic              set;          // Set Features
+    logic              set;     // Set Features
     logic              pract;
     logic [2:0]        prchk;
-    logic              stc;
     logic [1:0]        pif;
     logic [5:0]        sts;
     logic [NsW-1:0]    ns;
-    err_loc_e          loc;          // field of a failed check
+    err_loc_e          loc;     // field of a failed check
     logic [63:0]       prp1;
     logic [31:0]       cdw10;
     logic [31:0]       cdw11;
-    logic [31:0]       cdw12;
-    logic [SrTagW-1:0] srtag;        // tag field, CDW3 bits 15:0 above CDW14
-    logic [SrTagW-1:0] ref_diff;     // reference tag bits that differ from SLBA
+    logic [15:0]       nlb;     // CDW12 bits 15:0
+    logic              fua;
+    logic [SrTagW-1:0] srtag;   // tag field, CDW3 bits 15:0 above CDW14
     logic [31:0]       cdw15;
   } cmd_t;
+
+  // Check results that stage 3 turns into a status.
+  typedef struct packed {
+    logic early_fail;
+    logic check_lba;
+    logic mdts_fail;
+  } chk_t;
 
   logic clr;
 
@@ -145,9 +147,9 @@ module pln_decode
   logic                 pi_on;
   logic                 pi64;
   logic    [SrTagW-1:0] srtag;
-  logic    [SrTagW-1:0] ref_mask;
   logic                 ref_check;
   cmd_t                 s1_cmd;
+  chk_t                 s1_chk;
 
   assign fid = s1_sqe.cdw10[7:0];
   assign ns_idx = NsW'(s1_sqe.nsid - 32'd1);
@@ -176,7 +178,6 @@ module pln_decode
   assign pi_on = fmt.pit != 2'd0;
   assign pi64 = pi_on && fmt.pi64;
   assign srtag = pi64 ? {s1_sqe.rsvd2[47:32], s1_sqe.cdw14} : SrTagW'(s1_sqe.cdw14);
-  assign ref_mask = pi_ref_mask(pi64, fmt.sts);
   assign ref_check = (io_rw || io_wz) && (fmt.pit == 2'd1) && s1_sqe.cdw12[26];
 
   always_comb begin
@@ -193,14 +194,15 @@ module pln_decode
     s1_cmd.prp1   = s1_sqe.dptr1;
     s1_cmd.cdw10  = s1_sqe.cdw10;
     s1_cmd.cdw11  = s1_sqe.cdw11;
-    s1_cmd.cdw12  = s1_sqe.cdw12;
+    s1_cmd.nlb    = s1_sqe.cdw12[15:0];
+    s1_cmd.fua    = s1_sqe.cdw12[30];
     s1_cmd.srtag  = srtag;
     s1_cmd.cdw15  = s1_sqe.cdw15;
     s1_cmd.pract  = pi_on && s1_sqe.cdw12[29];
     s1_cmd.prchk  = pi_on ? s1_sqe.cdw12[28:26] : 3'b000;
-    s1_cmd.stc    = pi64 && (fmt.sts != '0) && s1_sqe.cdw12[24];
     s1_cmd.pif    = pi64 ? PifGuard64 : PifGuard16;
     s1_cmd.sts    = pi64 ? fmt.sts : '0;
+    s1_chk        = '0;
 
     if (s1_deleting) begin
       s1_cmd.status = ST_ABORT_SQ_DELETED;
@@ -280,7 +282,7 @@ module pln_decode
       // I/O COMMANDS
       s1_cmd.route = ROUTE_IO;
       s1_cmd.data = io_rw;
-      s1_cmd.check_lba = io_rw || io_wz;
+      s1_chk.check_lba = io_rw || io_wz;
       case (s1_sqe.opc)
         OPC_NVM_READ: s1_cmd.op = BE_OP_READ;
         OPC_NVM_WRITE: s1_cmd.op = BE_OP_WRITE;
@@ -288,7 +290,7 @@ module pln_decode
         OPC_NVM_WRITE_ZEROES: s1_cmd.op = BE_OP_WRITE_ZEROES;
         default: s1_cmd.op = BE_OP_FLUSH;
       endcase
-      s1_cmd.early_fail = 1'b1;
+      s1_chk.early_fail = 1'b1;
       if (!io_flush && fuse_fail) begin
         s1_cmd.status = ST_INVALID_FIELD;
         s1_cmd.loc    = LOC_FUSE;
@@ -302,29 +304,33 @@ module pln_decode
         s1_cmd.status = ST_PRP_OFFSET_INVALID;
         s1_cmd.loc    = LOC_PRP1;
       end else begin
-        s1_cmd.early_fail = 1'b0;
+        s1_chk.early_fail = 1'b0;
       end
-      s1_cmd.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
+      s1_chk.mdts_fail = io_rw && ((s1_sqe.cdw12[15:8] != 8'd0) ||
           (s1_sqe.cdw12[7:0] > (fmt.lba4k ? MaxNlb4k : MaxNlb512)));
-      // The 48-bit compare is reduced in stage 2.
-      if (ref_check) s1_cmd.ref_diff = (srtag ^ {s1_sqe.cdw11[15:0], s1_sqe.cdw10}) & ref_mask;
     end else begin
       s1_cmd.route = ROUTE_FWD;
     end
   end
 
   // STAGES 2 AND 3
-  logic s2_valid;
-  cmd_t s2_cmd;
-  logic s2_go;
-  logic s3_valid;
-  cmd_t s3_cmd;
-  logic s3_go;
-  logic s3_free;
-  logic s4_free;
-  logic lba_fail;
-  cmd_t s2_next;
-  cmd_t s3_final;
+  logic              s2_valid;
+  cmd_t              s2_cmd;
+  chk_t              s2_chk;
+  logic              s2_ref_check;
+  logic              s2_go;
+  logic              s3_valid;
+  cmd_t              s3_cmd;
+  chk_t              s3_chk;
+  logic              s3_ref_fail;
+  logic              s3_go;
+  logic              s3_free;
+  logic              s4_free;
+  logic              lba_fail;
+  logic [SrTagW-1:0] ref_mask;
+  logic [SrTagW-1:0] ref_diff;
+  logic              ref_fail;
+  cmd_t              s3_final;
 
   assign s3_go   = s3_valid && s4_free;
   assign s3_free = !s3_valid || s3_go;
@@ -343,14 +349,24 @@ module pln_decode
     end
   end
 
-  always_comb begin
-    s2_next = s2_cmd;
-    s2_next.reftag_fail = s2_cmd.ref_diff != '0;
-  end
+  // TYPE 1 REFERENCE TAG
+  // The compare runs on the stage 2 record rather than beside the format read
+  // of stage 1, so no 48-bit difference is registered.
+  assign ref_mask = pi_ref_mask(s2_cmd.pif == PifGuard64, s2_cmd.sts);
+  assign ref_diff = (s2_cmd.srtag ^ {s2_cmd.cdw11[15:0], s2_cmd.cdw10}) & ref_mask;
+  assign ref_fail = s2_ref_check && (ref_diff != '0);
 
   always_ff @(posedge clk) begin
-    if (s1_go) s2_cmd <= s1_cmd;
-    if (s2_go) s3_cmd <= s2_next;
+    if (s1_go) begin
+      s2_cmd       <= s1_cmd;
+      s2_chk       <= s1_chk;
+      s2_ref_check <= ref_check;
+    end
+    if (s2_go) begin
+      s3_cmd      <= s2_cmd;
+      s3_chk      <= s2_chk;
+      s3_ref_fail <= ref_fail;
+    end
   end
 
   pln_decode_range u_range (
@@ -396,17 +412,17 @@ module pln_decode
   always_comb begin
     s3_final = s3_cmd;
     if (s3_cmd.route == ROUTE_IO) begin
-      if (s3_cmd.early_fail) begin
+      if (s3_chk.early_fail) begin
         s3_final.route = ROUTE_CPL;
-      end else if (s3_cmd.check_lba && lba_fail) begin
+      end else if (s3_chk.check_lba && lba_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_LBA_OUT_OF_RANGE;
         s3_final.loc    = LOC_CDW10_LOW;
-      end else if (s3_cmd.mdts_fail) begin
+      end else if (s3_chk.mdts_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_FIELD;
         s3_final.loc    = LOC_CDW12;
-      end else if (s3_cmd.reftag_fail) begin
+      end else if (s3_ref_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_PI;
         s3_final.loc    = LOC_CDW14;
@@ -421,10 +437,7 @@ module pln_decode
 
   // STAGE 4: ROUTE
   logic s4_valid;
-  // The check flags are spent at stage 3.
-  /* verilator lint_off UNUSEDSIGNAL */
   cmd_t s4_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic s4_done;
 
   assign s4_free = !s4_valid || s4_done;
@@ -628,8 +641,8 @@ module pln_decode
     desc.ns = s4_cmd.ns;
     if (s4_cmd.op != BE_OP_FLUSH) begin
       desc.slba       = {s4_cmd.cdw11, s4_cmd.cdw10};
-      desc.nlb        = s4_cmd.cdw12[15:0];
-      desc.fua        = s4_cmd.cdw12[30];
+      desc.nlb        = s4_cmd.nlb;
+      desc.fua        = s4_cmd.fua;
       desc.pract      = s4_cmd.pract;
       desc.pif        = s4_cmd.pif;
       desc.sts        = s4_cmd.sts;
