@@ -229,6 +229,11 @@ package selects the reference tag bits, which are the low 32 bits for the
 mask is 0 and check 7 never fails. PIF and STS of a namespace with PI type 0
 are ignored, so such a namespace is decoded as the 16-bit guard format.
 
+Check 7 is logged at CDW3 (``LOC_CDW3``, 000Ch) when the masked difference
+lies only in tag field bits 47:32, which only the 64-bit guard format has,
+and at CDW14 (``LOC_CDW14``, 0038h) otherwise. Stage 2 reduces the low 32
+bits of the difference to a flag of its own beside the failure flag.
+
 Routing
 ~~~~~~~
 

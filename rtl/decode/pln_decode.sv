@@ -323,6 +323,7 @@ module pln_decode
   cmd_t              s3_cmd;
   chk_t              s3_chk;
   logic              s3_ref_fail;
+  logic              s3_ref_high;
   logic              s3_go;
   logic              s3_free;
   logic              s4_free;
@@ -330,6 +331,7 @@ module pln_decode
   logic [SrTagW-1:0] ref_mask;
   logic [SrTagW-1:0] ref_diff;
   logic              ref_fail;
+  logic              ref_high;
   cmd_t              s3_final;
 
   assign s3_go   = s3_valid && s4_free;
@@ -351,10 +353,12 @@ module pln_decode
 
   // TYPE 1 REFERENCE TAG
   // The compare runs on the stage 2 record rather than beside the format read
-  // of stage 1, so no 48-bit difference is registered.
+  // of stage 1, so no 48-bit difference is registered. A mismatch in tag field
+  // bits 47:32 alone is logged at CDW3.
   assign ref_mask = pi_ref_mask(s2_cmd.pif == PifGuard64, s2_cmd.sts);
   assign ref_diff = (s2_cmd.srtag ^ {s2_cmd.cdw11[15:0], s2_cmd.cdw10}) & ref_mask;
   assign ref_fail = s2_ref_check && (ref_diff != '0);
+  assign ref_high = (ref_diff[31:0] == '0);
 
   always_ff @(posedge clk) begin
     if (s1_go) begin
@@ -366,6 +370,7 @@ module pln_decode
       s3_cmd      <= s2_cmd;
       s3_chk      <= s2_chk;
       s3_ref_fail <= ref_fail;
+      s3_ref_high <= ref_high;
     end
   end
 
@@ -425,7 +430,7 @@ module pln_decode
       end else if (s3_ref_fail) begin
         s3_final.route  = ROUTE_CPL;
         s3_final.status = ST_INVALID_PI;
-        s3_final.loc    = LOC_CDW14;
+        s3_final.loc    = s3_ref_high ? LOC_CDW3 : LOC_CDW14;
       end
     end
     if (abort_hit) begin

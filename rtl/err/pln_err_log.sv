@@ -255,6 +255,7 @@ module pln_err_log
       LOC_CDW11_HIGH: return 16'h002E;
       LOC_CDW12:      return 16'h0030;
       LOC_CDW14:      return 16'h0038;
+      LOC_CDW3:       return 16'h000C;
       default:        return 16'hFFFF;
     endcase
   endfunction
