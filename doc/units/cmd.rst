@@ -191,19 +191,19 @@ skipped.
    * - 1
      - FUSE != 00b
      - Invalid Field in Command
-     - Read, Write, Compare, Write Zeroes
+     - Read, Write, Compare, Write Zeroes, Dataset Management
    * - 2
      - NSID not in 1 to NumNs, or namespace not active (FFFFFFFFh fails)
      - Invalid Namespace or Format
-     - all five
+     - all six
    * - 3
-     - PSDT != 00b
+     - PSDT = 11b
      - Invalid Field in Command
-     - Read, Write, Compare
+     - Read, Write, Compare, Dataset Management
    * - 4
-     - PRP1 bits 1:0 != 0
+     - PSDT = 00b and PRP1 bits 1:0 != 0
      - PRP Offset Invalid
-     - Read, Write, Compare
+     - Read, Write, Compare, Dataset Management
    * - 5
      - SLBA + NLB carries out of 64 bits, or SLBA + NLB >= NSZE
      - LBA Out of Range
@@ -219,8 +219,14 @@ skipped.
      - Read, Write, Compare, Write Zeroes
 
 The transfer size counts data bytes only, not metadata. Any other opcode on
-an I/O queue completes with Invalid Command Opcode. When the namespace has
-PI type 0, PRACT and PRCHK are sent as zero in the descriptor.
+an I/O queue goes to the firmware mailbox. When the namespace has PI type 0,
+PRACT and PRCHK are sent as zero in the descriptor.
+
+Dataset Management takes checks 1 to 4 only. PRACT, PRCHK and the namespace
+format have no effect on it, apart from the active bit of check 2. Its AD bit
+(CDW11 bit 2) is read in stage 1. With AD clear, a command that passes the
+checks completes in decode with Successful Completion, and its range list is
+never read. With AD set, it is armed and dispatched like a Write.
 
 The tag field is 48 bits wide. For the 64-bit guard format it is CDW3 bits
 15:0 above CDW14, and otherwise CDW14 zero-extended. ``pi_ref_mask`` of the
@@ -244,19 +250,21 @@ Routing
      - Route
    * - Entry with ``ent_deleting``
      - Command Aborted due to SQ Deletion through ``cpl_if.dec``, no checks
-   * - Read, Write, Compare
+   * - Read, Write, Compare, Dataset Management with AD set
      - arm (need_xfer 1, need_media 1), then ``be_if.cmd`` and ``xfer_if.cmd``
    * - Write Zeroes, Flush
      - arm (need_xfer 0, need_media 1), then ``be_if.cmd``
+   * - Dataset Management with AD clear
+     - Successful Completion through ``cpl_if.dec``, no arm
    * - Create/Delete I/O SQ/CQ
      - ``queue_if.qop``, completion with ``qop_done_status``
    * - Set/Get Features 01h, 07h, 08h, 09h
      - answered in decode (09h through ``intr_if.ivc``)
    * - Abort, Asynchronous Event Request
      - ``err_if.cmd``
-   * - Other admin opcodes, other FIDs, Get Features with SEL != 000b
+   * - Other admin and I/O opcodes, other FIDs, Get Features with SEL != 000b
      - ``mbox_if.fwd``
-   * - Failed check, unknown I/O opcode
+   * - Failed check
      - ``cpl_if.dec`` with the status
 
 A failed check also sets a location code (``err_loc_e``), one per row of the
@@ -266,8 +274,9 @@ set, and the CQE still gets DW0 0 (``doc/units/err.rst``).
 
 The descriptor and the dispatch to ``pln_xfer`` are queued in the cycle the
 arm is accepted, so neither leaves before ``pln_ctx`` has the arm. The
-descriptor tag is the context. For Flush only op, tag and ns are set. The
-others carry these fields:
+descriptor tag is the context. For Flush only op, tag and ns are set. A
+Deallocate sets op, tag, ns and ``nlb``, which holds NR (CDW10[7:0])
+zero-extended. The others carry these fields:
 
 .. list-table::
    :header-rows: 1
@@ -290,14 +299,23 @@ aborts of ``pln_err``. A match turns it into a completion with Command Abort
 Requested, unless the command already completes with Command Aborted due to
 SQ Deletion, and pulses ``dec_hit``. Each command of an I/O SQ that leaves
 stage 3 also pulses ``dec_pass``, flagged when it joins the channel wait
-queue. The entry stored for a Read, Write or Compare carries its SQID in the
-low bits of CDW2, a reserved field, for the compare in the channel binder.
+queue. The entry stored for a Read, Write, Compare or Dataset Management with
+AD set carries its SQID in the low bits of CDW2, a reserved field, for the
+compare in the channel binder.
 CDW3 is stored unchanged, because the binder takes bits 47:32 of the tag
 field from it.
 
 ``pln_decode_chk`` checks that the descriptor PIF is 00b or 10b, that a 16-bit
 guard descriptor has STS 0 and tag field bits 47:32 at 0, that STS is at most
-48, and that a Flush descriptor carries no PI fields.
+48, and that a Flush descriptor carries no PI fields. For Dataset Management
+it marks each context at its entry write and checks that:
+
+- a Deallocate descriptor has no field other than op, tag, ns and
+  ``nlb[7:0]`` set,
+- a descriptor is a Deallocate exactly when its context holds Dataset
+  Management with AD set,
+- a command with AD clear is never armed, so it sends no descriptor and no
+  dispatch.
 
 A queue operation leaves the route stage when ``qop_ready`` is seen and its
 context and CID go into a four-entry table. Results arrive in order and

@@ -2,33 +2,36 @@
 module pln_decode_chk
   import pln_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     clr,
-    input logic     ent_wr_valid,
-    input logic     ent_wr_ready,
-    input logic     arm_valid,
-    input logic     arm_ready,
-    input ctx_ev_t  arm,
-    input logic     io_push,
-    input logic     be_in_ready,
-    input logic     xf_in_ready,
-    input logic     xf_push,
-    input logic     be_valid,
-    input logic     be_ready,
-    input be_desc_t be_cmd,
-    input logic     xfer_valid,
-    input logic     xfer_ready,
-    input logic     qop_valid,
-    input logic     qop_ready,
-    input qop_req_t qop,
-    input logic     fwd_valid,
-    input logic     fwd_ready,
-    input logic     ivc_valid,
-    input logic     ivc_ready,
-    input logic     dec_valid,
-    input logic     dec_ready,
-    input cpl_req_t dec_req
+    input logic                clk,
+    input logic                rst_n,
+    input logic                clr,
+    input logic                ent_wr_valid,
+    input logic                ent_wr_ready,
+    input logic     [CtxW-1:0] ent_wr_ctx,
+    input sqe_t                ent_wr_sqe,
+    input logic     [QidW-1:0] ent_sqid,
+    input logic                arm_valid,
+    input logic                arm_ready,
+    input ctx_ev_t             arm,
+    input logic                io_push,
+    input logic                be_in_ready,
+    input logic                xf_in_ready,
+    input logic                xf_push,
+    input logic                be_valid,
+    input logic                be_ready,
+    input be_desc_t            be_cmd,
+    input logic                xfer_valid,
+    input logic                xfer_ready,
+    input logic                qop_valid,
+    input logic                qop_ready,
+    input qop_req_t            qop,
+    input logic                fwd_valid,
+    input logic                fwd_ready,
+    input logic                ivc_valid,
+    input logic                ivc_ready,
+    input logic                dec_valid,
+    input logic                dec_ready,
+    input cpl_req_t            dec_req
 );
 
   default clocking cb @(posedge clk);
@@ -70,6 +73,40 @@ module pln_decode_chk
   assert property (be_valid && be_cmd.op == BE_OP_FLUSH |->
       be_cmd.pif == PifGuard16 && be_cmd.sts == '0 && be_cmd.tags == '0);
 
+  // DATASET MANAGEMENT
+  // Each context is marked at its entry write, which comes before any arm
+  // of the command it holds.
+  localparam int unsigned NumCtx = 1 << CtxW;
+
+  logic                  ent_dsm;
+  logic     [NumCtx-1:0] dsm_keep;  // AD clear, completes in decode
+  logic     [NumCtx-1:0] dsm_dealloc;  // AD set
+  be_desc_t              dealloc_desc;
+
+  assign ent_dsm = (ent_sqid != '0) && (ent_wr_sqe.opc == OPC_NVM_DSM);
+
+  always_ff @(posedge clk) begin
+    if (ent_wr_valid && ent_wr_ready) begin
+      dsm_keep[ent_wr_ctx]    <= ent_dsm && !ent_wr_sqe.cdw11[DsmAdBit];
+      dsm_dealloc[ent_wr_ctx] <= ent_dsm && ent_wr_sqe.cdw11[DsmAdBit];
+    end
+  end
+
+  always_comb begin
+    dealloc_desc                 = '0;
+    dealloc_desc.op              = be_cmd.op;
+    dealloc_desc.tag             = be_cmd.tag;
+    dealloc_desc.ns              = be_cmd.ns;
+    dealloc_desc.nlb[DsmNrW-1:0] = be_cmd.nlb[DsmNrW-1:0];
+  end
+
+  a_desc_dealloc :
+  assert property (be_valid && be_cmd.op == BE_OP_DEALLOCATE |-> be_cmd == dealloc_desc);
+  a_dealloc_op :
+  assert property (be_valid |-> (be_cmd.op == BE_OP_DEALLOCATE) == dsm_dealloc[be_cmd.tag]);
+  a_dsm_keep :
+  assert property (io_push |-> !dsm_keep[arm.ctx]);
+
 endmodule
 
 bind pln_decode pln_decode_chk u_pln_decode_chk (
@@ -78,6 +115,9 @@ bind pln_decode pln_decode_chk u_pln_decode_chk (
     .clr         (clr),
     .ent_wr_valid(ctx_if.ent_wr_valid),
     .ent_wr_ready(ctx_if.ent_wr_ready),
+    .ent_wr_ctx  (ctx_if.ent_wr_ctx),
+    .ent_wr_sqe  (ctx_if.ent_wr_sqe),
+    .ent_sqid    (s1_sqid),
     .arm_valid   (ctx_if.arm_valid),
     .arm_ready   (ctx_if.arm_ready),
     .arm         (ctx_if.arm),

@@ -141,6 +141,9 @@ module pln_decode
   logic                 io_rw;
   logic                 io_wz;
   logic                 io_flush;
+  logic                 io_dsm;
+  logic                 io_dptr;
+  logic                 io_xfer;
   logic                 fuse_fail;
   logic                 psdt_fail;
   logic                 prp_fail;
@@ -161,13 +164,16 @@ module pln_decode
                                      (s1_sqe.opc == OPC_NVM_COMPARE));
   assign io_wz = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_WRITE_ZEROES);
   assign io_flush = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_FLUSH);
+  assign io_dsm = (s1_sqid != '0) && (s1_sqe.opc == OPC_NVM_DSM);
+  assign io_dptr = io_rw || io_dsm;
+  assign io_xfer = io_rw || (io_dsm && s1_sqe.cdw11[DsmAdBit]);
   assign fuse_fail = (s1_sqe.fuse != 2'b00);
 
   // The stored entry of a data command carries its SQID in CDW2, which the
   // abort compare reads where the command leaves the channel wait queue.
   always_comb begin
     ctx_if.ent_wr_sqe = s1_sqe;
-    if (io_rw) ctx_if.ent_wr_sqe.rsvd2[QidW-1:0] = s1_sqid;
+    if (io_xfer) ctx_if.ent_wr_sqe.rsvd2[QidW-1:0] = s1_sqid;
   end
   assign psdt_fail = (s1_sqe.psdt == 2'b11);
   assign prp_fail = (s1_sqe.dptr1[1:0] != 2'b00);
@@ -278,16 +284,18 @@ module pln_decode
         end
         default: s1_cmd.route = ROUTE_FWD;
       endcase
-    end else if (io_rw || io_wz || io_flush) begin
+    end else if (io_rw || io_wz || io_flush || io_dsm) begin
       // I/O COMMANDS
-      s1_cmd.route = ROUTE_IO;
-      s1_cmd.data = io_rw;
+      // Dataset Management without AD has nothing to do once its checks pass.
+      s1_cmd.route = (io_dsm && !s1_sqe.cdw11[DsmAdBit]) ? ROUTE_CPL : ROUTE_IO;
+      s1_cmd.data = io_xfer;
       s1_chk.check_lba = io_rw || io_wz;
       case (s1_sqe.opc)
         OPC_NVM_READ: s1_cmd.op = BE_OP_READ;
         OPC_NVM_WRITE: s1_cmd.op = BE_OP_WRITE;
         OPC_NVM_COMPARE: s1_cmd.op = BE_OP_COMPARE;
         OPC_NVM_WRITE_ZEROES: s1_cmd.op = BE_OP_WRITE_ZEROES;
+        OPC_NVM_DSM: s1_cmd.op = BE_OP_DEALLOCATE;
         default: s1_cmd.op = BE_OP_FLUSH;
       endcase
       s1_chk.early_fail = 1'b1;
@@ -297,10 +305,10 @@ module pln_decode
       end else if (!ns_ok) begin
         s1_cmd.status = ST_INVALID_NAMESPACE;
         s1_cmd.loc    = LOC_NSID;
-      end else if (io_rw && psdt_fail) begin
+      end else if (io_dptr && psdt_fail) begin
         s1_cmd.status = ST_INVALID_FIELD;
         s1_cmd.loc    = LOC_PSDT;
-      end else if (io_rw && (s1_sqe.psdt == 2'b00) && prp_fail) begin
+      end else if (io_dptr && (s1_sqe.psdt == 2'b00) && prp_fail) begin
         s1_cmd.status = ST_PRP_OFFSET_INVALID;
         s1_cmd.loc    = LOC_PRP1;
       end else begin
@@ -644,7 +652,9 @@ module pln_decode
     desc.op = s4_cmd.op;
     desc.tag = s4_cmd.ctx;
     desc.ns = s4_cmd.ns;
-    if (s4_cmd.op != BE_OP_FLUSH) begin
+    if (s4_cmd.op == BE_OP_DEALLOCATE) begin
+      desc.nlb = 16'(s4_cmd.cdw10[DsmNrW-1:0]);
+    end else if (s4_cmd.op != BE_OP_FLUSH) begin
       desc.slba       = {s4_cmd.cdw11, s4_cmd.cdw10};
       desc.nlb        = s4_cmd.nlb;
       desc.fua        = s4_cmd.fua;
