@@ -66,11 +66,11 @@ turns the command into a completion with Command Abort Requested and pulses
 ``dec_hit``. The binder of pln_xfer compares them with the entry of
 each command it takes from the wait queue, from registers in the cycle before
 it loads the channel. It takes the SQID from CDW2 of the
-stored entry, where decode writes it for Read, Write and Compare (the field
-is reserved for these commands). A match pulses ``xfer_hit`` and loads a
-channel with ``ld_abort``. That channel reserves nothing, lets the walk engine
-read no list, sends a cancel for the descriptor and then reports its data
-part with Command Abort Requested. pln_ctx completes the command after the
+stored entry, where decode writes it for Read, Write, Compare and Dataset
+Management with AD set (the field is reserved for these commands). A match
+pulses ``xfer_hit`` and loads a channel with ``ld_abort``. That channel
+reserves nothing, lets the walk engine read no list, sends a cancel for the
+descriptor and then reports its data part with Command Abort Requested. pln_ctx completes the command after the
 backend's status for the descriptor, which merges as a success after a
 cancel. The context is therefore held until the backend has answered.
 
@@ -195,10 +195,15 @@ The log then runs three stages, one entry a cycle:
 
 #. The RAM word is registered with the completion's fields.
 #. The opcode selects the fields. A command on an I/O SQ logs its NSID for
-   Read, Write, Compare, Write Zeroes and Flush, and its SLBA for all but
-   Flush. The low 32 bits of the LBA are added to the failing block and
-   registered with the carry.
+   Read, Write, Compare, Write Zeroes, Flush and Dataset Management, and its
+   SLBA for the first four. The low 32 bits of the LBA are added to the
+   failing block and registered with the carry.
 #. The carry is added to the high half as the entry is written.
+
+Flush and Dataset Management log LBA 0 whatever block their completion
+names. A Dataset Management whose range list fails completes through
+pln_ctx_state with LBA Out of Range at block 0 and no location, so its entry
+has its NSID, LBA 0 and location FFFFh.
 
 A command entry therefore reaches the log RAM four cycles after its
 ``post_rsp``, and the count moves with it. The 16-bit location is built from
@@ -251,7 +256,9 @@ The bound checker ``pln_err_chk`` asserts:
 - the command and completion handshakes hold their data until taken,
 - every context taken by the unit completes exactly once, and only after it
   was taken,
-- no log entry is written while ``rst_n`` is low.
+- no log entry is written while ``rst_n`` is low,
+- the entry of a Dataset Management command has the NSID as written and
+  LBA 0.
 
 For the log's fields, ``pln_ctx_chk`` asserts that the entry read is served
 alone and names a context that is still held, and ``pln_cpl_chk`` that only a

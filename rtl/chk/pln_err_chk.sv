@@ -24,7 +24,11 @@ module pln_err_chk
     input cpl_req_t             out_req,
     input logic                 log_write,
     input logic                 log_valid,
-    input logic                 log_slot_ok
+    input logic                 log_slot_ok,
+    input logic                 log_dsm,
+    input logic     [     31:0] log_dsm_nsid,
+    input logic     [     31:0] log_nsid,
+    input logic     [     63:0] log_lba
 );
 
   localparam int unsigned NumCtx = 1 << CtxW;
@@ -83,6 +87,11 @@ module pln_err_chk
   a_log_slot :
   assert property (log_write |-> log_slot_ok);
 
+  // DATASET MANAGEMENT
+  // The entry names the namespace as written and LBA 0.
+  a_log_dsm :
+  assert property (log_dsm |=> log_write && (log_lba == '0) && (log_nsid == $past(log_dsm_nsid)));
+
   // NO LOG WRITE IN RESET
   // The registers are cleared one edge after rst_n falls.
   a_log_quiet_reset :
@@ -114,7 +123,11 @@ bind pln_err pln_err_chk u_pln_err_chk (
     .out_req       (cpl_if.err_req),
     .log_write     (u_log.wr_en),
     .log_valid     (err_if.log_valid),
-    .log_slot_ok   (u_log.wr_slot == u_log.count_next[3:0] - 4'd1)
+    .log_slot_ok   (u_log.wr_slot == u_log.count_next[3:0] - 4'd1),
+    .log_dsm       (u_log.sqe_valid && u_log.sqe_io && (u_log.sqe_opc == OPC_NVM_DSM)),
+    .log_dsm_nsid  (u_log.sqe_nsid),
+    .log_nsid      (u_log.wr_entry.nsid),
+    .log_lba       (u_log.wr_entry.lba)
 );
 
 // Bound from the handshake of an invalid doorbell write to its log entry.

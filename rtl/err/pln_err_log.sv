@@ -99,6 +99,7 @@ module pln_err_log
   logic [     7:0] sqe_opc;
   logic [    31:0] sqe_nsid;
   logic [    63:0] sqe_slba;
+  logic            sqe_io;
   logic            sqe_ns;
   logic            sqe_lba;
 
@@ -118,7 +119,8 @@ module pln_err_log
   end
 
   // NAMESPACE AND LBA
-  // Only the NVM commands that name a namespace log it, and Flush logs LBA 0.
+  // Only the NVM commands that name a namespace log it. Flush and Dataset
+  // Management log LBA 0, whatever block a failure names.
   // The LBA is SLBA plus the failing block, added in two 32-bit halves on two
   // cycles to keep a 64-bit carry chain out of one cycle.
   logic        add_valid;
@@ -128,10 +130,10 @@ module pln_err_log
   logic        add_carry;
   logic [31:0] add_high;
 
-  assign sqe_lba = (sqe_cmd.sqid != '0) && ((sqe_opc == OPC_NVM_READ) ||
-      (sqe_opc == OPC_NVM_WRITE) || (sqe_opc == OPC_NVM_COMPARE) ||
-      (sqe_opc == OPC_NVM_WRITE_ZEROES));
-  assign sqe_ns = sqe_lba || ((sqe_cmd.sqid != '0) && (sqe_opc == OPC_NVM_FLUSH));
+  assign sqe_io = (sqe_cmd.sqid != '0);
+  assign sqe_lba = sqe_io && ((sqe_opc == OPC_NVM_READ) || (sqe_opc == OPC_NVM_WRITE) ||
+      (sqe_opc == OPC_NVM_COMPARE) || (sqe_opc == OPC_NVM_WRITE_ZEROES));
+  assign sqe_ns = sqe_lba || (sqe_io && ((sqe_opc == OPC_NVM_FLUSH) || (sqe_opc == OPC_NVM_DSM)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) add_valid <= 1'b0;
