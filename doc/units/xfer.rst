@@ -115,7 +115,8 @@ to a bind every second cycle.
 Direction is to media for Write and Compare, and to host for Read. The block
 count is NLB + 1. The protection operation follows the namespace format and
 CDW12. The PI size is 8 bytes for the 16-bit guard format and 16 bytes for the
-64-bit guard format (``pi64`` in the format):
+64-bit guard format (``pi64`` in the format, ``pi_field_bytes`` in the
+package):
 
 .. list-table::
    :header-rows: 1
@@ -656,10 +657,11 @@ stays high until the next ``init_req``.
 Errors
 ------
 
-The first failing block wins. Among failures of one block a Data Transfer Error
-wins over a protection error. Failures are merged into the channel's first
-error over four cycles, and the channel waits for the merge before it sends
-its event.
+The first failing block wins. Among failures of one block the lower
+``status_rank`` of the package wins, so an SGL error goes first, then a Data
+Transfer Error, then the media and protection errors. Failures are merged
+into the channel's first error over four cycles, and the channel waits for
+the merge before it sends its event.
 
 .. list-table::
    :header-rows: 1

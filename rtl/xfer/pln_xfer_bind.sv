@@ -267,7 +267,7 @@ module pln_xfer_bind
   assign is_write = (opc == OPC_NVM_WRITE) || (opc == OPC_NVM_COMPARE);
   assign pi_on = (fmt.pit != 2'd0) && (fmt.ms != '0);
   assign pract = prinfo[3];
-  assign pi_bytes = fmt.pi64 ? 7'd16 : 7'd8;
+  assign pi_bytes = pi_field_bytes(fmt.pi64);
 
   always_comb begin
     op_next = PI_OP_NONE;

@@ -399,18 +399,10 @@ module pln_xfer_chan
 
   // Within one block an SGL error wins over a data transfer error, and both
   // over a protection error, whichever arrives first.
-  function automatic logic [1:0] fail_rank(input status_t status);
-    if ((status == ST_SGL_SEG_INVALID) || (status == ST_SGL_DATA_LEN_INVALID) ||
-        (status == ST_SGL_META_LEN_INVALID) || (status == ST_SGL_TYPE_INVALID))
-      return 2'd0;
-    if (status == ST_DATA_XFER_ERROR) return 2'd1;
-    return 2'd2;
-  endfunction
-
   function automatic fail_t pick(input fail_t a, input fail_t b);
     logic b_first;
     b_first = !a.valid || (b.blk < a.blk) ||
-        ((b.blk == a.blk) && (fail_rank(b.status) < fail_rank(a.status)));
+        ((b.blk == a.blk) && (status_rank(b.status) < status_rank(a.status)));
     return (b.valid && b_first) ? b : a;
   endfunction
 
