@@ -536,7 +536,10 @@ Both stops are also high while the channel is not busy, from the cycle after
 its release through the cycle of its next load. The engine relies on this,
 because a list read planned in the release cycle is still requested in the
 cycle of the row clear. Taken there, its beats would be sorted into the ring
-of the next command on the channel.
+of the next command on the channel. ``init`` comes under ``halt``, which
+stops every channel as well. ``pln_xfer_walk_chk`` asserts that no list read
+is planned or offered, and no segment pointer taken, for a channel in a
+cycle in which its row is cleared by a release or by ``init``.
 
 A failure is charged when the cut needs the bytes: a descriptor error held
 in the next descriptor, a lost PRP list page, the end of the SGL (Data SGL
@@ -864,7 +867,7 @@ metadata buffer, raises stops at random (and holds them while a channel is
 not busy), and predicts every segment from its own walk of the cut rules. A
 third of the commands are released while their channel is in the pipeline,
 at the write stage or before it, and ``init`` falls at random while no list
-beat is on its way. The testbench checks that no segment of a released or
+beat is on its way, under ``halt`` with every stop held as in pln_xfer. The testbench checks that no segment of a released or
 initialised channel is written after the cycle of the release, and fails
 when no release met a channel at the write stage or before it.
 

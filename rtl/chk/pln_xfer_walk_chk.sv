@@ -63,6 +63,8 @@ module pln_xfer_walk_chk
     input logic [  ChanW-1:0]              ring_wr_chan,
     input logic [NumChan-1:0]              plan_req,
     input logic [NumChan-1:0]              plan_pick,
+    input logic                            plan_read,     // the planner plans a list read
+    input logic [  ChanW-1:0]              plan_chan,
     input logic [NumChan-1:0]              nd_valid,
     input logic [NumChan-1:0]              nd_take,
     input logic [NumChan-1:0]              nd_seg,
@@ -245,6 +247,14 @@ module pln_xfer_walk_chk
     assert property (!(load[c] && row_clear[c]));
     a_meta_blocks_loaded :
     assert property (md_len_beat && (md_len_chan == ChanW'(c)) |-> blk_left[c] == loaded_nblk[c]);
+    // A cleared row plans and offers no list read, because pln_xfer stops a
+    // channel that is not busy and every channel under halt. A read planned
+    // in the release cycle and offered in the clear cycle would bring its
+    // beats into the ring rows of the channel's next command.
+    a_clear_no_plan :
+    assert property (row_clear[c] |-> !((plan_read || nd_plan_take) && (plan_chan == ChanW'(c))));
+    a_clear_no_offer :
+    assert property (row_clear[c] |-> !lrd_req[c]);
     a_cleared_idle :
     assert property (cleared[c] |-> !cut_req[c] && !emit[c] && !seg_open[c] && !seg_blk[c] &&
                      !list_fail[c]);
@@ -385,6 +395,8 @@ bind pln_xfer pln_xfer_walk_chk #(
     .ring_wr_chan(u_walk.ring_wr_addr[ChanW+RowW-1:RowW]),
     .plan_req    (u_walk.u_list.plan_req),
     .plan_pick   (u_walk.u_list.plan_pick),
+    .plan_read   (u_walk.u_list.plan_do),
+    .plan_chan   (u_walk.u_list.plan_chan),
     .nd_valid    (u_walk.nd_valid),
     .nd_take     (u_walk.nd_take),
     .nd_seg      (u_walk.nd_seg),

@@ -117,6 +117,7 @@ module tb_xfer_walk;
   // The engine's checker is bound to pln_xfer in the design, so it is
   // instantiated here on the engine alone.
   logic [NumChan-1:0] busy;
+  logic               halt;
 
   pln_xfer_walk_chk #(
       .SegDepth(SegDepth)
@@ -124,7 +125,7 @@ module tb_xfer_walk;
       .clk         (clk),
       .rst_n       (rst_n),
       .init        (init),
-      .halt        (1'b0),
+      .halt        (halt),
       .busy        (busy),
       .load        (load),
       .ld_nblk     (ld_nblk),
@@ -175,6 +176,8 @@ module tb_xfer_walk;
       .ring_wr_chan(ring_wr_addr[ChanW+RowW-1:RowW]),
       .plan_req    (dut.u_list.plan_req),
       .plan_pick   (dut.u_list.plan_pick),
+      .plan_read   (dut.u_list.plan_do),
+      .plan_chan   (dut.u_list.plan_chan),
       .nd_valid    (dut.nd_valid),
       .nd_take     (dut.nd_take),
       .nd_seg      (dut.nd_seg),
@@ -482,6 +485,7 @@ module tb_xfer_walk;
     void'($urandom(seed));
     rst_n = 1'b0;
     init = 1'b0;
+    halt = 1'b0;
     load = '0;
     release_chan = '0;
     list_stop = '0;
@@ -509,6 +513,7 @@ module tb_xfer_walk;
       load = '0;
       release_chan = '0;
       init = 1'b0;
+      halt = 1'b0;
       list_stop = '0;
       sgl_stop = '0;
 
@@ -527,8 +532,12 @@ module tb_xfer_walk;
       end
 
       // Init clears every channel, here only while no list beat is on its way.
+      // It comes under halt, which stops every channel as in pln_xfer.
       if (($urandom % 800) == 0 && list_quiet == '1 && beats.size() == 0 && dut.u_list.lrsp_valid == '0) begin
         init = 1'b1;
+        halt = 1'b1;
+        list_stop = '1;
+        sgl_stop = '1;
         inits++;
         for (int unsigned c = 0; c < NumChan; c++) begin
           if (state[c] == CH_LIVE) cut_short++;
@@ -599,6 +608,7 @@ module tb_xfer_walk;
     load = '0;
     release_chan = '0;
     init = 1'b0;
+    halt = 1'b0;
 
     repeat (20) @(posedge clk);
     $display(
