@@ -1,7 +1,8 @@
 Transfer engine: wait queue, DMA channels and block scheduler
 =============================================================
 
-``pln_xfer`` moves the data of every I/O Read, Write and Compare. Dispatched
+``pln_xfer`` moves the data of every I/O Read, Write and Compare, and the
+range list of every Dataset Management command with AD set. Dispatched
 contexts wait in order until one of eight DMA channels is free. A shared walk
 engine cuts the PRP entries or SGL descriptors of every bound channel into host
 segments. The channel reserves staging a block at a time, starts the host reads
@@ -71,8 +72,9 @@ and never stalls.
        ``ns_fmt[nsid-1]``
    * - entry
      - grant + 2
-     - direction, protection operation, tags, staging pages and stream bytes,
-       and the carry-save tree of the PRP entry count
+     - direction, protection operation, tags, staging pages and stream bytes
+       (or the sizes of a range list), and the carry-save tree of the PRP
+       entry count
    * - field
      - grant + 3
      - the carry of the entry count, and the abort compare
@@ -224,10 +226,48 @@ with the load of a queue command. At the load of a queue command it checks
 that insert and strip come only with MS equal to the PI size and no host
 metadata bytes, that ``ld_stag_mask`` holds exactly the LBSTM bits at the
 storage tag positions when the storage tag is checked, and that the tag field
-of a 16-bit guard command has its upper 16 bits clear. ``pln_xfer_chan_chk``
-checks that every job of a command carries the loaded format and storage tag
-mask, the loaded storage tag bits, and the reference tag of the load plus the
-job count modulo 2^R (types 1 and 2) or unchanged (type 3).
+of a 16-bit guard command has its upper 16 bits clear. At the load of a
+range list it checks that the block is one plain write block of whole
+ranges, at most 4,096 bytes and one PRP entry after PRP1, in the pages that
+its bytes need. ``pln_xfer_chan_chk`` checks that every job of a command
+carries the loaded format and storage tag mask, the loaded storage tag bits,
+and the reference tag of the load plus the job count modulo 2^R (types 1 and
+2) or unchanged (type 3), and that a range list job is the first and last
+block of a plain write with a nonzero frame.
+
+Range lists
+~~~~~~~~~~~
+
+Decode dispatches a Dataset Management command to the wait queue only with
+AD set, and the binder loads its channel as a write of one block (``nblk``
+0) that holds the range list. The block is B = (NR + 1) x 16 bytes, with NR
+in CDW10 bits 7:0. It has no metadata and no protection information,
+whatever the namespace's format, so the format is loaded as zero, the
+operation is ``PI_OP_NONE`` and the tags and storage tag mask are zero. The
+PRP stream is B bytes from the offset of PRP1, and MPTR is not used. B is at
+most 4,096 bytes, so PRP2 is at most the second page and never a list.
+With PSDT 01b or 10b the list is walked by the SGL rules of a write, so a
+Bit Bucket is SGL Descriptor Type Invalid. The block reserves ceil(B / 256)
+staging pages, which is NR[7:4] + 1.
+
+The entry stage forms these sizes beside those of a data command, with short
+increments of NR, so a range list adds no cycle to the bind. The entry
+count uses the same carry-save tree, with NR shifted by four and 16 in place
+of the block terms. The abort compare takes the SQID from CDW2 of the
+stored entry as for a Write, so an Abort that hits at the queue exit
+cancels a range list like a Write.
+
+The channel keeps ``dsm`` and the namespace index (NSID - 1) from the load,
+and every job carries them. The index is loaded for every queue command and
+is zero for a mailbox job. ``frame_beats`` is NR + 1 for a range list, the
+job length in beats for a mailbox job and zero otherwise. Apart from these
+fields the range list is a Write block, with ``first`` and ``last`` set. A
+failed host read flags it, and an SGL error or a lost segment beat sends it
+as a flagged one-beat frame or fills and flags it, as the table under
+`Errors`_ gives. The block pipe checks the ranges against NSZE of the
+namespace, flags the frame's last beat when one fails, and returns LBA Out
+of Range in the block's result, which the channel merges like a protection
+failure of block 0.
 
 Binder rate
 ~~~~~~~~~~~
@@ -632,7 +672,8 @@ cycle longer. A read job also queues the channel for host writes, and the write 
 stage sends that block's segments to ``dma_if.xwr`` in job order. Job fields
 are taken from the channel's registers and counters: ``first`` is block 0,
 ``last`` is block NLB (or a no-data frame), and ``srtag`` is kept per channel
-and stepped at every job.
+and stepped at every job. ``frame_beats``, ``dsm`` and ``ns`` are kept from
+the load.
 
 Host reads are one request a cycle over all channels. List reads go before
 data reads. Requests to ``pln_dma``, the block pipe, the backend and
@@ -662,9 +703,10 @@ Errors
 
 The first failing block wins. Among failures of one block the lower
 ``status_rank`` of the package wins, so an SGL error goes first, then a Data
-Transfer Error, then the media and protection errors. Failures are merged
-into the channel's first error over four cycles, and the channel waits for
-the merge before it sends its event.
+Transfer Error, then the media and protection errors, and LBA Out of Range
+of a range list last. Failures are merged into the channel's first error
+over four cycles, and the channel waits for the merge before it sends its
+event.
 
 .. list-table::
    :header-rows: 1
@@ -726,7 +768,7 @@ its segments are queued, because the mailbox region has fixed pages. From the
 host (direction to the region) it issues its data reads as a write block
 would, staging writes them into the region from its first beat, and the
 channel is done when the block event arrives, with no pipe job. To the host,
-it needs no credit, sends one pipe job at once with ``mbox_beats`` set to the
+it needs no credit, sends one pipe job at once with ``frame_beats`` set to the
 length in beats, and the write issue stage sends its segments. The pipe
 streams that many beats unchanged, and staging reads them from the region
 without freeing pages.
@@ -841,7 +883,15 @@ extended bytes, types 1 to 3, STS 0, 16, 40 and 48), including the two-block
 Read and Write with PRACT 1 that fit two pages. Reference tags wrap at 2^8
 and at 2^32 in three of them. Every job's operation, format, tag field and
 storage tag mask are checked against the testbench's own reference, which
-also takes CDW3 bits that must be ignored. ``+perf`` runs the
+also takes CDW3 bits that must be ignored. A range list round runs eight
+Dataset Management commands beside a Write and a Read, with one to 256
+ranges on namespaces of every format, lists within a page, across a page
+(PRP2 with junk in its low bits) and with a partial staging page, and the
+fields that a Write would use (NLB, PRINFO, tags and MPTR) set. It adds a
+failed host read of a list, a list that the pipe model fails with LBA Out of
+Range, and both in one list. Every job of a range list is checked for
+``dsm``, ``ns``, ``frame_beats`` and a plain write block, and its segments,
+event, flag and staging pages as for any command. ``+perf`` runs the
 throughput case above. It builds with the simulator and with Verilator
 (``--binary --timing --assert``).
 
@@ -857,6 +907,11 @@ read), each descriptor error,
 a lost beat inside and beyond the used part of a segment, an SGL longer than
 the transfer, Bit Buckets in reads, random chains, and a start skip forced on
 the engine's load input (``u_walk.ld_skip``) while channel 0 alone is loaded.
+Range lists run over SGL1 as one data block across a page and one longer
+than the list, as pieces in a chained segment, and with PSDT 10b and a bad
+MPTR descriptor that must not be read. Their errors are those of a write:
+a Bit Bucket, an SGL that ends after part of the list or at its start, a
+Keyed Data Block and a lost segment beat.
 
 ``dv/unit/xfer_walk/tb_xfer_walk.sv`` drives ``pln_xfer_walk`` alone, with
 the walk checker instantiated on it, a behavioural list ring, list reads

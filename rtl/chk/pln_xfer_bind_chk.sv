@@ -2,40 +2,45 @@
 module pln_xfer_bind_chk
   import pln_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                init,
-    input logic                                halt,
-    input logic     [NumChan-1:0]              busy,
-    input logic     [        1:0][NumChan-1:0] req_chan,
-    input logic     [NumChan-1:0]              read_chan,
-    input logic     [NumChan-1:0]              entry_chan,
-    input logic     [NumChan-1:0]              field_chan,
-    input logic     [NumChan-1:0]              ld_chan,
-    input logic     [        1:0]              req_mbox,
-    input logic                                read_mbox,
-    input logic                                entry_mbox,
-    input logic                                field_mbox,
-    input logic                                ld_mbox,
-    input logic     [NumChan-1:0]              pick,
-    input logic                                grab,
-    input logic                                take,
-    input logic                                xrd_valid,
-    input logic                                xrd_rvalid,
-    input logic                                q_valid,
-    input logic                                q_pop,
-    input logic                                mjob_valid,
-    input logic                                mjob_ready,
-    input logic     [NumChan-1:0]              load,
-    input ns_fmt_t                             ld_fmt,
-    input pi_op_e                              ld_op,
-    input pi_tags_t                            ld_tags,
-    input logic     [ SrTagW-1:0]              ld_stag_mask,
-    input logic     [   LenW-1:0]              ld_prp_bytes,
-    input logic     [        6:0]              ld_meta_bytes,
-    input logic                                pop,
-    input logic                                hit_valid,
-    input logic                                ld_abort
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  init,
+    input logic                                  halt,
+    input logic     [  NumChan-1:0]              busy,
+    input logic     [          1:0][NumChan-1:0] req_chan,
+    input logic     [  NumChan-1:0]              read_chan,
+    input logic     [  NumChan-1:0]              entry_chan,
+    input logic     [  NumChan-1:0]              field_chan,
+    input logic     [  NumChan-1:0]              ld_chan,
+    input logic     [          1:0]              req_mbox,
+    input logic                                  read_mbox,
+    input logic                                  entry_mbox,
+    input logic                                  field_mbox,
+    input logic                                  ld_mbox,
+    input logic     [  NumChan-1:0]              pick,
+    input logic                                  grab,
+    input logic                                  take,
+    input logic                                  xrd_valid,
+    input logic                                  xrd_rvalid,
+    input logic                                  q_valid,
+    input logic                                  q_pop,
+    input logic                                  mjob_valid,
+    input logic                                  mjob_ready,
+    input logic     [  NumChan-1:0]              load,
+    input ns_fmt_t                               ld_fmt,
+    input pi_op_e                                ld_op,
+    input pi_tags_t                              ld_tags,
+    input logic     [   SrTagW-1:0]              ld_stag_mask,
+    input logic     [     LenW-1:0]              ld_prp_bytes,
+    input logic     [          6:0]              ld_meta_bytes,
+    input logic                                  ld_write,
+    input logic     [     BlkW-1:0]              ld_nblk,
+    input logic     [BlkPagesW-1:0]              ld_pages,
+    input logic     [         19:0]              ld_entries,
+    input logic                                  ld_dsm,
+    input logic                                  pop,
+    input logic                                  hit_valid,
+    input logic                                  ld_abort
 );
 
   default clocking cb @(posedge clk);
@@ -144,6 +149,21 @@ module pln_xfer_bind_chk
   a_tag_field_16 :
   assert property (cmd_load && !ld_fmt.pi64 |-> ld_tags.srtag[SrTagW-1:32] == '0);
 
+  // RANGE LIST AT THE LOAD
+  // One write block of 16 to 4,096 bytes in whole ranges, plain, in the
+  // pages of its bytes, and never long enough for a PRP list.
+  a_dsm_queue :
+  assert property ((load != '0) && ld_dsm |-> !ld_mbox);
+  a_dsm_block :
+  assert property (cmd_load && ld_dsm |-> ld_write && (ld_nblk == '0) && (ld_meta_bytes == '0) &&
+                   (ld_prp_bytes[3:0] == '0) && (ld_prp_bytes != '0) &&
+                   (ld_prp_bytes <= LenW'(4096)) && (ld_entries <= 20'd1));
+  a_dsm_plain :
+  assert property (cmd_load && ld_dsm |-> (ld_op == PI_OP_NONE) && (ld_fmt == '0) &&
+                   (ld_tags == '0) && (ld_stag_mask == '0));
+  a_dsm_pages :
+  assert property (cmd_load && ld_dsm |-> 32'(ld_pages) == (32'(ld_prp_bytes) + 32'd255) / 32'd256);
+
   c_back_to_back :
   cover property (load != '0 ##1 load != '0);
   c_free_reuse :
@@ -183,6 +203,11 @@ bind pln_xfer_bind pln_xfer_bind_chk u_pln_xfer_bind_chk (
     .ld_stag_mask (ld_stag_mask),
     .ld_prp_bytes (ld_prp_bytes),
     .ld_meta_bytes(ld_meta_bytes),
+    .ld_write     (ld_write),
+    .ld_nblk      (ld_nblk),
+    .ld_pages     (ld_pages),
+    .ld_entries   (ld_entries),
+    .ld_dsm       (ld_dsm),
     .pop          (pop),
     .hit_valid    (hit_valid),
     .ld_abort     (ld_abort)

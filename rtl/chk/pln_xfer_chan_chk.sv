@@ -123,6 +123,10 @@ module pln_xfer_chan_chk
   assert property (job_take |-> (job.srtag & ~ref_bits) == (cmd_srtag & ~ref_bits));
   a_job_ref_tag :
   assert property (job_take |-> job.srtag == want_srtag);
+  a_job_range_list :
+  assert property (job_take && job.dsm |-> job.to_media && job.first && job.last &&
+                   (job.blk == '0) && (job.frame_beats != '0) && (job.op == PI_OP_NONE) &&
+                   (job.ms == '0) && (job.prchk == '0) && (job.stag_mask == '0));
   a_flag_after_err :
   assert property (job_take && job.flag && !job.nodata |-> (err_seen && (job_cnt == err_blk)) ||
                    (list_failed && fail_partial && (job_cnt == fail_blk)));

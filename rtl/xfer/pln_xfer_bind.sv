@@ -52,6 +52,8 @@ module pln_xfer_bind
     output logic     [          6:0]           ld_meta_bytes,
     output logic                               ld_mbox,
     output logic     [         16:0]           ld_skip,
+    output logic                               ld_dsm,
+    output logic     [      NsW-1:0]           ld_ns,
     output logic                               ld_abort,
     // ABORT COMPARE
     input  logic     [          3:0]           arm_valid,
@@ -214,20 +216,22 @@ module pln_xfer_bind
       ((!q_valid && !mjob_valid) || halt);
 
   // ENTRY AND FORMAT
-  logic    [      7:0] opc;
-  logic    [ BlkW-1:0] nlb;
-  logic    [      3:0] prinfo;  // PRACT, then PRCHK
-  logic                stc;
-  logic    [     15:0] cdw3_low;  // tag field bits 47:32 of the 64-bit guard format
-  logic    [     31:0] cdw14;
-  logic    [     31:0] cdw15;
-  logic    [AddrW-1:0] dptr1;
-  logic    [AddrW-1:0] dptr2;
-  logic    [AddrW-1:0] mptr;
-  logic    [      1:0] psdt;
-  ns_fmt_t             fmt;
-  logic    [ QidW-1:0] entry_sqid;
-  logic    [     15:0] entry_cid;
+  logic    [       7:0] opc;
+  logic    [  BlkW-1:0] nlb;
+  logic    [DsmNrW-1:0] nr;  // Dataset Management ranges minus one
+  logic    [       3:0] prinfo;  // PRACT, then PRCHK
+  logic                 stc;
+  logic    [      15:0] cdw3_low;  // tag field bits 47:32 of the 64-bit guard format
+  logic    [      31:0] cdw14;
+  logic    [      31:0] cdw15;
+  logic    [ AddrW-1:0] dptr1;
+  logic    [ AddrW-1:0] dptr2;
+  logic    [ AddrW-1:0] mptr;
+  logic    [       1:0] psdt;
+  ns_fmt_t              fmt;
+  logic    [  QidW-1:0] entry_sqid;
+  logic    [      15:0] entry_cid;
+  logic    [   NsW-1:0] entry_ns;
 
   // Decode keeps the SQID of a data command in CDW2 of its stored entry, and
   // leaves CDW3 as the host wrote it.
@@ -235,6 +239,7 @@ module pln_xfer_bind
     if (xrd_rvalid) begin
       opc        <= xrd_sqe.opc;
       nlb        <= xrd_sqe.cdw12[BlkW-1:0];
+      nr         <= xrd_sqe.cdw10[DsmNrW-1:0];
       prinfo     <= xrd_sqe.cdw12[29:26];
       stc        <= xrd_sqe.cdw12[24];
       cdw3_low   <= xrd_sqe.rsvd2[47:32];
@@ -247,11 +252,13 @@ module pln_xfer_bind
       fmt        <= ns_fmt[xrd_sqe.nsid[NsW-1:0]-1'b1];
       entry_sqid <= xrd_sqe.rsvd2[QidW-1:0];
       entry_cid  <= xrd_sqe.cid;
+      entry_ns   <= xrd_sqe.nsid[NsW-1:0] - 1'b1;
     end
   end
 
   // PROTECTION AND SIZES
   logic          is_write;
+  logic          is_dsm;
   logic          pi_on;
   logic          pract;
   logic   [ 6:0] pi_bytes;
@@ -265,6 +272,7 @@ module pln_xfer_bind
   logic   [ 6:2] ext_meta;  // host metadata bytes in the PRP stream
 
   assign is_write = (opc == OPC_NVM_WRITE) || (opc == OPC_NVM_COMPARE);
+  assign is_dsm = (opc == OPC_NVM_DSM);
   assign pi_on = (fmt.pit != 2'd0) && (fmt.ms != '0);
   assign pract = prinfo[3];
   assign pi_bytes = pi_field_bytes(fmt.pi64);
@@ -312,6 +320,9 @@ module pln_xfer_bind
     term = '0;
     if (entry_mbox) begin
       term[0] = TotW'(job_buflen);
+    end else if (is_dsm) begin
+      term[0] = TotW'(nr) << 4;
+      term[1] = TotW'(16);
     end else begin
       term[0] = fmt.lba4k ? (TotW'(nlb) << 12) : (TotW'(nlb) << 9);
       // Data bytes are a multiple of 512, so the metadata bytes are ORed in.
@@ -359,6 +370,8 @@ module pln_xfer_bind
   logic     [     LenW-1:0] field_prp_bytes;
   logic     [          6:0] field_meta_bytes;
   logic     [         16:0] field_skip;
+  logic                     field_dsm;
+  logic     [      NsW-1:0] field_ns;
   logic     [     QidW-1:0] field_sqid;
   logic     [         15:0] field_cid;
 
@@ -385,6 +398,25 @@ module pln_xfer_bind
       field_prp_bytes  <= job_len;
       field_meta_bytes <= '0;
       field_skip       <= job_skip;
+      field_dsm        <= 1'b0;
+      field_ns         <= '0;
+    end else if (is_dsm) begin
+      // The range list of a Deallocate is one write block of (NR + 1) x 16
+      // bytes without metadata or protection information, whatever the
+      // namespace's format.
+      field_write      <= 1'b1;
+      field_nblk       <= '0;
+      field_fmt        <= '0;
+      field_op         <= PI_OP_NONE;
+      field_tags       <= '0;
+      field_stag_mask  <= '0;
+      field_pages      <= BlkPagesW'(nr[DsmNrW-1:4]) + 1'b1;
+      field_mptr       <= '0;
+      field_prp_bytes  <= LenW'({(DsmNrW + 1)'(nr) + 1'b1, 4'b0000});
+      field_meta_bytes <= '0;
+      field_skip       <= '0;
+      field_dsm        <= 1'b1;
+      field_ns         <= entry_ns;
     end else begin
       field_write      <= is_write;
       field_nblk       <= nlb;
@@ -400,6 +432,8 @@ module pln_xfer_bind
       field_prp_bytes  <= (fmt.ext || !host_meta) ? host_bytes : data_bytes;
       field_meta_bytes <= (fmt.ext || !host_meta) ? 7'd0 : ms_host;
       field_skip       <= '0;
+      field_dsm        <= 1'b0;
+      field_ns         <= entry_ns;
     end
   end
 
@@ -451,6 +485,8 @@ module pln_xfer_bind
     ld_prp_bytes  <= field_prp_bytes;
     ld_meta_bytes <= field_meta_bytes;
     ld_skip       <= field_skip;
+    ld_dsm        <= field_dsm;
+    ld_ns         <= field_ns;
     ld_entries    <= entries;
   end
 

@@ -27,21 +27,23 @@ module pln_xfer_chan
     input  logic     [   SrTagW-1:0] ld_stag_mask,
     input  logic     [BlkPagesW-1:0] ld_pages,
     input  logic                     ld_mbox,
-    input  logic     [     LenW-1:0] ld_mbox_bytes,
-    input  logic                     ld_abort,       // aborted in the wait queue: cancel only
+    input  logic                     ld_dsm,        // the block is a Deallocate range list
+    input  logic     [      NsW-1:0] ld_ns,
+    input  logic     [     LenW-1:0] ld_prp_bytes,  // mailbox job or range list length
+    input  logic                     ld_abort,      // aborted in the wait queue: cancel only
     output logic                     busy,
     output logic                     mbox,
     output logic     [     CtxW-1:0] ctx,
     output logic                     write,
     output logic     [BlkPagesW-1:0] pages,
     // WALK ENGINE
-    input  logic                     seg_open,       // a block may be reserved
+    input  logic                     seg_open,      // a block may be reserved
     input  logic                     seg_blk,
     input  logic                     list_fail,
-    input  status_t                  list_status,    // with list_fail
-    input  logic                     list_partial,   // with list_fail: the block is completed
+    input  status_t                  list_status,   // with list_fail
+    input  logic                     list_partial,  // with list_fail: the block is completed
     input  logic                     list_quiet,
-    input  logic                     seg_left,       // the segment queue still holds segments
+    input  logic                     seg_left,      // the segment queue still holds segments
     output logic                     seg_flush,
     output logic                     list_stop,
     output logic                     sgl_stop,
@@ -58,7 +60,7 @@ module pln_xfer_chan
     input  logic                     credit_take,
     // STAGING
     input  logic                     stg_blk,
-    input  logic                     stg_err,        // the block had a failed host read
+    input  logic                     stg_err,       // the block had a failed host read
     // JOBS
     output logic                     job_req,
     output pi_job_t                  job,
@@ -70,8 +72,8 @@ module pln_xfer_chan
     // HOST WRITES
     input  logic                     xwr_issue,
     input  logic                     xwr_last,
-    input  logic                     xwr_drop,       // the request has no wdone
-    output logic                     wr_quiet,       // every host write has its wdone
+    input  logic                     xwr_drop,      // the request has no wdone
+    output logic                     wr_quiet,      // every host write has its wdone
     input  logic                     wdone_valid,
     input  logic                     wdone_last,
     input  logic                     wdone_err,
@@ -109,7 +111,9 @@ module pln_xfer_chan
   logic    [SrTagW-1:0] stag_mask;
   logic    [SrTagW-1:0] ref_mask;
   logic    [AheadW-1:0] ahead;
-  logic    [       8:0] mbox_beats;
+  logic    [       8:0] frame_beats;
+  logic                 dsm;
+  logic    [   NsW-1:0] ns;
 
   // PROGRESS
   logic    [  CntW-1:0] seg_cnt;
@@ -211,7 +215,9 @@ module pln_xfer_chan
     job.stag_mask = stag_mask;
     job.lbat = lbat;
     job.lbatm = lbatm;
-    job.frame_beats = mbox ? mbox_beats : '0;
+    job.frame_beats = frame_beats;
+    job.dsm = dsm;
+    job.ns = ns;
   end
 
   // The backend drops credited blocks that it has not started when the cancel
@@ -260,49 +266,53 @@ module pln_xfer_chan
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
-      busy       <= 1'b0;
-      ctx        <= '0;
-      write      <= 1'b0;
-      pages      <= '0;
-      nblk       <= '0;
-      total      <= '0;
-      lba4k      <= 1'b0;
-      ms         <= '0;
-      pit        <= '0;
-      pi_first   <= 1'b0;
-      pi64       <= 1'b0;
-      sts        <= '0;
-      op         <= PI_OP_NONE;
-      prchk      <= '0;
-      lbat       <= '0;
-      lbatm      <= '0;
-      srtag      <= '0;
-      stag_mask  <= '0;
-      ahead      <= '0;
-      mbox       <= 1'b0;
-      mbox_beats <= '0;
+      busy        <= 1'b0;
+      ctx         <= '0;
+      write       <= 1'b0;
+      pages       <= '0;
+      nblk        <= '0;
+      total       <= '0;
+      lba4k       <= 1'b0;
+      ms          <= '0;
+      pit         <= '0;
+      pi_first    <= 1'b0;
+      pi64        <= 1'b0;
+      sts         <= '0;
+      op          <= PI_OP_NONE;
+      prchk       <= '0;
+      lbat        <= '0;
+      lbatm       <= '0;
+      srtag       <= '0;
+      stag_mask   <= '0;
+      ahead       <= '0;
+      mbox        <= 1'b0;
+      frame_beats <= '0;
+      dsm         <= 1'b0;
+      ns          <= '0;
     end else if (load) begin
-      busy       <= 1'b1;
-      ctx        <= ld_ctx;
-      write      <= ld_write;
-      pages      <= ld_pages;
-      nblk       <= ld_nblk;
-      total      <= CntW'(ld_nblk) + 1'b1;
-      lba4k      <= ld_fmt.lba4k;
-      ms         <= ld_fmt.ms;
-      pit        <= ld_fmt.pit;
-      pi_first   <= ld_fmt.pi_first;
-      pi64       <= ld_fmt.pi64;
-      sts        <= ld_fmt.sts;
-      op         <= ld_op;
-      prchk      <= ld_tags.prchk;
-      lbat       <= ld_tags.lbat;
-      lbatm      <= ld_tags.lbatm;
-      srtag      <= ld_tags.srtag;
-      stag_mask  <= ld_stag_mask;
-      ahead      <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
-      mbox       <= ld_mbox;
-      mbox_beats <= 9'((ld_mbox_bytes + LenW'(15)) >> 4);
+      busy        <= 1'b1;
+      ctx         <= ld_ctx;
+      write       <= ld_write;
+      pages       <= ld_pages;
+      nblk        <= ld_nblk;
+      total       <= CntW'(ld_nblk) + 1'b1;
+      lba4k       <= ld_fmt.lba4k;
+      ms          <= ld_fmt.ms;
+      pit         <= ld_fmt.pit;
+      pi_first    <= ld_fmt.pi_first;
+      pi64        <= ld_fmt.pi64;
+      sts         <= ld_fmt.sts;
+      op          <= ld_op;
+      prchk       <= ld_tags.prchk;
+      lbat        <= ld_tags.lbat;
+      lbatm       <= ld_tags.lbatm;
+      srtag       <= ld_tags.srtag;
+      stag_mask   <= ld_stag_mask;
+      ahead       <= ld_fmt.lba4k ? AheadW'(AheadLarge) : AheadW'(AheadSmall);
+      mbox        <= ld_mbox;
+      frame_beats <= (ld_mbox || ld_dsm) ? 9'((ld_prp_bytes + LenW'(15)) >> 4) : '0;
+      dsm         <= ld_dsm;
+      ns          <= ld_ns;
     end else begin
       if (xev_take) busy <= 1'b0;
       // The reference tag wraps within its R bits, and the storage tag above
@@ -398,7 +408,7 @@ module pln_xfer_chan
   assign list_now = list_fail && busy;
 
   // Within one block an SGL error wins over a data transfer error, and both
-  // over a protection error, whichever arrives first.
+  // over a protection or range list error, whichever arrives first.
   function automatic fail_t pick(input fail_t a, input fail_t b);
     logic b_first;
     b_first = !a.valid || (b.blk < a.blk) ||

@@ -168,6 +168,44 @@ module tb_xfer;
     clear_cmd(ctx);
   endtask
 
+  // Build a Dataset Management command with AD set whose range list of
+  // (nr + 1) x 16 bytes starts at offset into its first page. The fields that
+  // a range list must not use carry values that a Write would act on.
+  task automatic dsm_cmd(input int unsigned ctx, input int unsigned ns, input int unsigned nr,
+                         input int unsigned offset);
+    sqe_t            s;
+    int unsigned     bytes;
+    int unsigned     first;
+    longint unsigned page;
+
+    bytes          = (nr + 1) * 16;
+    first          = (offset + bytes > 4096) ? 4096 - offset : bytes;
+    s              = '0;
+    s.opc          = OPC_NVM_DSM;
+    s.nsid         = ns + 1;
+    s.cdw10        = 32'h5A00_0000 | nr;
+    s.cdw11        = 32'h0000_0007;
+    s.cdw12        = 32'h3D00_00FF;
+    s.cdw14        = 32'h1234_5678;
+    s.cdw15        = 32'hFFFF_00A5;
+    s.rsvd2[63:32] = 32'hC3C3_0077;  // CDW3
+    s.mptr         = alloc_page() + 64'h0040;
+    page           = alloc_page();
+    s.dptr1        = page + offset;
+    // PRP2 is the second page when the list crosses a page, and its low
+    // bits are ignored.
+    s.dptr2        = alloc_page() + 64'h0ABC;
+    sqes[ctx]      = s;
+
+    push_range(ctx, s.dptr1, first, bytes == first);
+    if (bytes != first) push_range(ctx, s.dptr2 & ~64'hFFF, bytes - first, 1'b1);
+    want_status[ctx] = ST_SUCCESS;
+    want_blk[ctx]    = 0;
+    want_cancel[ctx] = 1'b0;
+    want_flag[ctx]   = -1;
+    clear_cmd(ctx);
+  endtask
+
   // Clear what an earlier command of this context left in the models.
   function automatic void forget_cmd(input int unsigned ctx);
     expect_seg[ctx].delete();
@@ -405,6 +443,52 @@ module tb_xfer;
       check_cmd_outcome(i, ST_SUCCESS, 0, -1, 1'b0, 1'b0);
       if (job_blk[i] != sqes[i].cdw12[15:0] + 1) begin
         $error("ctx %0d: %0d jobs", i, job_blk[i]);
+        errors++;
+      end
+    end
+    check_idle();
+
+    // DEALLOCATE RANGE LISTS
+    // One range, a whole page of 256 ranges, lists across a page and lists
+    // that leave a partial staging page, on namespaces of every format,
+    // beside Writes and Reads. Then a failed host read of a list, a range
+    // that the pipe finds out of range, and both in one list, where the
+    // data transfer error wins.
+    for (int unsigned i = 0; i < 14; i++) forget_cmd(i);
+    dsm_cmd(0, 0, 0, 0);
+    dsm_cmd(1, 3, 255, 0);
+    dsm_cmd(2, 2, 255, 2048);
+    dsm_cmd(3, 4, 31, 3900);
+    dsm_cmd(4, 7, 16, 4);
+    dsm_cmd(5, 5, 127, 4092);
+    make_cmd(6, 1'b1, 1, 4, 0, 0, 1'b0, -1);
+    make_cmd(7, 1'b0, 2, 3, 512, 0, 1'b0, -1);
+    dsm_cmd(8, 1, 200, 1000);
+    dsm_cmd(9, 6, 64, 3072);
+
+    dsm_cmd(10, 2, 100, 3000);
+    bad_data.push_back(expect_seg[10][1].addr);
+    want_status[10] = ST_DATA_XFER_ERROR;
+    want_flag[10]   = 0;
+
+    dsm_cmd(11, 0, 7, 64);
+    pi_fail_blk[11] = 0;
+    pi_fail_st[11]  = ST_LBA_OUT_OF_RANGE;
+    want_status[11] = ST_LBA_OUT_OF_RANGE;
+
+    dsm_cmd(12, 1, 255, 8);
+    bad_data.push_back(expect_seg[12][0].addr);
+    pi_fail_blk[12] = 0;
+    pi_fail_st[12]  = ST_LBA_OUT_OF_RANGE;
+    want_status[12] = ST_DATA_XFER_ERROR;
+    want_flag[12]   = 0;
+
+    for (int unsigned i = 0; i < 13; i++) go(i);
+    wait_events(13, 200000, "timeout of the range lists");
+    for (int unsigned i = 0; i < 13; i++) begin
+      check_cmd_outcome(i, want_status[i], want_blk[i], want_flag[i], want_cancel[i], 1'b0);
+      if (is_dsm(sqes[i]) && job_blk[i] != 1) begin
+        $error("ctx %0d: %0d jobs of a range list", i, job_blk[i]);
         errors++;
       end
     end

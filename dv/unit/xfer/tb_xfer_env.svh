@@ -128,10 +128,20 @@ function automatic int unsigned pi_size_of(input ns_fmt_t f);
   return f.pi64 ? 16 : 8;
 endfunction
 
+// A Dataset Management range list moves as one plain write block of
+// (NR + 1) x 16 bytes, whatever the namespace's format.
+function automatic bit is_dsm(input sqe_t s);
+  return s.opc == OPC_NVM_DSM;
+endfunction
+
+function automatic int unsigned dsm_bytes(input sqe_t s);
+  return (int'(s.cdw10[7:0]) + 1) * 16;
+endfunction
+
 function automatic pi_op_e ref_op(input sqe_t s, input ns_fmt_t f);
   automatic bit write = (s.opc == OPC_NVM_WRITE) || (s.opc == OPC_NVM_COMPARE);
   automatic bit pract = s.cdw12[29];
-  if (f.pit == 0 || f.ms == 0) return PI_OP_NONE;
+  if (is_dsm(s) || f.pit == 0 || f.ms == 0) return PI_OP_NONE;
   if (!pract) return PI_OP_CHECK;
   if (f.ms == pi_size_of(f)) return write ? PI_OP_INSERT : PI_OP_STRIP;
   return write ? PI_OP_OVWR : PI_OP_CHECK;
@@ -144,6 +154,7 @@ function automatic logic [47:0] ref_srtag(input sqe_t s, input ns_fmt_t f, input
   automatic int unsigned r = f.pi64 ? 48 - f.sts : 32;
   automatic longint unsigned span = 64'd1 << r;
   automatic longint unsigned ref_tag = field % span;
+  if (is_dsm(s)) return '0;
   if (f.pit != 2'd3) ref_tag = (ref_tag + blk) % span;
   return 48'(field - (field % span) + ref_tag);
 endfunction
@@ -151,6 +162,7 @@ endfunction
 // Storage tag bit k is checked at bit 48 - STS + k when LBSTM bit k is set.
 function automatic logic [47:0] ref_stag_mask(input sqe_t s, input ns_fmt_t f);
   automatic logic [47:0] mask = '0;
+  if (is_dsm(s)) return mask;
   if (f.pit == 0 || f.ms == 0 || !f.pi64 || !s.cdw12[24] || !s.cdw12[27]) return mask;
   for (int unsigned k = 0; k < f.sts; k++) mask[48-f.sts+k] = f.lbstm[k];
   return mask;
@@ -413,12 +425,25 @@ always @(posedge clk) begin
     res_t r;
     automatic int unsigned c = j.ctx;
     automatic ns_fmt_t f = mbox_if.ns_fmt[sqes[c].nsid-1];
+    automatic bit dsm = is_dsm(sqes[c]);
+    if (dsm) f = '0;
     if (j.blk != job_blk[c]) begin
       $error("ctx %0d: job block %0d, expected %0d", c, j.blk, job_blk[c]);
       errors++;
     end
-    if (j.first != (j.blk == 0) || j.to_media != (sqes[c].opc == OPC_NVM_WRITE)) begin
+    if (j.first != (j.blk == 0) || j.to_media != (sqes[c].opc == OPC_NVM_WRITE || dsm)) begin
       $error("ctx %0d: job flags", c);
+      errors++;
+    end
+    if (j.ns != sqes[c].nsid - 1 || j.dsm != dsm) begin
+      $error("ctx %0d: job namespace %0d dsm %0d", c, j.ns, j.dsm);
+      errors++;
+    end
+    if (dsm ? (j.frame_beats != dsm_bytes(sqes[c]) / 16 || !j.last || j.lba4k || j.ms != 0 ||
+               j.pit != 0 || j.prchk != 0 || j.lbat != 0 || j.lbatm != 0) :
+              (j.frame_beats != 0)) begin
+      $error("ctx %0d: job frame of %0d beats, last %0d ms %0d pit %0d prchk %0d", c,
+             j.frame_beats, j.last, j.ms, j.pit, j.prchk);
       errors++;
     end
     if (j.nodata && !j.flag) begin
@@ -441,7 +466,10 @@ always @(posedge clk) begin
     end
     job_blk[c]++;
     if (perf) pipe_free_at = now + (j.lba4k ? 256 : 32);
-    if (!j.nodata) free_pages += stage_pages_of(j.to_media, j.lba4k, j.ms, j.op);
+    if (!j.nodata) begin
+      free_pages += dsm ? (dsm_bytes(sqes[c]) + 255) / 256 :
+          stage_pages_of(j.to_media, j.lba4k, j.ms, j.op);
+    end
     if (j.flag && !j.nodata) flag_blk[c] = j.blk;
     r.due         = now + ResLat;
     r.res.chan    = j.chan;

@@ -131,11 +131,14 @@ module tb_xfer_sgl;
     end
   endfunction
 
-  // Build a command with SGL1 and its expected segments and result.
+  // Build a command with SGL1 and its expected segments and result. With
+  // dsm_nr set it is a Dataset Management command with AD set, whose range
+  // list moves as one write block of (dsm_nr + 1) x 16 bytes without
+  // metadata, and write and nblk are not used.
   task automatic sgl_cmd(input int unsigned ctx, input bit write, input int unsigned ns,
                          input int unsigned nblk, input logic [127:0] sgl1, input int psdt = 1,
                          input longint unsigned mptr = 0, input int unsigned skip = 0,
-                         input bit pract = 1'b0);
+                         input bit pract = 1'b0, input int dsm_nr = -1);
     sqe_t s;
     ns_fmt_t f;
     int unsigned data;
@@ -165,6 +168,16 @@ module tb_xfer_sgl;
     s.dptr1 = sgl1[63:0];
     s.dptr2 = sgl1[127:64];
     s.mptr = mptr;
+    if (dsm_nr >= 0) begin
+      write = 1'b1;
+      nblk = 1;
+      prp_bpb = (dsm_nr + 1) * 16;
+      meta_bpb = 0;
+      s.opc = OPC_NVM_DSM;
+      s.cdw10 = 32'h0100_0000 | dsm_nr;
+      s.cdw11 = 32'h0000_0004;
+      s.cdw12[15:0] = 16'h0007;
+    end
     sqes[ctx] = s;
 
     // metadata buffer
@@ -565,6 +578,55 @@ module tb_xfer_sgl;
     for (int unsigned i = 51; i < 54; i++) go(i);
     wait_events(54, 100000, "timeout of the 64-bit guard commands");
     for (int unsigned i = 51; i < 54; i++) check_cmd(i);
+    check_idle();
+
+    // DEALLOCATE RANGE LISTS
+    // SGL1 one data block across a page, a longer data block, pieces in a
+    // chained segment with a zero length, PSDT 10b with a bad MPTR
+    // descriptor that must not be read, and the errors of a write: a Bit
+    // Bucket, a short SGL after part of the list, a short SGL at the start,
+    // a Keyed Data Block and a lost segment beat.
+    sgl_cmd(54, 1'b0, 3, 0, desc(TData, alloc_page() + 'hF81, 512), 1, 0, 0, 1'b0, 31);
+    sgl_cmd(55, 1'b0, 5, 0, desc(TData, alloc_page() + 'h5, 8000), 1, 0, 0, 1'b0, 255);
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 'hFF3, 100));
+    l.push_back(desc(TData, alloc_page() + 'h2, 0));
+    l.push_back(desc(TData, alloc_page() + 'h7, 60));
+    l.push_back(desc(TData, alloc_page() + 'h9, 4000));
+    sgl_cmd(56, 1'b0, 2, 0, chain(l, 2), 1, 0, 0, 1'b0, 200);
+    a = alloc_page() + 'h8;
+    put_desc(a, desc(TSegment, alloc_page(), 80));
+    sgl_cmd(57, 1'b0, 4, 0, desc(TData, alloc_page() + 'h30, 48), 2, a, 0, 1'b0, 2);
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 'h11, 64));
+    l.push_back(desc(TBucket, 0, 64));
+    a = put_seg(alloc_page() + 'h8, l);
+    sgl_cmd(58, 1'b0, 0, 0, desc(TLast, a, 32), 1, 0, 0, 1'b0, 7);
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 'hFE0, 100));
+    l.push_back(desc(TData, alloc_page() + 'h40, 200));
+    a = put_seg(alloc_page() + 'h10, l);
+    sgl_cmd(59, 1'b0, 1, 0, desc(TLast, a, 32), 1, 0, 0, 1'b0, 63);
+    sgl_cmd(60, 1'b0, 1, 0, desc(TData, alloc_page(), 0), 1, 0, 0, 1'b0, 0);
+    l.delete();
+    l.push_back(desc(TKeyed, alloc_page(), 256));
+    a = put_seg(alloc_page() + 'h20, l);
+    sgl_cmd(61, 1'b0, 0, 0, desc(TLast, a, 16), 1, 0, 0, 1'b0, 15);
+    l.delete();
+    for (int i = 0; i < 6; i++) l.push_back(desc(TData, alloc_page() + 'h3 * i, 48));
+    a = put_seg(alloc_page() + 'h8, l);
+    bad_beats.push_back(a + 'h38 & ~64'hF);
+    bad_list.push_back(a + 'h38 & ~64'hF);
+    sgl_cmd(62, 1'b0, 0, 0, desc(TLast, a, 16 * 6), 1, 0, 0, 1'b0, 17);
+    for (int unsigned i = 54; i < 63; i++) go(i);
+    wait_events(63, 100000, "timeout of the range lists");
+    for (int unsigned i = 54; i < 63; i++) begin
+      check_cmd(i);
+      if (job_blk[i] != 1) begin
+        $error("ctx %0d: %0d jobs of a range list", i, job_blk[i]);
+        errors++;
+      end
+    end
     check_idle();
     report("tb_xfer_sgl");
   end
