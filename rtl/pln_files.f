@@ -67,6 +67,7 @@ rtl/dma/pln_dma.sv
 rtl/stage/pln_stage.sv
 rtl/pi/pln_pi_crc64.sv
 rtl/pi/pln_pi_engine.sv
+rtl/pi/pln_pi_range.sv
 rtl/pi/pln_pi.sv
 rtl/be/pln_be.sv
 rtl/cpl/pln_cpl.sv

@@ -12,8 +12,18 @@ module pln_pi_chk
     input pi_job_t             job,
     input logic                en,
     input logic                e_valid,
+    input logic                e_first,
     input logic                e_last,
     input status_t             e_status,
+    input logic                e_ranges,
+    input logic                s0_valid,
+    input logic                s0_first,
+    input logic                s0_ranges,
+    input logic    [DataW-1:0] s0_data,
+    input logic    [     63:0] s0_nsze,
+    input logic                range_valid,
+    input logic                range_last,
+    input logic                range_fail,
     input logic                req_valid,
     input logic                req_ready,
     input logic    [ChanW-1:0] req_chan,
@@ -38,7 +48,43 @@ module pln_pi_chk
 
   assign job_prot = job_take && (job.op != PI_OP_NONE) && !job.nodata && !job.discard &&
       (job.frame_beats == '0);
-  assign pi_size = job.pi64 ? 7'd16 : 7'd8;
+  assign pi_size = pi_field_bytes(job.pi64);
+
+  // RANGE RULE
+  // The rule on whole 65-bit numbers, carried alongside the checker's two
+  // stages. NSZE is taken with the first range of a list, as the pipe does.
+  logic [63:0] rule_nsze;
+  logic [63:0] nsze_now;
+  logic [64:0] range_end;
+  logic        rule_valid;
+  logic        rule_first;
+  logic        rule_fail;
+  logic        rule_list_fail;
+  logic [ 8:0] ranges_seen;  // ranges of the list at the engine output before this one
+  logic        fail_before;
+
+  assign nsze_now  = s0_first ? s0_nsze : rule_nsze;
+  assign range_end = {1'b0, s0_data[127:64]} + {33'd0, s0_data[63:32]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      rule_valid  <= 1'b0;
+      ranges_seen <= '0;
+    end else if (en) begin
+      rule_valid <= s0_valid && s0_ranges;
+      if (e_valid && e_ranges) ranges_seen <= e_last ? '0 : ranges_seen + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en && s0_valid && s0_ranges) begin
+      rule_nsze  <= nsze_now;
+      rule_first <= s0_first;
+      rule_fail  <= (s0_data[63:32] != '0) && (range_end > {1'b0, nsze_now});
+    end
+    if (en && rule_valid) rule_list_fail <= rule_fail || (!rule_first && rule_list_fail);
+    if (en && e_valid && e_ranges) fail_before <= range_fail;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -51,6 +97,20 @@ module pln_pi_chk
   assert property (en && e_valid && e_last |-> open_jobs != 0);
   a_status_known :
   assert property (e_valid && e_last |-> !$isunknown(e_status));
+
+  // RANGE LISTS
+  // The checker is no deeper than the engine, so its result for the whole
+  // list stands beside the list's last beat at the engine output.
+  a_range_ready :
+  assert property (e_valid && e_ranges |-> range_valid && range_last == e_last);
+  a_range_beside :
+  assert property (range_valid |-> e_valid && e_ranges);
+  a_range_rule :
+  assert property (range_valid |-> range_fail == rule_list_fail);
+  a_range_list :
+  assert property (job_take && job.dsm && !job.nodata && !job.discard |->
+      job.to_media && job.first && job.op == PI_OP_NONE && job.ms == '0 &&
+      job.frame_beats != '0 && job.frame_beats <= 9'd256);
 
   // JOBS
   a_stag_mask_pi64 :
@@ -90,11 +150,27 @@ module pln_pi_chk
   cover property (job_prot && job.pi64 && job.op == PI_OP_INSERT);
   c_strip_pi64 :
   cover property (job_prot && job.pi64 && job.op == PI_OP_STRIP);
+  c_range_fail_first :
+  cover property (en && e_valid && e_ranges && e_first && range_fail);
+  c_range_fail_middle :
+  cover property (en && e_valid && e_ranges && !e_first && !e_last && range_fail && !fail_before);
+  c_range_fail_last :
+  cover property (en && e_valid && e_ranges && !e_first && e_last && range_fail && !fail_before);
+  c_ranges_1 :
+  cover property (en && e_valid && e_ranges && e_first && e_last);
+  c_ranges_256 :
+  cover property (en && e_valid && e_ranges && e_last && ranges_seen == 9'd255);
+  // Beat k of a list at the engine output leaves beat k - 1 or k - 2 on be_wr.
+  c_ranges_stalled :
+  cover property (e_valid && e_ranges && ranges_seen >= 9'd3 && wr_valid && !wr_ready);
 
 endmodule
 
 bind pln_pi pln_pi_chk u_pln_pi_chk (
     .*,
+    .e_ranges   (e_user.ranges),
+    .s0_ranges  (s0_user.ranges),
+    .s0_nsze    (mbox_if.ns_fmt[s0_ns].nsze),
     .req_valid  (stage_if.rd_req_valid),
     .req_ready  (stage_if.rd_req_ready),
     .req_chan   (stage_if.rd_req_chan),

@@ -37,6 +37,7 @@ module pln_pi
     logic             cmd_first;
     logic             flag;
     logic             nodata;
+    logic             ranges;     // a checked Deallocate range list
     logic             emit;
     logic             out_last;
   } user_t;
@@ -213,6 +214,7 @@ module pln_pi
   logic  [SrTagW-1:0] s0_stag_mask;
   logic  [      15:0] s0_lbat;
   logic  [      15:0] s0_lbatm;
+  logic  [   NsW-1:0] s0_ns;
   user_t              s0_user;
 
   always_ff @(posedge clk) begin
@@ -222,22 +224,23 @@ module pln_pi
 
   always_ff @(posedge clk) begin
     if (load) begin
-      s0_data  <= from_stage ? stage_if.rd_data : '0;
-      s0_first <= (beat == '0);
-      s0_last  <= beat_last;
-      s0_pi_dw <= feed.pi_dw;
-      s0_gen <= feed.gen;
-      s0_check <= feed.check;
-      s0_pi64 <= feed.job.pi64;
-      s0_pit <= feed.job.pit;
-      s0_prchk <= feed.job.prchk;
-      s0_sts <= feed.job.sts;
-      s0_srtag <= feed.job.srtag;
+      s0_data      <= from_stage ? stage_if.rd_data : '0;
+      s0_first     <= (beat == '0);
+      s0_last      <= beat_last;
+      s0_pi_dw     <= feed.pi_dw;
+      s0_gen       <= feed.gen;
+      s0_check     <= feed.check;
+      s0_pi64      <= feed.job.pi64;
+      s0_pit       <= feed.job.pit;
+      s0_prchk     <= feed.job.prchk;
+      s0_sts       <= feed.job.sts;
+      s0_srtag     <= feed.job.srtag;
       s0_stag_mask <= feed.job.stag_mask;
-      s0_lbat   <= feed.job.lbat;
-      s0_lbatm  <= feed.job.lbatm;
-      s0_lo    <= feed.prot && (beat == feed.lo_beat);
-      s0_hi    <= feed.prot && (beat == feed.hi_beat);
+      s0_lbat      <= feed.job.lbat;
+      s0_lbatm     <= feed.job.lbatm;
+      s0_ns        <= feed.job.ns;
+      s0_lo        <= feed.prot && (beat == feed.lo_beat);
+      s0_hi        <= feed.prot && (beat == feed.hi_beat);
       if (!feed.prot || (beat > feed.lo_beat)) s0_cover <= 3'd0;
       else if (beat == feed.lo_beat) s0_cover <= {1'b0, feed.pi_dw};
       else s0_cover <= 3'd4;
@@ -249,6 +252,7 @@ module pln_pi
           cmd_first: feed.job.first,
           flag: feed.job.flag,
           nodata: feed.job.nodata,
+          ranges: feed.job.dsm && !feed.job.nodata && !feed.job.discard,
           emit: (beat < feed.out_beats),
           out_last: (beat == feed.out_beats - 1'b1)
       };
@@ -299,12 +303,37 @@ module pln_pi
       .busy        (e_busy)
   );
 
+  // RANGE CHECK
+  // Every beat of a Deallocate range list is one range. The result is ready
+  // by the time the list's last beat leaves the engine.
+  logic range_fail;
+  // Read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic range_valid;
+  logic range_last;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pln_pi_range u_range (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (init),
+      .en       (en),
+      .in_valid (s0_valid && s0_user.ranges),
+      .in_first (s0_first),
+      .in_last  (s0_last),
+      .in_data  (s0_data),
+      .in_nsze  (mbox_if.ns_fmt[s0_ns].nsze),
+      .out_valid(range_valid),
+      .out_last (range_last),
+      .out_fail (range_fail)
+  );
+
   // WRITE DROP
-  // After a failed or flagged write block, the channel's later blocks are
-  // read and discarded until a command's first block. A block's outcome is
-  // written into drop one cycle after its last beat, to keep the engine's
-  // checks off the drop flags, and a block of the same channel that starts in
-  // that cycle takes it from the late registers instead.
+  // After a failed or flagged write block or range list, the channel's later
+  // blocks are read and discarded until a command's first block. A block's
+  // outcome is written into drop one cycle after its last beat, to keep the
+  // engine's checks off the drop flags, and a block of the same channel that
+  // starts in that cycle takes it from the late registers instead.
   logic      [NumChan-1:0] drop;
   logic      [NumChan-1:0] drop_seen;
   logic                    late_valid;
@@ -314,6 +343,7 @@ module pln_pi
   logic                    blk_drop_q;
   logic                    blk_drop;
   logic                    blk_fail;
+  logic                    out_of_range;
   logic                    out_push;
   logic                    out_in_ready;
   out_beat_t               out_in;
@@ -325,7 +355,8 @@ module pln_pi
 
   assign blk_drop = e_first ? (drop_seen[e_user.chan] && !e_user.cmd_first && e_user.to_media) :
       blk_drop_q;
-  assign blk_fail = (e_status != ST_SUCCESS);
+  assign out_of_range = e_user.ranges && range_fail;
+  assign blk_fail = (e_status != ST_SUCCESS) || out_of_range;
   assign out_push = e_valid && e_user.emit && !blk_drop;
   assign en = out_in_ready;
 
@@ -360,7 +391,9 @@ module pln_pi
         pi_if.res.chan    <= e_user.chan;
         pi_if.res.blk     <= e_user.blk;
         pi_if.res.dropped <= blk_drop;
-        pi_if.res.status  <= (blk_drop || e_user.nodata) ? ST_SUCCESS : e_status;
+        if (blk_drop || e_user.nodata) pi_if.res.status <= ST_SUCCESS;
+        else if (out_of_range) pi_if.res.status <= ST_LBA_OUT_OF_RANGE;
+        else pi_if.res.status <= e_status;
       end
     end
   end
