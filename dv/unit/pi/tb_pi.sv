@@ -13,6 +13,7 @@ module tb_pi;
   pln_stage_if stage_if ();
   pln_dma_if dma_if ();
   pln_be_if be_if ();
+  pln_mbox_if mbox_if ();
 
   pln_pi u_pi (
       .clk     (clk),
@@ -21,7 +22,8 @@ module tb_pi;
       .pi_if   (pi_if),
       .stage_if(stage_if),
       .dma_if  (dma_if),
-      .be_if   (be_if)
+      .be_if   (be_if),
+      .mbox_if (mbox_if)
   );
 
   initial begin
@@ -72,6 +74,20 @@ module tb_pi;
     pi_res_t      res;
   endclass
 
+  // Range kinds, each against the NSZE of the list's namespace
+  localparam int unsigned RangeInside = 0;  // within NSZE
+  localparam int unsigned RangeAtEnd = 1;  // ends exactly at NSZE
+  localparam int unsigned RangePastEnd = 2;  // one block past NSZE
+  localparam int unsigned RangeEmpty = 3;  // length 0, SLBA past NSZE
+  localparam int unsigned RangeWrap = 4;  // SLBA + length carries out of 64 bits
+  localparam int unsigned RangeRandom = 5;
+  localparam int unsigned RangeLowCarry = 6;  // low half carries into the high half near NSZE
+  localparam int unsigned RangeHighEqual = 7;  // high half of the end equals that of NSZE
+  localparam int unsigned RangeKinds = 8;
+
+  int unsigned pass_kinds[3] = '{RangeInside, RangeAtEnd, RangeEmpty};
+  int          list_fail_at[5] = '{0, 1, 100, 254, 255};
+
   block_c                    jobs_to_send    [$];
   block_c                    stage_reads     [$];
   block_c                    media_out       [$];
@@ -95,6 +111,14 @@ module tb_pi;
   int unsigned               seen_ovwr64;
   int unsigned               seen_dw64       [4];
   int unsigned               out_beats_total;
+
+  int unsigned               seen_kind_pass  [RangeKinds];
+  int unsigned               seen_kind_fail  [RangeKinds];
+  int unsigned               seen_fail_at    [3];
+  int unsigned               seen_list_pass;
+  int unsigned               seen_list_1;
+  int unsigned               seen_list_256;
+  int unsigned               seen_list_nodata;
 
   task automatic check(input logic ok, input string what);
     if (ok) passed++;
@@ -339,6 +363,163 @@ module tb_pi;
     return blk;
   endfunction
 
+  // RANGE LISTS
+  logic [63:0] nsze_table[MaxNs];
+
+  task automatic set_nsze(input int unsigned ns, input logic [63:0] nsze);
+    nsze_table[ns] = nsze;
+    mbox_if.ns_fmt[ns].nsze = nsze;
+  endtask
+
+  // The rule on 65-bit numbers.
+  function automatic logic range_fails(input logic [63:0] slba, input logic [31:0] length,
+                                       input logic [63:0] nsze);
+    return (length != '0) && (({1'b0, slba} + 65'(length)) > {1'b0, nsze});
+  endfunction
+
+  function automatic logic [31:0] random_length();
+    case ($urandom_range(0, 3))
+      0: return 32'd1;
+      1: return 32'($urandom_range(1, 1024));
+      2: return 32'($urandom) | 32'd1;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  // A random 64-bit value from 0 to top.
+  function automatic logic [63:0] random_upto(input logic [63:0] top);
+    logic [95:0] wide;
+    wide = {32'($urandom), 32'($urandom), 32'($urandom)};
+    return 64'(wide % ({1'b0, top} + 65'd1));
+  endfunction
+
+  function automatic void make_range(input int unsigned kind, input logic [63:0] nsze,
+                                     output logic [63:0] slba, output logic [31:0] length);
+    logic [63:0] back;
+    // nothing but an empty range fits a namespace of size 0
+    if (nsze == '0 && (kind == RangeInside || kind == RangeAtEnd)) kind = RangeEmpty;
+    length = random_length();
+    case (kind)
+      RangeInside: begin
+        if (64'(length) > nsze) length = 32'(random_upto(nsze - 64'd1)) + 32'd1;
+        slba = random_upto(nsze - 64'(length));
+      end
+      RangeAtEnd: begin
+        if (64'(length) > nsze) length = 32'(random_upto(nsze - 64'd1)) + 32'd1;
+        slba = nsze - 64'(length);
+      end
+      RangePastEnd: slba = nsze - 64'(length) + 64'd1;
+      RangeEmpty: begin
+        length = '0;
+        slba = nsze + 64'($urandom_range(0, 3)) +
+            (($urandom_range(0, 1) == 0) ? 64'd0 : {32'($urandom), 32'($urandom)});
+      end
+      RangeWrap: begin
+        if (length < 32'd2) length = 32'd2;
+        back = 64'($urandom_range(1, (length > 32'h7FFF_FFFF) ? 32'h7FFF_FFFF : length - 32'd1));
+        slba = -back;
+      end
+      RangeLowCarry: begin
+        slba = {
+          nsze[63:32] + 32'($urandom_range(0, 2)) - 32'd1,
+          32'hFFFF_FFFF - 32'($urandom_range(0, 255))
+        };
+      end
+      RangeHighEqual: slba = {nsze[63:32], 32'($urandom)};
+      default: slba = {32'($urandom), 32'($urandom)};
+    endcase
+  endfunction
+
+  // One Deallocate range list. Only range fail_at fails (none for -2), or
+  // with fail_at -1 the ranges are of random kinds (or all of kind only).
+  function automatic block_c make_list(input int unsigned n, input int unsigned ranges,
+                                       input int fail_at, input logic [NsW-1:0] ns,
+                                       input int only = -1, input logic tally = 1'b1);
+    block_c             blk;
+    int unsigned        kind;
+    logic        [63:0] slba;
+    logic        [31:0] length;
+    logic        [31:0] attr;
+    logic               fail;
+    logic               range_fail;
+    int                 first_fail;
+
+    blk = new();
+    blk.job = '0;
+    blk.job.chan = ChanW'($urandom_range(0, NumChan - 1));
+    blk.job.ctx = CtxW'($urandom);
+    blk.job.to_media = 1'b1;
+    blk.job.first = 1'b1;
+    blk.job.last = 1'b1;
+    blk.job.blk = BlkW'(n);
+    blk.job.op = PI_OP_NONE;
+    blk.job.frame_beats = 9'(ranges);
+    blk.job.dsm = 1'b1;
+    blk.job.ns = ns;
+    fail = 1'b0;
+    first_fail = -1;
+    for (int unsigned r = 0; r < ranges; r++) begin
+      if (only >= 0) kind = only;
+      else if (fail_at == -1) kind = $urandom_range(0, RangeKinds - 1);
+      else if (int'(r) == fail_at) kind = ($urandom_range(0, 1) == 0) ? RangePastEnd : RangeWrap;
+      else kind = pass_kinds[$urandom_range(0, 2)];
+      make_range(kind, nsze_table[ns], slba, length);
+      attr = 32'($urandom);
+      range_fail = range_fails(slba, length, nsze_table[ns]);
+      if (tally && range_fail) seen_kind_fail[kind]++;
+      if (tally && !range_fail) seen_kind_pass[kind]++;
+      if (range_fail && first_fail < 0) first_fail = int'(r);
+      fail = fail || range_fail;
+      for (int unsigned i = 0; i < 4; i++) blk.staged.push_back(attr[8*i+:8]);
+      for (int unsigned i = 0; i < 4; i++) blk.staged.push_back(length[8*i+:8]);
+      for (int unsigned i = 0; i < 8; i++) blk.staged.push_back(slba[8*i+:8]);
+    end
+    if (tally) begin
+      if (first_fail == 0) seen_fail_at[0]++;
+      else if (first_fail > 0 && first_fail == int'(ranges) - 1) seen_fail_at[2]++;
+      else if (first_fail > 0) seen_fail_at[1]++;
+      if (!fail) seen_list_pass++;
+      if (ranges == 1) seen_list_1++;
+      if (ranges == 256) seen_list_256++;
+    end
+    blk.staged_len = blk.staged.size();
+    blk.out_bytes = blk.staged;
+    drop_model[blk.job.chan] = fail;
+    blk.sent = 1'b1;
+    blk.out_err = fail;
+    blk.res = '{
+        chan: blk.job.chan,
+        blk: blk.job.blk,
+        dropped: 1'b0,
+        status: fail ? ST_LBA_OUT_OF_RANGE : ST_SUCCESS
+    };
+    return blk;
+  endfunction
+
+  // The flagged one-beat frame of a list that failed on its way in. Its
+  // staged ranges would fail, but none is read or checked.
+  function automatic block_c make_list_nodata(input int unsigned n, input int unsigned ranges);
+    block_c blk;
+    blk = make_list(n, ranges, 0, NsW'($urandom_range(0, MaxNs - 1)), -1, 1'b0);
+    blk.job.flag = 1'b1;
+    blk.job.nodata = 1'b1;
+    blk.staged_len = 0;
+    blk.out_bytes = {};
+    drop_model[blk.job.chan] = 1'b1;
+    blk.out_err = 1'b1;
+    blk.res.status = ST_SUCCESS;
+    seen_list_nodata++;
+    return blk;
+  endfunction
+
+  function automatic int unsigned list_length();
+    case ($urandom_range(0, 5))
+      0: return 1;
+      1: return 256;
+      default: return $urandom_range(2, 64);
+    endcase
+  endfunction
+
   // JOB DRIVER
   logic job_go;
 
@@ -538,6 +719,8 @@ module tb_pi;
     int unsigned  beats;
     int unsigned  span;
     int unsigned  seed;
+    int unsigned  ranges;
+    int unsigned  list_ns;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -560,6 +743,8 @@ module tb_pi;
     seen_ovwr64 = 0;
     seen_dw64 = '{default: 0};
     out_beats_total = 0;
+    mbox_if.ns_fmt = '0;
+    for (int unsigned ns = 0; ns < MaxNs; ns++) nsze_table[ns] = '0;
     job_go = 1'b0;
     full_speed = 1'b0;
     ctrl_if.init_req = 1'b0;
@@ -625,6 +810,74 @@ module tb_pi;
         seen_dw64[3]
         ));
 
+    // range lists among random blocks, with random namespace sizes
+    set_nsze(0, 64'd0);
+    set_nsze(1, 64'h0000_0001_0000_0000);
+    set_nsze(2, 64'hFFFF_FFFF_FFFF_FFFF);
+    set_nsze(3, 64'h0000_0000_FFFF_FFFF);
+    for (int unsigned ns = 4; ns < MaxNs; ns++) begin
+      case ($urandom_range(0, 2))
+        0: set_nsze(ns, 64'($urandom_range(1, 1 << 24)));
+        1: set_nsze(ns, {32'($urandom_range(0, 3)), 32'($urandom)});
+        default: set_nsze(ns, {32'($urandom), 32'($urandom)});
+      endcase
+    end
+    for (int unsigned n = 0; n < 300; n++) begin
+      ranges = list_length();
+      list_ns = $urandom_range(0, MaxNs - 1);
+      case ($urandom_range(0, 7))
+        0, 1: blk = make_list(3000 + n, ranges, -1, NsW'(list_ns));
+        2: blk = make_list(3000 + n, ranges, $urandom_range(0, ranges - 1), NsW'(list_ns));
+        3: blk = make_list_nodata(3000 + n, ranges);
+        default: blk = make_job(3000 + n);
+      endcase
+      queue_block(blk);
+    end
+    drain(cycles, beats, span);
+    check(cycles < Timeout, "range lists among random blocks finished");
+
+    // every range kind alone, and a failure in the first, a middle and the last range
+    for (int unsigned kind = 0; kind < RangeKinds; kind++) begin
+      for (int unsigned ns = 0; ns < 8; ns++) begin
+        blk = make_list(3400 + 8 * kind + ns, 1, -1, NsW'(ns), kind);
+        queue_block(blk);
+      end
+    end
+    foreach (list_fail_at[i]) begin
+      blk = make_list(3500 + i, 256, list_fail_at[i], NsW'($urandom_range(0, MaxNs - 1)));
+      queue_block(blk);
+    end
+    drain(cycles, beats, span);
+    check(cycles < Timeout, "directed range lists finished");
+    $display(
+        "pi: range lists: passed %0d, first failure in the first %0d, a middle %0d, the last range %0d, 1 range %0d, 256 ranges %0d, nodata %0d",
+        seen_list_pass, seen_fail_at[0], seen_fail_at[1], seen_fail_at[2], seen_list_1,
+        seen_list_256, seen_list_nodata);
+    check(
+        seen_list_pass != 0 && seen_fail_at[0] != 0 && seen_fail_at[1] != 0 &&
+            seen_fail_at[2] != 0 && seen_list_1 != 0 && seen_list_256 != 0 &&
+            seen_list_nodata != 0,
+        "every range list case seen");
+    check(
+        seen_kind_pass[RangeInside] != 0 && seen_kind_pass[RangeAtEnd] != 0 &&
+            seen_kind_fail[RangePastEnd] != 0 && seen_kind_pass[RangeEmpty] != 0 &&
+            seen_kind_fail[RangeWrap] != 0 && seen_kind_pass[RangeRandom] != 0 &&
+            seen_kind_fail[RangeRandom] != 0 && seen_kind_pass[RangeLowCarry] != 0 &&
+            seen_kind_fail[RangeLowCarry] != 0 && seen_kind_pass[RangeHighEqual] != 0 &&
+            seen_kind_fail[RangeHighEqual] != 0,
+        "every range kind seen passing or failing as it should");
+
+    // NSZE is taken once per list, so a change after the list started does not reach it
+    blk = make_list(3600, 256, -2, 4'd5);
+    check(blk.res.status == ST_SUCCESS, "list within NSZE");
+    queue_block(blk);
+    @(posedge clk iff (be_if.wr_valid && be_if.wr_ready));
+    set_nsze(5, 64'd0);
+    blk = make_list(3601, 4, 1, 4'd5);
+    queue_block(blk);
+    drain(cycles, beats, span);
+    check(cycles < Timeout, "lists across an NSZE change finished");
+
     // throughput: 512-byte pass-through blocks back to back
     full_speed = 1'b1;
     repeat (4) @(posedge clk);
@@ -666,6 +919,16 @@ module tb_pi;
     $display("pi: %0d beats of 64-bit guard blocks in %0d cycles", beats, span);
     check(beats >= 40 * 33 && span <= beats + 48,
           "back-to-back 64-bit guard blocks, at most one idle cycle each");
+
+    // throughput: range lists back to back
+    for (int unsigned n = 0; n < 30; n++) begin
+      blk = make_list(4000 + n, 16, -1, NsW'($urandom_range(0, MaxNs - 1)));
+      queue_block(blk);
+    end
+    drain(cycles, beats, span);
+    $display("pi: %0d beats of range lists in %0d cycles", beats, span);
+    check(beats == 30 * 16 && span <= beats + 30 + 8,
+          "back-to-back range lists, at most one idle cycle each");
 
     repeat (10) @(posedge clk);
     check(ctrl_if.pi_idle == 1'b1, "idle at the end");
