@@ -6,14 +6,29 @@ module pln_be_chk
     input logic               rst_n,
     input logic               live,
     input logic               be_desc_valid,
+    input logic               be_desc_ready,
     input logic [        2:0] be_desc_op,
+    input logic [   CtxW-1:0] be_desc_tag,
+    input logic [       63:0] be_desc_slba,
+    input logic [       15:0] be_desc_nlb,
+    input logic               be_desc_fua,
+    input logic               be_desc_pract,
+    input logic [        2:0] be_desc_prchk,
     input logic [ SrTagW-1:0] be_desc_srtag,
+    input logic [       15:0] be_desc_lbat,
+    input logic [       15:0] be_desc_lbatm,
     input logic [        1:0] be_desc_pif,
     input logic [        5:0] be_desc_sts,
     input logic               be_credit_valid,
     input logic               be_wr_valid,
+    input logic               be_wr_ready,
+    input logic [   CtxW-1:0] be_wr_tag,
+    input logic               be_wr_last,
+    input logic               be_wr_err,
     input logic               be_rd_ready,
+    input logic               be_status_valid,
     input logic               be_status_ready,
+    input logic [   CtxW-1:0] be_status_tag,
     input logic               be_abort_req,
     input logic               be_abort_ack,
     input logic               stale,
@@ -27,6 +42,45 @@ module pln_be_chk
   bit armed = 1'b0;
 
   always @(posedge clk) armed <= 1'b1;
+
+  // DEALLOCATE FRAMES
+  // A Deallocate is open from its descriptor to its status. Beats are counted
+  // per tag from the end of the tag's previous frame, because the frame may
+  // reach the port before a descriptor that the backend holds back.
+  localparam int unsigned Tags = 1 << CtxW;
+
+  logic [Tags-1:0] dealloc_open;
+  logic [Tags-1:0] beat_sent;
+  logic [     7:0] dealloc_nr   [Tags];
+  logic [     8:0] frame_beats  [Tags];
+  logic            desc_take;
+  logic            wr_take;
+  logic            status_take;
+
+  assign desc_take   = be_desc_valid && be_desc_ready;
+  assign wr_take     = be_wr_valid && be_wr_ready;
+  assign status_take = be_status_valid && be_status_ready && !stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || be_abort_req) begin
+      dealloc_open <= '0;
+      beat_sent    <= '0;
+      for (int unsigned t = 0; t < Tags; t++) frame_beats[t] <= '0;
+    end else begin
+      if (status_take) begin
+        dealloc_open[be_status_tag] <= 1'b0;
+        beat_sent[be_status_tag]    <= 1'b0;
+      end
+      if (desc_take && be_desc_op == BE_OP_DEALLOCATE) begin
+        dealloc_open[be_desc_tag] <= 1'b1;
+        dealloc_nr[be_desc_tag]   <= be_desc_nlb[7:0];
+      end
+      if (wr_take) begin
+        beat_sent[be_wr_tag]   <= 1'b1;
+        frame_beats[be_wr_tag] <= be_wr_last ? '0 : frame_beats[be_wr_tag] + 1'b1;
+      end
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -56,6 +110,20 @@ module pln_be_chk
   a_desc_no_data :
   assert property (disable iff (!rst_n) be_desc_valid && be_desc_op inside {BE_OP_FLUSH, BE_OP_FLUSH_ALL,
       BE_OP_CANCEL} |-> be_desc_pif == PifGuard16 && be_desc_srtag == '0);
+
+  // DEALLOCATE
+  // Only the tag, the namespace and NR are set, and NR is 8 bits wide.
+  a_desc_deallocate :
+  assert property (disable iff (!rst_n) be_desc_valid && be_desc_op == BE_OP_DEALLOCATE |->
+      be_desc_tag != BeTagFlushAll && be_desc_nlb < 16'd256 && be_desc_slba == '0 &&
+      !be_desc_fua && !be_desc_pract && be_desc_prchk == '0 && be_desc_srtag == '0 &&
+      be_desc_lbat == '0 && be_desc_lbatm == '0 && be_desc_pif == PifGuard16 && be_desc_sts == '0);
+  a_cancel_before_frame :
+  assert property (disable iff (!rst_n) be_desc_valid && be_desc_op == BE_OP_CANCEL &&
+      dealloc_open[be_desc_tag] |-> !beat_sent[be_desc_tag]);
+  a_frame_length :
+  assert property (disable iff (!rst_n) wr_take && be_wr_last && !be_wr_err &&
+      dealloc_open[be_wr_tag] |-> frame_beats[be_wr_tag] == {1'b0, dealloc_nr[be_wr_tag]});
 
 endmodule
 
