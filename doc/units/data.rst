@@ -26,6 +26,9 @@ a cycle.
    * - ``pln_pi_crc64``
      - ``rtl/pi/pln_pi_crc64.sv``
      - CRC-64 beat update of the engine
+   * - ``pln_pi_range``
+     - ``rtl/pi/pln_pi_range.sv``
+     - range check of Deallocate range lists
    * - ``pln_be``
      - ``rtl/be/pln_be.sv``
      - backend ports
@@ -159,8 +162,8 @@ with no idle cycle, and a beat takes four cycles from ``rd_data`` to the
 output.
 
 Write blocks (``to_media`` = 1) go to ``be_if.wr`` with ``wr_tag`` = ``ctx``.
-``wr_err`` is set on the last beat when the block fails a PI check, or when the
-job has ``flag`` or ``nodata`` set. After such a block, later write jobs of the
+``wr_err`` is set on the last beat when the block fails a PI check, when a
+range of a range list fails, or when the job has ``flag`` or ``nodata`` set. After such a block, later write jobs of the
 same channel are still read from staging but are discarded, until a job with
 ``first`` = 1 arrives. Read blocks go to ``dma_if.hw``.
 
@@ -174,9 +177,45 @@ Results
 
 ``res_valid`` pulses once per job, in job order, in the cycle after the
 block's last beat leaves the engine. ``res.status`` is the PI status of the
-block, and it is ``ST_SUCCESS`` for a dropped block (``res.dropped`` = 1) and
-for a ``nodata`` frame. ``pi_idle`` is high, one cycle late, when no job is
+block, or ``ST_LBA_OUT_OF_RANGE`` for a range list with a failing range. It is
+``ST_SUCCESS`` for a dropped block (``res.dropped`` = 1) and for a ``nodata``
+frame. ``pi_idle`` is high, one cycle late, when no job is
 queued, streaming or waiting at the output.
+
+Range lists
+~~~~~~~~~~~
+
+A job with ``dsm`` set carries the range list of a Deallocate. It is a plain
+pass frame of ``frame_beats`` beats (1 to 256) without metadata, so every beat
+that enters the engine is one range, with the length in blocks in bits 63:32
+and the starting LBA in bits 127:64. ``pln_pi_range`` sits beside the engine
+and checks one range a cycle. A range fails when its length is not 0 and
+SLBA + length is more than NSZE, or when that sum carries out of 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - SLBA[31:0] + length with its carry, SLBA[63:32] and SLBA[63:32] + 1,
+       length not 0
+   * - 2
+     - high half of the end picked by the carry, carry out of 64 bits, each
+       half compared with NSZE, failure merged over the list
+
+A 32-bit add takes about 1.1 ns at the slow corner, so stage 2 compares the
+two halves side by side instead of the whole 64-bit end. NSZE of namespace
+``ns`` is read from ``mbox_if.ns_fmt`` once per list, as its first range
+enters stage 1, and a change of the namespace table during the list does not
+reach it. The checker moves with the pipe's enable and is no deeper than the
+engine, so the result of the whole list is ready when the list's last beat
+leaves the engine.
+
+A list with a failing range leaves with ``wr_err`` on its last beat and gives
+``ST_LBA_OUT_OF_RANGE``, and the drop rule treats it like a failed write
+block. A ``nodata`` list, the flagged beat of a list that failed while it was
+read from the host, is not checked.
 
 Protection engine
 -----------------
@@ -376,8 +415,11 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
 - block pipe: the staged block ends exactly on the requested beat count, every
   result has a job, and statuses are known. A protected job has a metadata
   size that holds its PI (exactly the PI size for insert and strip), and a
-  16-bit guard job has no storage tag bits. Staging requests and backend write
-  beats hold while they wait;
+  16-bit guard job has no storage tag bits. A range list is a plain pass
+  frame of 1 to 256 beats without metadata, the range check's result stands
+  beside every range list beat at the engine output, and it equals the rule
+  worked out on 65-bit numbers. Staging requests and backend write beats hold
+  while they wait;
 - protection engine: every CRC-64 beat update equals the bit-serial CRC-64
   over the beat's covered bytes, no beat after the PI start is covered, and a
   PI splits over two consecutive beats exactly when its format and ``pi_dw``
@@ -385,7 +427,10 @@ Concurrent assertions sit in ``rtl/chk/pln_stage_chk.sv``,
 - backend port: quiet during and after reset and while ``be_abort_req`` is
   high, at most one channel per tag, no read beat without a bound channel
   unless it is stale, and a stale window that ends with the abort
-  acknowledgement and does not come back before the next reset.
+  acknowledgement and does not come back before the next reset. A Deallocate
+  descriptor sets only the tag, the namespace and NR, it is never cancelled
+  after a beat of its frame, and a frame without ``be_wr_err`` has exactly
+  NR + 1 beats.
 
 The unit testbench ``dv/unit/pi`` (top ``tb_pi``) drives random jobs of every
 operation in both formats, both directions, 512 and 4096-byte blocks,
@@ -395,6 +440,17 @@ from 0 to 48 and random storage tag masks. It compares every output byte,
 ``wr_err``, ``wr_tag`` and every result with a model built on a bit-serial
 CRC-16 and on the CRC-64 of the C reference model. It checks that 40
 pass-through blocks and 40 blocks checked under the 64-bit guard leave in one
+cycle per beat.
+
+The same testbench mixes Deallocate range lists of 1 to 256 ranges into the
+random jobs, with ``nodata`` lists among them. The namespaces have NSZE 0,
+2^32 - 1, 2^32, 2^64 - 1 and random sizes. The ranges lie inside NSZE, end
+exactly at it, pass it by one block, have length 0 past it, carry out of 64
+bits, carry from the low half into the high half near NSZE, or are random.
+The expected flag of each list comes from the testbench's own compare on
+65-bit numbers. Directed lists fail in the first, a middle and the last
+range, and one list has its NSZE changed after its first beat has left,
+which must not change its result. 30 lists of 16 ranges must leave in one
 cycle per beat.
 
 The CRC-64 beat update is also proved formally (``dv/formal/pi_crc64.sby``,
