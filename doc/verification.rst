@@ -711,19 +711,25 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        page is asked for. The log bytes in host memory must equal what
        firmware read from ERROR_LOG, and each failed command must have an
        entry with its SQID, CID and status
-   * - ``mbox_dsm``
-     - Dataset Management with 1 to 256 ranges at random offsets, a range
-       past NSZE, an inactive namespace, and unknown I/O opcodes. The range
-       list that reached firmware must equal what the host wrote
-   * - ``mbox_dsm_sgl``
-     - the same through an SGL data block or a last segment of up to three
-       blocks, with SGLS 000F_0001h
+   * - ``mbox_h2c``
+     - host data for firmware of 4 bytes to 4 KiB at random offsets, as
+       Firmware Image Download on the admin queue at random image offsets
+       and as the vendor-specific write (opcode 81h) on two I/O queues, then
+       an SGL refused while SGLS is 0 and two unknown I/O opcodes. The bytes
+       that reached firmware must equal what the host wrote, and the
+       vendor-specific write must return the sum of its dwords in DW0
+   * - ``mbox_h2c_sgl``
+     - the vendor-specific write through an SGL data block or a last segment
+       of up to three blocks, with SGLS 000F_0001h
    * - ``mbox_xfer_split``
-     - Identify and Dataset Management moved in requests of 1,000 and 508
-       bytes, which end inside pages and beats
+     - Identify, the vendor-specific write and Firmware Image Download moved
+       in requests of 1,000 and 508 bytes, which end inside pages and beats.
+       Each command must take exactly the number of requests its length
+       needs
    * - ``mbox_xfer_slverr``
      - one 16-byte line of the buffer answers with SLVERR, on Identify to the
-       host and on Dataset Management from it, in requests of 1,024 bytes
+       host and on the vendor-specific write and Firmware Image Download from
+       it, in requests of 1,024 bytes
    * - ``mbox_out_of_order``
      - 40 commands, most of them forwarded, which firmware takes eight at a
        time and completes in random order after random delays. The order of
@@ -1222,11 +1228,11 @@ as soon as SHST reads 10b and again after SHN 00b, and neither may start a
 fetch.
 
 ``mbox_reset_late`` is plan review case R5. Firmware holds an Identify and a
-Dataset Management when CC.EN is cleared, and acknowledges 500 to 3,000
+vendor-specific write when CC.EN is cleared, and acknowledges 500 to 3,000
 cycles late. No host write or message may start more than 8 cycles after the
 CC write. Firmware then starts a transfer and sends a completion for each
 held command with its old epoch, once while the controller is disabled and
-once after the next enable, when a new Identify and Dataset Management hold
+once after the next enable, when a new Identify and vendor-specific write hold
 contexts (the log says how many took an old tag). Each transfer must be
 refused, each completion dropped, DROP must be set after both, the new
 commands must stay outstanding, and neither the old nor the new buffers may

@@ -280,9 +280,10 @@ cancel, with no tag left live.
        ends aborted, the Abort agrees with its target, one cancel at most
        for each Abort
    * - ``bind_stress_mbox``
-     - Identify and Dataset Management in 508-byte firmware requests between
-       bursts of short commands
-     - the range list that reached firmware matches the host buffer
+     - Identify and host data for firmware (Firmware Image Download or the
+       vendor-specific write) in 508-byte firmware requests between bursts
+       of short commands
+     - the data that reached firmware matches the host buffer
    * - ``bind_stress_delete``
      - Delete I/O SQ of 10 fetched commands that wait behind held channels
      - the Delete waits for them, succeeds, and they complete normally

@@ -134,8 +134,8 @@ initial begin
     "err_reset": fork test_err_reset(); join
     "mbox_identify": fork test_mbox_identify(); join
     "mbox_get_log": fork test_mbox_get_log(); join
-    "mbox_dsm": fork test_mbox_dsm(); join
-    "mbox_dsm_sgl": fork test_mbox_dsm_sgl(); join
+    "mbox_h2c": fork test_mbox_h2c(); join
+    "mbox_h2c_sgl": fork test_mbox_h2c_sgl(); join
     "mbox_xfer_split": fork test_mbox_xfer_split(); join
     "mbox_xfer_slverr": fork test_mbox_xfer_slverr(); join
     "mbox_out_of_order": fork test_mbox_out_of_order(); join

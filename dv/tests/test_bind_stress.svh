@@ -281,27 +281,31 @@ task automatic stress_round_abort(string when);
 endtask
 
 // MAILBOX JOBS
-// Identify and Dataset Management move through the binder in requests of
+// Identify and host data for firmware move through the binder in requests of
 // 508 bytes, between short commands on every I/O queue.
 task automatic stress_round_mbox(string when);
-  bit [7:0]    list  [];
+  bit [7:0]    data  [];
   int unsigned keys  [$];
-  int unsigned dsm_key;
+  int unsigned h2c_key;
   int unsigned key;
-  bit          dsm_sent;
-  dsm_sent = 0;
+  bit          h2c_sent;
+  h2c_sent = 0;
   for (int unsigned i = 0; i < 8; i++) begin
     stress_burst(host_rng.range(4, 10), 1, keys);
-    if (!dsm_sent && host_rng.chance(30)) begin
-      mbox_dsm(host_rng.range(1, stress_queues), 1, host_rng.range(20, 100), dsm_key, list);
-      dsm_sent = 1;
+    if (!h2c_sent && host_rng.chance(30)) begin
+      mbox_h2c(host_rng.range(0, stress_queues), host_rng.range(80, 400) * 4, h2c_key, data,
+               .image_offset(host_rng.range(0, 1023)));
+      h2c_sent = 1;
     end else begin
       if (host_rng.chance(50)) mbox_identify(1, 0, key);
       else mbox_identify(0, host_rng.range(1, 3), key);
     end
   end
   wait_idle();
-  if (dsm_sent) mbox_check_received(list, {when, ": Dataset Management"});
+  if (h2c_sent) begin
+    mbox_expect_h2c(h2c_key, data, {when, ": host data for firmware"});
+    mbox_check_received(data, {when, ": host data for firmware"});
+  end
   stress_balance(when);
 endtask
 

@@ -41,37 +41,38 @@ task automatic mbox_get_log(int unsigned lid, int unsigned bytes, longint unsign
   submit(0, sqe, key);
 endtask
 
-// Dataset Management with a range list of the given length. A range with
-// index bad_range runs past the namespace. The list is returned as bytes.
-task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned ranges,
-                        output int unsigned key, output bit [7:0] list[],
-                        input int bad_range = -1, input bit sgl = 0, input bit err_line = 0);
+// HOST TO CONTROLLER DATA
+// Firmware Image Download on the admin queue (NUMD in CDW10, OFST in CDW11)
+// or the vendor-specific opcode 81h on an I/O queue (NUMD in CDW10), with
+// random data at a random dword offset of its first page. The data is
+// returned for the check of what reached firmware.
+localparam int unsigned MboxOpcImageDownload = 'h11;
+localparam int unsigned MboxOpcVendorWrite = 'h81;
+
+task automatic mbox_h2c(int unsigned sqid, int unsigned bytes, output int unsigned key,
+                        output bit [7:0] data[], input bit sgl = 0, input bit err_line = 0,
+                        input int unsigned image_offset = 0);
   sqe_t sqe;
   longint unsigned prp1;
   longint unsigned prp2;
   int unsigned offset;
-  int unsigned len;
-  len = ranges * 16;
   offset = host_rng.range(0, 1023) * 4;
-  build_prp(len, offset, 0, prp1, prp2);
-  list = new[len];
-  for (int unsigned r = 0; r < ranges; r++) begin
-    int unsigned blocks;
-    longint unsigned slba;
-    blocks = host_rng.range(1, 64);
-    slba = host_rng.range(0, ns_nsze[nsid-1] - blocks);
-    if (r == bad_range) slba = ns_nsze[nsid-1] - blocks + 1;
-    fw_put(list, 16 * r, host_rng.next32(), 4);
-    fw_put(list, 16 * r + 4, blocks, 4);
-    fw_put(list, 16 * r + 8, slba, 8);
+  build_prp(bytes, offset, 0, prp1, prp2);
+  data = new[bytes];
+  for (int unsigned i = 0; i < bytes; i += 4) begin
+    int unsigned word;
+    word = host_rng.next32();
+    for (int b = 0; b < 4; b++) data[i+b] = word[8*b+:8];
+    host_write32(stream_addr(offset, i), word);
   end
-  for (int unsigned i = 0; i < len; i += 4) begin
-    host_write32(stream_addr(offset, i), {list[i+3], list[i+2], list[i+1], list[i]});
+  if (err_line) mbox_err_line(offset, bytes);
+  if (sqid == 0) begin
+    sqe_init(sqe, MboxOpcImageDownload, 0);
+    sqe[11] = image_offset;
+  end else begin
+    sqe_init(sqe, MboxOpcVendorWrite, 1);
   end
-  if (err_line) mbox_err_line(offset, len);
-  sqe_init(sqe, 'h09, nsid);
-  sqe[10] = ranges - 1;
-  sqe[11] = 32'h4;
+  sqe[10] = bytes / 4 - 1;
   if (sgl) begin
     // one data block, or a last segment with a block for each contiguous
     // piece and an extra split at a random dword
@@ -80,15 +81,15 @@ task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned range
     int unsigned lengths[$];
     int unsigned split;
     bit contiguous;
-    contiguous = stream_addr(offset, len - 4) == stream_addr(offset, 0) + len - 4;
+    contiguous = stream_addr(offset, bytes - 4) == stream_addr(offset, 0) + bytes - 4;
     if (contiguous && host_rng.chance(30)) begin
       sqe[6] = stream_addr(offset, 0) & 'hFFFF_FFFF;
       sqe[7] = stream_addr(offset, 0) >> 32;
-      sqe[8] = len;
+      sqe[8] = bytes;
       sqe[9] = 0;
     end else begin
-      split = (len > 8) ? host_rng.range(1, len / 4 - 1) * 4 : len;
-      for (int unsigned i = 0; i < len; i += 4) begin
+      split = (bytes > 8) ? host_rng.range(1, bytes / 4 - 1) * 4 : bytes;
+      for (int unsigned i = 0; i < bytes; i += 4) begin
         if (i == 0 || i == split || stream_addr(offset, i) != stream_addr(offset, i - 4) + 4) begin
           starts.push_back(stream_addr(offset, i));
           lengths.push_back(0);
@@ -114,16 +115,24 @@ task automatic mbox_dsm(int unsigned sqid, int unsigned nsid, int unsigned range
   submit(sqid, sqe, key);
 endtask
 
-function automatic void mbox_check_received(bit [7:0] list[], string what);
-  if (fw_received.size() != list.size()) begin
+function automatic int unsigned mbox_dword_sum(bit [7:0] data[]);
+  int unsigned sum;
+  sum = 0;
+  for (int unsigned i = 0; i + 3 < data.size(); i += 4)
+    sum += {data[i+3], data[i+2], data[i+1], data[i]};
+  return sum;
+endfunction
+
+function automatic void mbox_check_received(bit [7:0] data[], string what);
+  if (fw_received.size() != data.size()) begin
     tb_fail($sformatf("%s: firmware received %0d bytes, the host wrote %0d", what,
-                      fw_received.size(), list.size()));
+                      fw_received.size(), data.size()));
     return;
   end
-  foreach (list[i]) begin
-    if (fw_received[i] != list[i]) begin
+  foreach (data[i]) begin
+    if (fw_received[i] != data[i]) begin
       tb_fail($sformatf("%s: byte %0d reached firmware as %02h, the host wrote %02h", what, i,
-                        fw_received[i], list[i]));
+                        fw_received[i], data[i]));
       return;
     end
   end
@@ -134,6 +143,15 @@ function automatic void mbox_expect_status(int unsigned key, int unsigned status
   else if (cmds[key].status != status)
     tb_fail($sformatf("%s: status %s, expected %s", what, status_text(cmds[key].status),
                       status_text(status)));
+endfunction
+
+// Success, and for the vendor-specific command the sum of the dwords in DW0,
+// stated here as well as by the model.
+function automatic void mbox_expect_h2c(int unsigned key, bit [7:0] data[], string what);
+  mbox_expect_status(key, StSuccess, what);
+  if (cmds[key].done && cmds[key].sqid != 0 && cmds[key].dw0 != mbox_dword_sum(data))
+    tb_fail($sformatf("%s: DW0 %h, the dwords sum to %h", what, cmds[key].dw0,
+                      mbox_dword_sum(data)));
 endfunction
 
 task automatic mbox_setup(int unsigned chunk = 4096, int unsigned sgls = 0);
@@ -273,51 +291,51 @@ task automatic mbox_check_log(longint unsigned pages[$], longint unsigned prp1, 
   end
 endtask
 
-// DATASET MANAGEMENT
-// Range lists from one range to a full page, at random offsets, a range
-// past the namespace, a namespace that is not active, and opcodes that
+// HOST TO CONTROLLER DATA
+// Buffers from one dword to a full page at random offsets, alternately an
+// image download on the admin queue and the vendor-specific command on two
+// I/O queues, an SGL that firmware refuses while SGLS is 0, and opcodes that
 // firmware does not know.
-task automatic test_mbox_dsm();
+task automatic test_mbox_h2c();
   int unsigned key;
-  bit [7:0] list[];
-  int unsigned counts[6];
+  bit [7:0] data[];
+  int unsigned sizes[7];
   mbox_setup();
   create_pair(1, 16);
   create_pair(2, 16);
-  counts = '{1, 2, 17, 100, 255, 256};
-  foreach (counts[i]) begin
-    mbox_dsm(1 + i % 2, 1 + i % 2, counts[i], key, list);
+  sizes = '{4, 16, 32, 272, 1600, 4092, 4096};
+  foreach (sizes[i]) begin
+    string what;
+    mbox_h2c(i % 3, sizes[i], key, data, .image_offset(host_rng.range(0, 255)));
+    what = $sformatf("%s of %0d bytes", (i % 3 == 0) ? "Firmware Image Download" :
+                     "vendor-specific write", sizes[i]);
     wait_cmd(key);
-    mbox_expect_status(key, StSuccess, $sformatf("Dataset Management of %0d ranges", counts[i]));
-    mbox_check_received(list, $sformatf("Dataset Management of %0d ranges", counts[i]));
+    mbox_expect_h2c(key, data, what);
+    mbox_check_received(data, what);
   end
-  mbox_dsm(1, 1, 8, key, list, 5);
+  mbox_h2c(1, 64, key, data, .sgl(1));
   wait_cmd(key);
-  mbox_expect_status(key, StFwLbaRange, "Dataset Management with a range past the namespace");
-  mbox_check_received(list, "Dataset Management with a range past the namespace");
-  mbox_dsm(2, 3, 4, key, list);
-  wait_cmd(key);
-  mbox_expect_status(key, StFwInvalidNs, "Dataset Management of an inactive namespace");
-  io_command(1, 'h81, 1, 0, 1, key);
+  mbox_expect_status(key, StFwInvalidField, "vendor-specific write through an SGL with SGLS 0");
+  io_command(1, 'h82, 1, 0, 1, key);
   io_command(2, 'h0E, 1, 0, 1, key);
   wait_idle();
 endtask
 
-// Dataset Management through an SGL, both as one data block and as a last
-// segment of two.
-task automatic test_mbox_dsm_sgl();
+// The vendor-specific command through an SGL, both as one data block and as
+// a last segment of two.
+task automatic test_mbox_h2c_sgl();
   int unsigned key;
-  bit [7:0] list[];
-  int unsigned counts[4];
+  bit [7:0] data[];
+  int unsigned sizes[4];
   mbox_setup(4096, SglsSupported);
   pm_feature("sgl", 1);
   create_pair(1, 16);
-  counts = '{1, 3, 64, 256};
-  foreach (counts[i]) begin
-    mbox_dsm(1, 1, counts[i], key, list, -1, 1);
+  sizes = '{16, 48, 1024, 4096};
+  foreach (sizes[i]) begin
+    mbox_h2c(1, sizes[i], key, data, .sgl(1));
     wait_cmd(key);
-    mbox_expect_status(key, StSuccess, $sformatf("SGL Dataset Management of %0d ranges", counts[i]));
-    mbox_check_received(list, $sformatf("SGL Dataset Management of %0d ranges", counts[i]));
+    mbox_expect_h2c(key, data, $sformatf("SGL vendor-specific write of %0d bytes", sizes[i]));
+    mbox_check_received(data, $sformatf("SGL vendor-specific write of %0d bytes", sizes[i]));
   end
   mbox_identify_fields();
   wait_idle();
@@ -328,7 +346,7 @@ endtask
 task automatic test_mbox_xfer_split();
   int unsigned key;
   int unsigned requests;
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup(1000);
   create_pair(1, 16);
   requests = fw_xfers;
@@ -336,13 +354,22 @@ task automatic test_mbox_xfer_split();
   wait_cmd(key);
   if (fw_xfers - requests != 5) tb_fail($sformatf("Identify took %0d requests", fw_xfers - requests));
   mbox_identify(0, 2, key);
-  mbox_dsm(1, 1, 256, key, list);
   wait_cmd(key);
-  mbox_check_received(list, "Dataset Management in requests of 1,000 bytes");
+  requests = fw_xfers;
+  mbox_h2c(1, 4096, key, data);
+  wait_cmd(key);
+  mbox_expect_h2c(key, data, "vendor-specific write in requests of 1,000 bytes");
+  mbox_check_received(data, "vendor-specific write in requests of 1,000 bytes");
+  if (fw_xfers - requests != 5)
+    tb_fail($sformatf("4,096 bytes took %0d requests of 1,000", fw_xfers - requests));
   fw_configure(508);
-  mbox_dsm(1, 2, 200, key, list);
+  requests = fw_xfers;
+  mbox_h2c(0, 3200, key, data, .image_offset(1024));
   wait_cmd(key);
-  mbox_check_received(list, "Dataset Management in requests of 508 bytes");
+  mbox_expect_h2c(key, data, "Firmware Image Download in requests of 508 bytes");
+  mbox_check_received(data, "Firmware Image Download in requests of 508 bytes");
+  if (fw_xfers - requests != 7)
+    tb_fail($sformatf("3,200 bytes took %0d requests of 508", fw_xfers - requests));
   mbox_identify(2, 0, key, 4092);
   mbox_identify(1, 0, key, 8);
   wait_idle();
@@ -353,14 +380,14 @@ endtask
 // land, the failing one may land in part, and nothing after it is moved.
 task automatic test_mbox_xfer_slverr();
   int unsigned key;
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup(1024);
   create_pair(1, 16);
   for (int unsigned round = 0; round < 6; round++) begin
     int unsigned errors;
     errors = fw_xfer_errors;
     if (round % 2 == 0) mbox_identify(1, 0, key, .err_line(1));
-    else mbox_dsm(1, 1, 128, key, list, .err_line(1));
+    else mbox_h2c((round % 4 == 1) ? 1 : 0, 2048, key, data, .err_line(1));
     wait_cmd(key);
     mbox_expect_status(key, StFwDataXfer, $sformatf("round %0d with an error line", round));
     if (fw_xfer_errors == errors) tb_fail($sformatf("round %0d: no transfer reported ERROR", round));
@@ -375,7 +402,7 @@ task automatic test_mbox_out_of_order();
   int unsigned key;
   int unsigned submitted[$];
   int unsigned inversions;
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup(2048);
   fw_batch = 8;
   fw_delay_max = 300;
@@ -384,7 +411,9 @@ task automatic test_mbox_out_of_order();
   for (int unsigned i = 0; i < 40; i++) begin
     case (i % 5)
       0: mbox_identify(i % 3, 1 + i % NumNs, key);
-      1, 2: mbox_dsm(1 + i % 2, 1, host_rng.range(1, 256), key, list);
+      1: mbox_h2c(0, host_rng.range(1, 1024) * 4, key, data,
+                  .image_offset(host_rng.range(0, 4095)));
+      2: mbox_h2c(1 + i % 2, host_rng.range(1, 1024) * 4, key, data);
       3: io_command(1 + i % 2, pln_pkg::OPC_NVM_READ, 1, 1000 + i * 8, 8, key);
       default: io_command(1 + i % 2, 'h83, 1, 0, 1, key);
     endcase
@@ -435,7 +464,7 @@ task automatic test_mbox_fwd_stall();
   int unsigned keys[$];
   longint unsigned baseline;
   longint unsigned stalled;
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup();
   create_pair(1, 256);
   create_pair(2, 256);
@@ -444,7 +473,7 @@ task automatic test_mbox_fwd_stall();
   fw_serve = 0;
   held = NumIoCtx / 4;
   for (int unsigned i = 0; i < held; i++) begin
-    mbox_dsm(1, 1, 4, key, list);
+    mbox_h2c(1, 64, key, data);
     keys.push_back(key);
   end
   for (int unsigned i = 0; i < 4; i++) begin
@@ -693,7 +722,7 @@ task automatic test_mbox_ack_timeout();
 endtask
 
 // RESET WITH FORWARDED COMMANDS HELD (PLAN REVIEW R5)
-// Firmware holds an Identify and a Dataset Management when CC.EN is cleared,
+// Firmware holds an Identify and a vendor-specific write when CC.EN is cleared,
 // acknowledges late, and then completes both and starts a transfer for
 // each, once while the controller is disabled and once after it is enabled
 // again and new commands took the contexts. Nothing of that may reach the
@@ -759,7 +788,7 @@ task automatic test_mbox_reset_late();
   longint unsigned new_pages[$];
   int unsigned new_image[$];
   fw_cmd_t old_commands[$];
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup();
   create_pair(1, 16);
   fw_hold = 1;
@@ -768,7 +797,7 @@ task automatic test_mbox_reset_late();
   fw_ack_delay = host_rng.range(500, 3000);
   mbox_identify(1, 0, key);
   foreach (last_data_pages[i]) old_pages.push_back(last_data_pages[i]);
-  mbox_dsm(1, 1, 16, key, list);
+  mbox_h2c(1, 256, key, data);
   mbox_wait_held(2, "before the reset");
   mbox_snapshot(old_pages, old_image);
   foreach (fw_held[i]) old_tags.push_back(fw_held[i].tag);
@@ -804,7 +833,7 @@ task automatic test_mbox_reset_late();
   mbox_identify(1, 0, key);
   keys.push_back(key);
   foreach (last_data_pages[i]) new_pages.push_back(last_data_pages[i]);
-  mbox_dsm(1, 1, 16, key, list);
+  mbox_h2c(1, 256, key, data);
   keys.push_back(key);
   mbox_wait_held(2, "after the new enable");
   mbox_snapshot(new_pages, new_image);
@@ -834,13 +863,13 @@ task automatic test_mbox_block_reset();
   int unsigned xfers;
   longint unsigned release_cycle;
   int unsigned regs[10];
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup(512);
   create_pair(1, 32);
   fw_delay_max = 200;
   for (int unsigned i = 0; i < 16; i++) begin
     if (i % 3 == 0) mbox_identify(1, 0, key);
-    else if (i % 3 == 1) mbox_dsm(1, 1, 200, key, list);
+    else if (i % 3 == 1) mbox_h2c((i % 2) ? 1 : 0, 3200, key, data);
     else io_command(1, pln_pkg::OPC_NVM_WRITE, 1, 64 * i, 8, key);
   end
   xfers = fw_xfers + host_rng.range(2, 12);
@@ -897,7 +926,7 @@ task automatic test_mbox_block_reset();
   create_pair(1, 32);
   for (int unsigned i = 0; i < 6; i++) begin
     if (i % 2 == 0) mbox_identify(1, 0, key);
-    else mbox_dsm(1, 1, 100, key, list);
+    else mbox_h2c((i % 4 == 1) ? 1 : 0, 1600, key, data);
   end
   wait_idle();
 endtask
@@ -910,12 +939,12 @@ task automatic test_mbox_shutdown();
   int unsigned keys[$];
   int unsigned cc;
   int unsigned csts;
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup();
   create_pair(1, 32);
   fw_hold = 1;
   for (int unsigned i = 0; i < 4; i++) begin
-    mbox_dsm(1, 1, 8, key, list);
+    mbox_h2c(1, 128, key, data);
     keys.push_back(key);
   end
   mbox_identify(1, 0, key);
@@ -983,7 +1012,7 @@ task automatic test_meet_fw_cpl_reset();
   int unsigned dropped;
   int unsigned lost;
   int unsigned status;
-  bit [7:0] list[];
+  bit [7:0] data[];
   mbox_setup();
   reg_read(RegCc, cc);
   cc &= ~32'h1;
@@ -1078,7 +1107,7 @@ task automatic test_meet_fw_cpl_reset();
   if (posted == 0 || dropped == 0) tb_fail("the sweep did not cross the start of the reset");
   fw_hold = 0;
   create_pair(1, 16);
-  mbox_dsm(1, 1, 4, key, list);
+  mbox_h2c(1, 64, key, data);
   wait_idle();
 endtask
 

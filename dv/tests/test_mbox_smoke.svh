@@ -47,7 +47,7 @@ task automatic test_mbox_fwd();
   int unsigned value;
   int unsigned csts;
   int unsigned waited;
-  int unsigned fw_opcodes  [] = '{8'h06, 8'hC0, 8'h09, 8'h7F, 8'h0D};
+  int unsigned fw_opcodes  [] = '{8'h06, 8'hC0, 8'h81, 8'h7F, 8'h0D};
   int unsigned fw_queues   [] = '{0, 0, 1, 1, 1};
 
   bring_up();
