@@ -286,3 +286,42 @@ doc/interface.rst and the C model.
      - ``be_desc_ilbrt`` becomes the 48-bit tag field ``be_desc_srtag``, and
        the descriptor carries the PI format and STS.
      - ``pi64_wz``
+
+Dataset Management deallocation
+-------------------------------
+
+The plan to run Dataset Management in hardware, with a Deallocate operation
+on the backend port, was read the same way before the RTL changed. Each
+finding came with a failing case and changed the plan, and each row names
+the top-level test that runs the case. The tests were written from
+doc/interface.rst and the C model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D4
+     - Six released mailbox tests wait for a Dataset Management command to
+       reach firmware, which is the only forwarded command that carries data
+       from the host. Once the command runs in hardware they fail, and the
+       host-to-region transfer path of the mailbox loses its stimulus.
+     - medium
+     - Firmware Image Download on the admin queue and a vendor-specific I/O
+       command with host data carry those tests. The change of AD clear and
+       of SGL handling is stated in doc/interface.rst.
+     - ``mbox_h2c``, ``mbox_h2c_sgl``, ``mbox_xfer_split``,
+       ``mbox_xfer_slverr``, ``mbox_reset_late``, ``bind_stress_mbox``
+   * - D5
+     - A Dataset Management command aborted in the channel wait queue sends
+       a cancel and never a frame, while the plan had the backend answer a
+       Deallocate only after the last beat of its frame. The command never
+       completes, and a later shutdown hangs on it.
+     - low
+     - A cancelled Deallocate deallocates nothing and returns its aborted
+       status without a frame.
+     - ``dsm_abort_shutdown``

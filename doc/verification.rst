@@ -1043,6 +1043,74 @@ failing Write must put exactly the blocks before it on ``be_wr``, then that
 block with ``be_wr_err``. The media must then hold the host blocks before it
 and keep the failing block and every later one as they were filled.
 
+Dataset Management in the system
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests in ``dv/tests/test_dsm_sys.svh`` run Dataset Management among
+other traffic, resets, Aborts and queue deletion. Every command states the
+status that its range list gives (LBA Out of Range when a range fails, else
+success), and the test fails when the model expects another. A watch on the
+backend port checks each Deallocate descriptor and frame against the list
+that the host wrote: the fields other than tag, namespace and NR are 0, the
+frame has NR + 1 beats holding the ranges in list order, its last beat is
+flagged exactly when a range fails, no beat of another tag comes inside it,
+and a cancel never follows a beat. Each command with AD set that was not
+aborted must have had exactly one frame, and one with AD clear none. No host
+read may touch the PRP pages of a list with AD clear.
+
+The tests keep blocks that a Dataset Management command names out of flight
+with Reads and Writes of the same blocks. Each namespace is cut into slots of
+8 blocks, and a command holds its slots until it completes. Reads, Writes and
+Write Zeroes use the first LBA of their slot as the tag field and
+application tag 1234h, so blocks that were filled or written with PI pass
+every check when they are read again, and deallocated blocks pass by their
+all-ones PI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``dsm_abort_shutdown``
+     - plan review case D5: a command with AD set over 64 blocks of data
+       waits for a channel behind eight held writes and is aborted there once
+       they free. Its status returns 3,000 cycles late, and CC.SHN 01b is
+       written after the Abort completes. The Abort must report aborted, the
+       command must complete with Command Abort Requested after its backend
+       status (aborted) and with one cancel and no frame, the flush-all must
+       follow that status, SHST must reach 10b, and the 64 blocks must hold
+       their data. Traffic with Dataset Management runs again after a
+       controller reset
+   * - ``dsm_delete_sq``
+     - Delete I/O SQ with commands of the SQ queued. Ten commands behind a
+       full CQ must all complete with Command Aborted due to SQ Deletion and
+       send no descriptor. Six that wait for channels must all complete
+       normally before the Delete. Three behind a full CQ whose head doorbell
+       is taken from 120 cycles before to 120 cycles after the Delete's
+       doorbell, in steps of 6, must each complete once, either way, with
+       both outcomes seen and every CQE of the SQ written before the
+       Delete's. The model undoes the aborted ones, and the media must agree
+   * - ``dsm_cc_reset``
+     - CC.EN cleared with 60 random commands in flight, Dataset Management
+       among them, first with every backend status held and then with the
+       backend taking write data at 2% of the cycles, so frames are cut.
+       The reset is checked as in ``cc_reset_traffic``, and after each
+       reset the traffic runs on fresh blocks
+   * - ``dsm_random``
+     - 240 random commands over four queues and four namespaces (512 bytes
+       without metadata, 512 + 8 bytes with 16-bit guard Type 1, 4,096 + 16
+       bytes with 64-bit guard Type 2 and STS 16, 4,096 + 32 bytes with
+       64-bit guard Type 3 and STS 8, extended or separate and the PI first
+       or last by seed): Dataset Management with AD set over 1 to 4 slots and
+       with AD clear, 1 to 256 ranges with some of length 0 anywhere, some
+       ending exactly at NSZE and one failing range in 15% of the commands
+       (past NSZE or a sum that carries out), through PRP and SGL with junk
+       in MPTR and the PI fields, among Reads, Writes and Write Zeroes with
+       random PRACT and PRCHK, never-written and deallocated blocks read back,
+       and random host latency and backend pace. The count of Deallocate
+       descriptors must equal the commands with AD set. Every slot used is
+       read back with PRCHK 111b at the end, seeds 444 to 446
+
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -32,6 +32,7 @@
 `include "test_pi64.svh"
 `include "test_pi64_smoke.svh"
 `include "test_pi64_err.svh"
+`include "test_dsm_sys.svh"
 
 // TEST SELECTION
 initial begin
@@ -194,6 +195,10 @@ initial begin
     "pi64_fmt_limits": fork test_pi64_fmt_limits(); join
     "pi64_lbstm_regs": fork test_pi64_lbstm_regs(); join
     "pi64_wz": fork test_pi64_wz(); join
+    "dsm_abort_shutdown": fork test_dsm_abort_shutdown(); join
+    "dsm_delete_sq": fork test_dsm_delete_sq(); join
+    "dsm_cc_reset": fork test_dsm_cc_reset(); join
+    "dsm_random": fork test_dsm_random(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
