@@ -448,6 +448,7 @@ module tb #(
   `include "tb_host.svh"
   `include "tb_sgl.svh"
   `include "tb_err.svh"
+  `include "tb_dsm.svh"
   `include "tb_cover.svh"
   `include "tb_calls.svh"
   `include "tb_tests.svh"
