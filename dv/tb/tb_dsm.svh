@@ -34,6 +34,13 @@ function automatic longint unsigned dsm_block_key(int unsigned n, longint unsign
   return (longint'(n) << 56) | (lba[43:0] << 12);
 endfunction
 
+// 1 when a byte of range r of the placed list lies in a bit bucket
+function automatic bit dsm_in_bucket(int unsigned r);
+  for (int unsigned b = 16 * r; b < 16 * r + 16 && b < dsm_addr.size(); b++)
+  if (dsm_addr[b] == '1) return 1;
+  return 0;
+endfunction
+
 // host buffer of the last dsm_read
 int unsigned     dsm_read_offset;
 longint unsigned dsm_read_pages [$];
@@ -211,7 +218,8 @@ class dsm_calls;
     for (int i = 12; i < 16; i++) sqe[i] = host_rng.next32();
     if (nsid >= 1 && nsid <= NumNs) begin
       for (int unsigned r = 0; r <= dsm_nr && r < dsm_ranges.size(); r++) begin
-        if (dsm_ranges[r].len == 0 || dsm_ranges[r].slba >= ns_nsze[nsid-1]) continue;
+        if (dsm_ranges[r].len == 0 || dsm_ranges[r].slba >= ns_nsze[nsid-1] || dsm_in_bucket(r))
+          continue;
         media_check_ns.push_back(nsid);
         media_check_lba.push_back(dsm_ranges[r].slba);
         media_check_count.push_back((dsm_ranges[r].len > 16) ? 16 : dsm_ranges[r].len);
@@ -310,7 +318,7 @@ class dsm_calls;
       if (dsm_frame_last[tag][k] != (k == beats - 1) || dsm_frame_err[tag][k] != flag)
         tb_fail($sformatf("%s: beat %0d last %0d err %0d, expected last %0d err %0d", what, k,
                           dsm_frame_last[tag][k], dsm_frame_err[tag][k], k == beats - 1, flag));
-      if (!flag && dsm_frame[tag][k] != want)
+      if (!flag && !dsm_in_bucket(k) && dsm_frame[tag][k] != want)
         tb_fail($sformatf("%s: beat %0d holds %h, expected range %0d as %h", what, k,
                           dsm_frame[tag][k], k, want));
     end
@@ -476,14 +484,25 @@ function automatic void dsm_fill(int unsigned nsid, longint unsigned slba, int u
 endfunction
 
 function automatic void dsm_forget(int unsigned nsid, longint unsigned slba, int unsigned blocks);
-  for (int unsigned i = 0; i < blocks; i++)
-  dsm_kept.delete(dsm_block_key(nsid - 1, slba + i));
+  longint unsigned keys[$];
+  if (blocks <= 4096) begin
+    for (int unsigned i = 0; i < blocks; i++) dsm_kept.delete(dsm_block_key(nsid - 1, slba + i));
+    return;
+  end
+  // long ranges look up the kept blocks instead of every block
+  foreach (dsm_kept[k]) begin
+    longint unsigned lba;
+    lba = k[55:12];
+    if (k[59:56] == nsid - 1 && lba >= slba[43:0] && lba - slba[43:0] < blocks) keys.push_back(k);
+  end
+  foreach (keys[i]) dsm_kept.delete(keys[i]);
 endfunction
 
-// the ranges of the last placed list, once it succeeded
+// The ranges of the last placed list, once it succeeded. A range in a bit
+// bucket is left out, because its bytes never reach the controller.
 function automatic void dsm_forget_list(int unsigned nsid);
   for (int unsigned r = 0; r <= dsm_nr && r < dsm_ranges.size(); r++)
-  dsm_forget(nsid, dsm_ranges[r].slba, dsm_ranges[r].len);
+  if (!dsm_in_bucket(r)) dsm_forget(nsid, dsm_ranges[r].slba, dsm_ranges[r].len);
 endfunction
 
 // READ BACK

@@ -32,6 +32,7 @@
 `include "test_pi64.svh"
 `include "test_pi64_smoke.svh"
 `include "test_pi64_err.svh"
+`include "test_dsm.svh"
 
 // TEST SELECTION
 initial begin
@@ -194,6 +195,16 @@ initial begin
     "pi64_fmt_limits": fork test_pi64_fmt_limits(); join
     "pi64_lbstm_regs": fork test_pi64_lbstm_regs(); join
     "pi64_wz": fork test_pi64_wz(); join
+    "dsm_ad_clear": fork test_dsm_ad_clear(); join
+    "dsm_ranges": fork test_dsm_ranges(); join
+    "dsm_prp_cross": fork test_dsm_prp_cross(); join
+    "dsm_sgl": fork test_dsm_sgl(); join
+    "dsm_field_checks": fork test_dsm_field_checks(); join
+    "dsm_range_errors": fork test_dsm_range_errors(); join
+    "dsm_nsze": fork test_dsm_nsze(); join
+    "dsm_slverr": fork test_dsm_slverr(); join
+    "dsm_rewrite": fork test_dsm_rewrite(); join
+    "dsm_pi_read": fork test_dsm_pi_read(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
