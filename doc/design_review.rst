@@ -286,3 +286,49 @@ doc/interface.rst and the C model.
      - ``be_desc_ilbrt`` becomes the 48-bit tag field ``be_desc_srtag``, and
        the descriptor carries the PI format and STS.
      - ``pi64_wz``
+
+Dataset Management
+------------------
+
+The plan to run Dataset Management in hardware, with a Deallocate
+descriptor and a range list frame to the backend, was read the same way
+before the RTL was written. Each finding came with a failing case and
+changed the plan, and each row names the top-level test that runs the case.
+The tests were written from doc/interface.rst and the C model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - A Dataset Management command with AD set has PRP1 two bytes past the
+       start of its list. Decode does not check the alignment of PRP1 for
+       it, the walk clears bits 1:0, so the range beat is read two bytes
+       early, and a range that the host never named passes the check and is
+       deallocated.
+     - high
+     - Dataset Management takes the FUSE, NSID, PSDT and PRP1 alignment
+       checks of Read and Write, with the same statuses and locations.
+     - ``dsm_field_checks``
+   * - D2
+     - A namespace of 1,000 blocks gets a range of SLBA 992 and length 8.
+       Decode compares with a zero-based 16-bit count, so 992 + 8 fails
+       although the range ends at the last block.
+     - medium
+     - The range check adds the one-based 32-bit length in two stages and
+       fails only above NSZE or on a carry out of 64 bits.
+     - ``dsm_nsze``
+   * - D3
+     - On a Type 1 namespace a block that was never written reads with PI 0
+       and fails the reference tag check, while after a deallocation it
+       reads with PI all FFh and passes. NVMe treats the two as one state.
+     - medium
+     - Never-written and deallocated blocks read the same, as zero data and
+       metadata with the PI field all FFh. The backend contract, the backend
+       model and the reference model follow.
+     - ``dsm_pi_read``

@@ -42,6 +42,9 @@ Testbench
    * - ``dv/tb/tb_err.svh``
      - Abort and AER submission, firmware events, invalid doorbells, the
        error log check and the hook that settles order-free Abort outcomes
+   * - ``dv/tb/tb_dsm.svh``
+     - Dataset Management range lists through PRP or SGL, their submission,
+       and watches of the Deallocate frame on ``be_wr`` and of list reads
    * - ``dv/tb/tb_firmware.svh``
      - firmware model on ``s_fw`` and ``fw_irq``
    * - ``dv/tb/tb_cover.svh``
@@ -1036,6 +1039,108 @@ must hold the command's SQ, CID, status, NSID and the LBA of that block. A
 failing Write must put exactly the blocks before it on ``be_wr``, then that
 block with ``be_wr_err``. The media must then hold the host blocks before it
 and keep the failing block and every later one as they were filled.
+
+Dataset Management
+~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/test_dsm.svh`` build each range list in host memory
+with the helpers of ``dv/tb/tb_dsm.svh`` and run one command at a time, so
+the testbench can tie what it sees on the backend port to that command.
+Each case states its status, and the test fails when the model expects
+another one. A command that reaches the backend must send exactly one
+Deallocate descriptor with the namespace, NR in ``be_desc_nlb`` and every
+other field 0, and a frame of NR + 1 beats equal to the ranges in list
+order with ``be_wr_last`` on beat NR. A failing range flags that last beat,
+and a list read error gives a single flagged beat. A command that fails at
+decode or has AD clear must send no descriptor and read no byte of the pages
+that hold its list or its segments.
+
+The blocks that a list names, and the blocks around them, are filled first
+and read back afterwards. Each host byte is checked against the fill while
+no successful Deallocate has named the block, and otherwise against the
+deallocated pattern of the interface specification (zero data and metadata,
+the PI field all FFh where it reaches the host). These checks do not use the
+model, so a model that agrees with the design on a wrong pattern is still
+caught. Random context attributes, IDR and IDW, and random bits in CDW2 to
+CDW5 and CDW12 to CDW15 go with every command, because the controller must
+ignore them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``dsm_ad_clear``
+     - AD clear with 16 ranges, a range past NSZE, a range whose sum carries
+       out, SLVERR on the list, 256 ranges across PRP2, an SGL list and a
+       Type 1 namespace: success, no descriptor, no list read, and every
+       block keeps its data
+   * - ``dsm_ranges``
+     - AD set with 1, 2, 255 and 256 ranges over filled blocks with gaps
+       between them, one list on a Type 1 namespace, and NR 24 of a list of
+       40, whose last 15 ranges must stay allocated
+   * - ``dsm_prp_cross``
+     - lists of 1, 64, 256 and 200 ranges from page offsets 4,088, 3,584, 4
+       and 1,028, which cross into the PRP2 page
+   * - ``dsm_sgl``
+     - the list in SGL1 alone, in one last segment of data blocks cut at
+       random bytes, in chained segments across 4 KiB boundaries (up to 256
+       ranges), in data blocks of a few bytes, and with one range in a bit
+       bucket of its own at a random place and last
+   * - ``dsm_field_checks``
+     - plan review case D1, see below, and FUSE 01b and 10b, NSID 0,
+       ``NumNs`` + 1 and FFFF_FFFFh, an inactive namespace and PSDT 11b,
+       alone and two or three at a time, each with its status, DNR and
+       location (0001h, 0004h, 0601h, 0018h) in the newest error log entry
+   * - ``dsm_range_errors``
+     - one failing range first, in the middle or last of 3 to 256 ranges
+       (one block past NSZE, an SLBA of all ones, a length of NSZE + 1),
+       through PRP and SGL: LBA Out of Range with DNR, location FFFFh, and
+       no block of the good ranges deallocated
+   * - ``dsm_nsze``
+     - plan review case D2, see below
+   * - ``dsm_slverr``
+     - SLVERR on the PRP1 page and on the PRP2 page of the list, on an SGL
+       data block, on the last segment and on a chained segment: Data
+       Transfer Error, a single flagged beat, nothing deallocated
+   * - ``dsm_rewrite``
+     - written blocks deallocated and read back as the pattern with PRACT 0
+       and 1, the blocks between the ranges still holding their data, the
+       deallocated blocks written again and read back, and blocks
+       deallocated before they were ever written, on a plain and a Type 1
+       namespace
+   * - ``dsm_pi_read``
+     - plan review case D3, see below
+
+``dsm_field_checks`` runs plan review case D1. PRP1 of a one-range list is 1,
+2 or 3 bytes past a dword, with AD set and clear. The dword-aligned 16 bytes
+below PRP1 hold a range of blocks 1 to 4, and the same bytes read from PRP1
+name 2^24, 2^16 or 2^8 blocks from LBA 0, all on a namespace of 2^32 blocks.
+Every command must complete with PRP Offset Invalid (0h/13h, DNR) and
+location 0018h, and blocks 0 to 15 must read back as filled, so a list read
+from either address shows.
+
+``dsm_nsze`` runs plan review case D2 on the namespace of 1,000 blocks, one
+range a command with up to four ranges of length 0 around it. SLBA 992 with
+8 blocks, 999 with 1 and 0 with 1,000 must pass, 993 with 8, 1,000 with 1,
+0 with 1,001 and 0 with 10001h (1 in 16 bits) must fail, and so must SLBAs
+FFFF_FFFF_FFFF_FFFCh with 8 blocks and all ones with 1 block, whose sums
+carry out. Length 0 passes at SLBA 5,000 and at all ones. On the namespace
+of 2^32 blocks, ranges of 65,536 and 70,000 blocks and of FFFF_FFFFh blocks
+from LBA 1 end exactly at NSZE and must pass, and the same lengths one block
+further must fail. The blocks at and around the end of each range are read
+back.
+
+``dsm_pi_read`` runs plan review case D3. On Types 1, 2 and 3, with the PI
+first and last, it takes 512-byte blocks with 8 and 16 bytes of extended
+metadata and 4 KiB blocks with 8 bytes of separate metadata under the 16-bit
+guard, and 4 KiB blocks with 16 bytes (extended and separate) and 32 bytes
+of metadata under the 64-bit guard with STS 0, 16 and 40. Four blocks are
+filled and deallocated, and two of them and two blocks that were never
+written are read with PRCHK 111b, STC and a Type 1 reference tag equal to
+SLBA, with PRACT 0 and 1. Every read must succeed and return zero data,
+zero metadata and the PI field all FFh, which PRACT 1 strips when the
+metadata is exactly the PI size.
 
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

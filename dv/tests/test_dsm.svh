@@ -392,6 +392,7 @@ task automatic test_dsm_nsze();
 
   // lengths above 16 bits on the large namespace, the longest last
   dsm_nsze_case(DsmNsBig, 0, big - 70010, 70011, 1, 0);
+  dsm_nsze_case(DsmNsBig, 0, big - 65535, 65536, 1, 0);
   dsm_nsze_case(DsmNsBig, 0, 2, 32'hFFFF_FFFF, 1, 0);
   dsm_nsze_case(DsmNsBig, 0, big, 0, 1, 1);
   dsm_nsze_case(DsmNsBig, 0, big - 65536, 65536, 1, 1);
