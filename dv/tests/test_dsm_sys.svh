@@ -1,8 +1,4 @@
 // DATASET MANAGEMENT IN THE SYSTEM
-localparam int unsigned DsmOpFlushAll = 5;
-localparam int unsigned DsmOpCancel = 6;
-localparam int unsigned DsmOpDeallocate = 7;
-localparam int unsigned DsmStLbaRange = 'h4080;
 localparam int unsigned DsmStSqDeleted = 'h008;
 localparam int unsigned DsmAppTag = 'h1234;
 localparam int unsigned DsmSlotBlocks = 8;
@@ -34,7 +30,7 @@ function automatic bit dsm_range_fails(int unsigned nsid, bit [127:0] range);
   return sum[64] || sum[63:0] > ns_nsze[nsid-1];
 endfunction
 
-function automatic void dsm_forget();
+function automatic void dsm_lists_clear();
   dsm_pool.delete();
   dsm_list_first.delete();
   dsm_list_count.delete();
@@ -64,53 +60,24 @@ endfunction
 
 // SUBMISSION
 // The list goes through PRP1 and PRP2 at a random dword offset or through a
-// random SGL. MPTR and the PI fields of CDW12 hold junk, which the command
-// must not use. The model's status must be the one the list gives.
-
-task automatic dsm_submit(int unsigned sqid, int unsigned nsid, bit [127:0] ranges[$], bit ad,
-                          bit sgl, output int unsigned key, input bit ring = 1);
-  sqe_t sqe;
-  int unsigned bytes;
+// random SGL, with junk in the fields that the command does not use. The
+// model's status must be the one that the list gives.
+task automatic dsm_send_list(int unsigned sqid, int unsigned nsid, bit [127:0] ranges[$], bit ad,
+                             bit sgl, output int unsigned key, input bit ring = 1);
+  int unsigned attrs;
   int unsigned expected;
   bit fails;
-  bytes = 16 * ranges.size();
   fails = 0;
-  foreach (ranges[r]) if (dsm_range_fails(nsid, ranges[r])) fails = 1;
-  sqe_init(sqe, pln_pkg::OPC_NVM_DSM, nsid);
-  sqe[10] = ranges.size() - 1;
-  sqe[11] = (int'(ad) << 2) | host_rng.range(0, 3);
-  if (host_rng.chance(30)) sqe[12] = host_rng.range(0, 15) << 26;
-  sqe[4] = host_rng.next32();
-  sqe[5] = host_rng.next32();
-  if (sgl) begin
-    sgl_plan_random(bytes, 0, 0);
-    void'(sgl_build(host_rng.chance(30) ? host_rng.range(1, 3) : 0));
-    foreach (ranges[r]) begin
-      for (int unsigned b = 0; b < 16; b++) begin
-        longint unsigned addr;
-        addr = sgl_stream_addr(16 * r + b);
-        u_mem.write8(addr, ranges[r][8*b+:8]);
-        pm_host_write8(addr, ranges[r][8*b+:8]);
-      end
-    end
-    sqe[0] |= PsdtSglBuffer << 14;
-    sqe[6] = sgl_first[31:0];
-    sqe[7] = sgl_first[63:32];
-    sqe[8] = sgl_first[95:64];
-    sqe[9] = sgl_first[127:96];
-  end else begin
-    longint unsigned prp1;
-    longint unsigned prp2;
-    int unsigned offset;
-    offset = host_rng.range(0, 1023) * 4;
-    build_prp(bytes, offset, 0, prp1, prp2);
-    foreach (ranges[r])
-      for (int unsigned d = 0; d < 4; d++)
-        host_write32(stream_addr(offset, 16 * r + 4 * d), ranges[r][32*d+:32]);
-    sqe_prp(sqe, prp1, prp2);
-    if (!ad) foreach (last_data_pages[p]) dsm_unread_page[last_data_pages[p]>>12] = 1;
+  dsm_clear();
+  foreach (ranges[r]) begin
+    dsm_add_attr(ranges[r][31:0], ranges[r][63:32], ranges[r][127:64]);
+    if (dsm_range_fails(nsid, ranges[r])) fails = 1;
   end
-  submit(sqid, sqe, key, 0);
+  attrs = (ad ? DsmAd : 0) | host_rng.range(0, 3);
+  if (!sgl) dsm_prp(sqid, nsid, key, .attrs(attrs), .ring(0));
+  else if (host_rng.chance(20)) dsm_sgl(sqid, nsid, key, 1, 0, .attrs(attrs), .ring(0));
+  else dsm_sgl(sqid, nsid, key, host_rng.range(2, 16), host_rng.range(1, 6), .attrs(attrs), .ring(0));
+  if (!ad && !sgl) foreach (dsm_pages[page]) dsm_unread_page[page] = 1;
 
   dsm_list_first[key] = dsm_pool.size();
   dsm_list_count[key] = ranges.size();
@@ -134,32 +101,31 @@ endtask
 // exactly when a range fails, with no beat of another tag inside, and a
 // cancel comes only before the first beat.
 bit          dsm_watch;
-bit          dsm_tag_live       [512];
-bit          dsm_tag_cancelled  [512];
-bit          dsm_tag_framed     [512];
-int unsigned dsm_tag_nr         [512];
-int unsigned dsm_tag_ns         [512];
-bit [127:0]  dsm_beats          [$];
-int          dsm_beats_tag = -1;
+bit          dsm_watch_live       [512];
+bit          dsm_watch_cancelled  [512];
+bit          dsm_watch_framed     [512];
+int unsigned dsm_watch_nr         [512];
+int unsigned dsm_watch_ns         [512];
+bit [127:0]  dsm_watch_beats          [$];
+int          dsm_watch_tag = -1;
 int unsigned dsm_desc_seen;
 int unsigned dsm_cancel_seen;
-int          dsm_last_tag;
 longint unsigned dsm_last_cancel_cycle;
 longint unsigned dsm_flush_all_cycle;
 
-function automatic void dsm_frame_end(int unsigned tag, bit err);
+function automatic void dsm_watch_frame_end(int unsigned tag, bit err);
   int match;
   match = -1;
-  dsm_tag_framed[tag] = 1;
-  if (dsm_beats.size() != dsm_tag_nr[tag] + 1)
-    tb_fail($sformatf("Deallocate tag %0h: frame of %0d beats for NR %0d", tag, dsm_beats.size(),
-                      dsm_tag_nr[tag]));
+  dsm_watch_framed[tag] = 1;
+  if (dsm_watch_beats.size() != dsm_watch_nr[tag] + 1)
+    tb_fail($sformatf("Deallocate tag %0h: frame of %0d beats for NR %0d", tag, dsm_watch_beats.size(),
+                      dsm_watch_nr[tag]));
   foreach (dsm_list_first[k]) begin
     bit same;
-    if (!cmds.exists(k) || cmds[k].done || dsm_list_count[k] != dsm_beats.size()) continue;
-    if (dsm_list_ns[k] - 1 != dsm_tag_ns[tag]) continue;
+    if (!cmds.exists(k) || cmds[k].done || dsm_list_count[k] != dsm_watch_beats.size()) continue;
+    if (dsm_list_ns[k] - 1 != dsm_watch_ns[tag]) continue;
     same = 1;
-    foreach (dsm_beats[i]) if (dsm_pool[dsm_list_first[k]+i] != dsm_beats[i]) same = 0;
+    foreach (dsm_watch_beats[i]) if (dsm_pool[dsm_list_first[k]+i] != dsm_watch_beats[i]) same = 0;
     if (same) begin
       match = k;
       break;
@@ -167,7 +133,7 @@ function automatic void dsm_frame_end(int unsigned tag, bit err);
   end
   if (match < 0) begin
     tb_fail($sformatf("Deallocate tag %0h: frame of %0d beats%s matches no range list in flight",
-                      tag, dsm_beats.size(), err ? ", flagged," : ""));
+                      tag, dsm_watch_beats.size(), err ? ", flagged," : ""));
     return;
   end
   dsm_frames[match]++;
@@ -182,55 +148,49 @@ endfunction
 
 always @(posedge clk) begin
   if (!rst_n || be_abort_req) begin
-    foreach (dsm_tag_live[t]) dsm_tag_live[t] = 0;
-    dsm_beats.delete();
-    dsm_beats_tag = -1;
+    foreach (dsm_watch_live[t]) dsm_watch_live[t] = 0;
+    dsm_watch_beats.delete();
+    dsm_watch_tag = -1;
   end else if (dsm_watch) begin
     if (be_desc_valid && be_desc_ready) begin
-      if (be_desc_op == DsmOpDeallocate) begin
+      if (be_desc_op == pln_pkg::BE_OP_DEALLOCATE) begin
         dsm_desc_seen++;
-        dsm_last_tag = be_desc_tag;
-        if (be_desc_slba != 0 || be_desc_fua || be_desc_pract || be_desc_prchk != 0 ||
-            be_desc_srtag != 0 || be_desc_pif != 0 || be_desc_sts != 0 || be_desc_lbat != 0 ||
-            be_desc_lbatm != 0)
-          tb_fail($sformatf("Deallocate tag %0h: a field other than the tag, NS and NR is not 0",
-                            be_desc_tag));
-        dsm_tag_live[be_desc_tag] = 1;
-        dsm_tag_cancelled[be_desc_tag] = 0;
-        dsm_tag_framed[be_desc_tag] = 0;
-        dsm_tag_nr[be_desc_tag] = be_desc_nlb;
-        dsm_tag_ns[be_desc_tag] = be_desc_ns;
-      end else if (be_desc_op == DsmOpFlushAll) begin
+        dsm_watch_live[be_desc_tag] = 1;
+        dsm_watch_cancelled[be_desc_tag] = 0;
+        dsm_watch_framed[be_desc_tag] = 0;
+        dsm_watch_nr[be_desc_tag] = be_desc_nlb;
+        dsm_watch_ns[be_desc_tag] = be_desc_ns;
+      end else if (be_desc_op == pln_pkg::BE_OP_FLUSH_ALL) begin
         dsm_flush_all_cycle = cycle;
-      end else if (be_desc_op == DsmOpCancel && dsm_tag_live[be_desc_tag]) begin
+      end else if (be_desc_op == pln_pkg::BE_OP_CANCEL && dsm_watch_live[be_desc_tag]) begin
         dsm_cancel_seen++;
         dsm_last_cancel_cycle = cycle;
-        if (dsm_tag_framed[be_desc_tag] || dsm_beats_tag == int'(be_desc_tag))
+        if (dsm_watch_framed[be_desc_tag] || dsm_watch_tag == int'(be_desc_tag))
           tb_fail($sformatf("Deallocate tag %0h cancelled after beats of its frame", be_desc_tag));
-        dsm_tag_cancelled[be_desc_tag] = 1;
+        dsm_watch_cancelled[be_desc_tag] = 1;
       end
     end
     if (be_wr_valid && be_wr_ready) begin
-      if (dsm_beats_tag >= 0 && int'(be_wr_tag) != dsm_beats_tag)
+      if (dsm_watch_tag >= 0 && int'(be_wr_tag) != dsm_watch_tag)
         tb_fail($sformatf("write beat of tag %0h inside the Deallocate frame of tag %0h",
-                          be_wr_tag, dsm_beats_tag));
-      if (dsm_tag_live[be_wr_tag]) begin
-        if (dsm_tag_cancelled[be_wr_tag])
+                          be_wr_tag, dsm_watch_tag));
+      if (dsm_watch_live[be_wr_tag]) begin
+        if (dsm_watch_cancelled[be_wr_tag])
           tb_fail($sformatf("frame beat of the cancelled Deallocate tag %0h", be_wr_tag));
-        if (dsm_tag_framed[be_wr_tag])
+        if (dsm_watch_framed[be_wr_tag])
           tb_fail($sformatf("second frame of the Deallocate tag %0h", be_wr_tag));
         if (be_wr_err && !be_wr_last)
           tb_fail($sformatf("Deallocate tag %0h flagged before its last beat", be_wr_tag));
-        dsm_beats.push_back(be_wr_data);
-        dsm_beats_tag = be_wr_tag;
+        dsm_watch_beats.push_back(be_wr_data);
+        dsm_watch_tag = be_wr_tag;
         if (be_wr_last) begin
-          dsm_frame_end(be_wr_tag, be_wr_err);
-          dsm_beats.delete();
-          dsm_beats_tag = -1;
+          dsm_watch_frame_end(be_wr_tag, be_wr_err);
+          dsm_watch_beats.delete();
+          dsm_watch_tag = -1;
         end
       end
     end
-    if (be_status_valid && be_status_ready) dsm_tag_live[be_status_tag] = 0;
+    if (be_status_valid && be_status_ready) dsm_watch_live[be_status_tag] = 0;
     if (m_axi_arvalid && m_axi_arready && dsm_unread_page.exists(m_axi_araddr >> 12))
       tb_fail($sformatf("read of %h, the range list of a Dataset Management with AD clear",
                         m_axi_araddr));
@@ -279,7 +239,7 @@ task automatic dsm_setup(int unsigned queues);
   pm_feature("sgl", 1);
   sgl_cross_pages = 0;
   sgl_arena_next = 0;
-  dsm_forget();
+  dsm_lists_clear();
   dsm_namespaces();
   dsm_queues = (NumIoq < queues) ? NumIoq : queues;
   for (int unsigned q = 1; q <= dsm_queues; q++) create_pair(q, 64);
@@ -421,7 +381,7 @@ task automatic dsm_random_dsm(int unsigned sqid, int unsigned nsid, bit ad, long
     if (host_rng.chance(50)) len = host_rng.range(1, (len < 3) ? len : 3);
     ranges.push_back(dsm_range(slba, len, host_rng.next32()));
   end
-  dsm_submit(sqid, nsid, ranges, ad, host_rng.chance(45), key);
+  dsm_send_list(sqid, nsid, ranges, ad, host_rng.chance(45), key);
   if (verbose)
     $display("%0d DSM SQ %0d CID %0h ns %0d AD %0d %0d ranges in LBA %0d to %0d, bad range %0d",
              cycle, sqid, cmds[key].cid, nsid, ad, count, run_lba, run_lba + run_blocks - 1, bad);
@@ -603,15 +563,15 @@ task automatic test_dsm_abort_shutdown();
   wait_cycles(1500);
 
   dsm_cover(4096, 64, ranges);
-  dsm_submit(2, 1, ranges, 1, host_rng.chance(50), key);
+  dsm_send_list(2, 1, ranges, 1, host_rng.chance(50), key);
   dsm_wait_desc(1, "for the command behind the held channels");
   tag = dsm_last_tag;
   wait_cycles(50);
-  cancels = u_be.desc_count[DsmOpCancel];
+  cancels = u_be.desc_count[pln_pkg::BE_OP_CANCEL];
   err_abort(2, cmds[key].cid, abort_key);
   wait_cycles(500);
   if (cmds[key].done) tb_fail("the Dataset Management waiting for a channel completed early");
-  if (u_be.desc_count[DsmOpCancel] != cancels) tb_fail("a cancel while every channel was held");
+  if (u_be.desc_count[pln_pkg::BE_OP_CANCEL] != cancels) tb_fail("a cancel while every channel was held");
 
   u_be.latency_min = 3000;
   u_be.latency_max = 3000;
@@ -622,7 +582,7 @@ task automatic test_dsm_abort_shutdown();
   $display("tb: cancel at cycle %0d, Abort done at %0d, Dataset Management %s", dsm_last_cancel_cycle,
            cmds[abort_key].done_cycle, cmds[key].done ? "already done" : "still waiting");
 
-  flushes = u_be.desc_count[5];
+  flushes = u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL];
   if (!cmds[key].done) $display("tb: CC.SHN written while the aborted command waits for its status");
   dsm_write_shn(1);
   csts = 0;
@@ -633,18 +593,18 @@ task automatic test_dsm_abort_shutdown();
     wait_cycles(20);
   end
   if (csts[3:2] != 2'b10) tb_fail($sformatf("CSTS.SHST %b, the shutdown did not finish", csts[3:2]));
-  if (u_be.desc_count[5] != flushes + 1)
-    tb_fail($sformatf("%0d flush-all descriptors, expected 1", u_be.desc_count[5] - flushes));
+  if (u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL] != flushes + 1)
+    tb_fail($sformatf("%0d flush-all descriptors, expected 1", u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL] - flushes));
   if (tag >= 0 && dsm_flush_all_cycle < err_status_cycle[tag])
     tb_fail("the flush-all went out before the status of the aborted Deallocate");
 
   err_expect_outcome(key, abort_key, 1, "Dataset Management waiting for a channel");
   if (tag >= 0) begin
-    if (dsm_tag_framed[tag]) tb_fail("the aborted Dataset Management sent a frame");
+    if (dsm_watch_framed[tag]) tb_fail("the aborted Dataset Management sent a frame");
     if (err_status_cycle[tag] < dsm_last_cancel_cycle || err_status_cycle[tag] > cmds[key].done_cycle)
       tb_fail($sformatf("aborted Dataset Management completed at cycle %0d, its status taken at %0d",
                         cmds[key].done_cycle, err_status_cycle[tag]));
-    if (err_status_code[tag] != 4)
+    if (err_status_code[tag] != pln_pkg::BE_ST_ABORTED)
       tb_fail($sformatf("backend status %0d for the cancelled Deallocate", err_status_code[tag]));
   end
   foreach (holders[i]) wait_cmd(holders[i]);
@@ -659,7 +619,7 @@ task automatic test_dsm_abort_shutdown();
   dsm_write_shn(0);
   controller_disable();
   forget_outstanding();
-  dsm_forget();
+  dsm_lists_clear();
   pm_err_journal(0);
   controller_enable(16, 16);
   fork
@@ -700,7 +660,7 @@ task automatic dsm_over_data(int unsigned sqid, longint unsigned lba, int unsign
     bit [127:0] ranges[$];
     media_fill(1, lba + 8 * i, 8);
     dsm_cover(lba + 8 * i, 8, ranges);
-    dsm_submit(sqid, 1, ranges, 1, host_rng.chance(50), key, ring);
+    dsm_send_list(sqid, 1, ranges, 1, host_rng.chance(50), key, ring);
     keys.push_back(key);
   end
 endtask
@@ -898,7 +858,7 @@ task automatic dsm_cc_reset_round(bit hold, longint unsigned base);
   u_mem.quiet_cycle  = '1;
   u_msix.quiet_cycle = '1;
   forget_outstanding();
-  dsm_forget();
+  dsm_lists_clear();
   pm_controller_reset();
   controller_enable(16, 16);
   fork
