@@ -96,10 +96,10 @@ task automatic dsm_send_list(int unsigned sqid, int unsigned nsid, bit [127:0] r
 endtask
 
 // FRAME WATCH
-// A Deallocate descriptor has zeros outside its tag, namespace and NR. Its
-// frame is NR + 1 beats of the list as the host wrote it, last beat flagged
-// exactly when a range fails, with no beat of another tag inside, and a
-// cancel comes only before the first beat.
+// Each frame among other traffic is matched with the list of a command in
+// flight. It is NR + 1 beats of the list as the host wrote it, its last beat
+// is flagged exactly when a range fails, no beat of another tag comes
+// inside, and a cancel comes only before the first beat.
 bit          dsm_watch;
 bit          dsm_watch_live       [512];
 bit          dsm_watch_cancelled  [512];
@@ -626,7 +626,7 @@ task automatic test_dsm_abort_shutdown();
     cq_reaper(0);
   join_none
   for (int unsigned q = 1; q <= dsm_queues; q++) create_pair(q, 32);
-  dsm_slot_base = 1 << 12;
+  dsm_slot_base = 1 << 14;
   dsm_slots_clear();
   dsm_traffic(40, 16);
   dsm_read_back();
