@@ -1044,7 +1044,7 @@ Dataset Management
 ~~~~~~~~~~~~~~~~~~
 
 The tests in ``dv/tests/test_dsm.svh`` build each range list in host memory
-with the helpers of ``dv/tb/tb_dsm.svh`` and run one command at a time, so
+with the helpers of ``dv/tb/tb_dsm.svh`` and, except in ``dsm_mix``, run one command at a time, so
 the testbench can tie what it sees on the backend port to that command.
 Each case states its status, and the test fails when the model expects
 another one. A command that reaches the backend must send exactly one
@@ -1111,6 +1111,11 @@ ignore them.
        namespace
    * - ``dsm_pi_read``
      - plan review case D3, see below
+   * - ``dsm_mix``
+     - Deallocates of 1 to 12 ranges, up to three in flight on two queues
+       through PRP and SGL, while 120 Reads and Writes of other blocks run on
+       two more queues at 10 to 300 cycles of host latency. The deallocated
+       region is read back at the end
 
 ``dsm_field_checks`` runs plan review case D1. PRP1 of a one-range list is 1,
 2 or 3 bytes past a dword, with AD set and clear. The dword-aligned 16 bytes

@@ -205,6 +205,7 @@ initial begin
     "dsm_slverr": fork test_dsm_slverr(); join
     "dsm_rewrite": fork test_dsm_rewrite(); join
     "dsm_pi_read": fork test_dsm_pi_read(); join
+    "dsm_mix": fork test_dsm_mix(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on

@@ -621,3 +621,79 @@ task automatic dsm_pi_case(int unsigned nsid, longint unsigned lba, string what)
     end
   end
 endtask
+
+// AMID TRAFFIC
+// Deallocates on two queues, up to three in flight, while Reads and Writes
+// of other blocks run on two more queues at random host latency. The
+// deallocated regions are read back once the traffic has stopped.
+task automatic test_dsm_mix();
+  longint unsigned region;
+  longint unsigned traffic;
+  int unsigned     keys    [$];
+  dsm_range_t      named   [$];
+  int unsigned     counts  [$];
+  bit              done;
+  dsm_bring_up();
+  create_pair(3, 16);
+  create_pair(4, 16);
+  u_mem.read_latency_min = 10;
+  u_mem.read_latency_max = 300;
+  region = dsm_claim(2000);
+  dsm_fill(DsmNsBig, region, 2000);
+  traffic = dsm_claim(4000);
+  done = 0;
+  fork
+    begin
+      int unsigned key;
+      for (int unsigned i = 0; i < 120; i++) begin
+        longint unsigned lba;
+        int unsigned     blocks;
+        blocks = host_rng.range(1, 24);
+        lba = traffic + 32 * i;
+        io_command(3 + i % 2, host_rng.chance(50) ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ,
+                   DsmNsBig, lba, blocks, key);
+        if (i % 8 == 7) wait_idle();
+      end
+      done = 1;
+    end
+    begin
+      longint unsigned lba;
+      lba = region;
+      while (!done && lba + 60 < region + 2000) begin
+        int unsigned batch;
+        batch = host_rng.range(1, 3);
+        for (int unsigned b = 0; b < batch; b++) begin
+          int unsigned key;
+          dsm_clear();
+          lba = dsm_add_run(lba, host_rng.range(1, 12), 4) + 1;
+          if (host_rng.chance(30)) begin
+            dsm_plan_sgl(host_rng.range(1, 4), 2);
+            dsm_place_sgl();
+          end else dsm_place_prp();
+          dsm_submit(1 + b % 2, DsmNsBig, key, dsm_random_attrs());
+          keys.push_back(key);
+          counts.push_back(dsm_ranges.size());
+          foreach (dsm_ranges[r]) named.push_back(dsm_ranges[r]);
+        end
+        while (keys.size() != 0) begin
+          int unsigned key;
+          key = keys.pop_front();
+          wait_cmd(key);
+          if (cmds[key].status != StSuccess)
+            tb_fail($sformatf("Deallocate amid traffic ended with %s",
+                              status_text(cmds[key].status)));
+          for (int unsigned r = counts.pop_front(); r > 0; r--) begin
+            dsm_range_t range;
+            range = named.pop_front();
+            dsm_forget(DsmNsBig, range.slba, range.len);
+          end
+        end
+      end
+    end
+  join
+  wait_idle();
+  u_mem.read_latency_min = 20;
+  u_mem.read_latency_max = 120;
+  dsm_read_all(1, DsmNsBig, region, 2000, "after the traffic");
+  wait_idle();
+endtask
