@@ -206,6 +206,7 @@ initial begin
     "dsm_slverr": fork test_dsm_slverr(); join
     "dsm_rewrite": fork test_dsm_rewrite(); join
     "dsm_pi_read": fork test_dsm_pi_read(); join
+    "dsm_mix": fork test_dsm_mix(); join
     "dsm_abort_shutdown": fork test_dsm_abort_shutdown(); join
     "dsm_delete_sq": fork test_dsm_delete_sq(); join
     "dsm_cc_reset": fork test_dsm_cc_reset(); join
