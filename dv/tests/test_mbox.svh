@@ -46,8 +46,8 @@ endtask
 // or the vendor-specific opcode 81h on an I/O queue (NUMD in CDW10), with
 // random data at a random dword offset of its first page. The data is
 // returned for the check of what reached firmware.
-localparam int unsigned MboxOpcImageDownload = 'h11;
-localparam int unsigned MboxOpcVendorWrite = 'h81;
+
+int unsigned mbox_image_offset[int unsigned];  // OFST of each image download, by key
 
 task automatic mbox_h2c(int unsigned sqid, int unsigned bytes, output int unsigned key,
                         output bit [7:0] data[], input bit sgl = 0, input bit err_line = 0,
@@ -67,10 +67,10 @@ task automatic mbox_h2c(int unsigned sqid, int unsigned bytes, output int unsign
   end
   if (err_line) mbox_err_line(offset, bytes);
   if (sqid == 0) begin
-    sqe_init(sqe, MboxOpcImageDownload, 0);
+    sqe_init(sqe, FwOpcImageDownload, 0);
     sqe[11] = image_offset;
   end else begin
-    sqe_init(sqe, MboxOpcVendorWrite, 1);
+    sqe_init(sqe, FwOpcVendorSum, 1);
   end
   sqe[10] = bytes / 4 - 1;
   if (sgl) begin
@@ -113,6 +113,7 @@ task automatic mbox_h2c(int unsigned sqid, int unsigned bytes, output int unsign
     sqe_prp(sqe, prp1, prp2);
   end
   submit(sqid, sqe, key);
+  if (sqid == 0) mbox_image_offset[key] = image_offset;
 endtask
 
 function automatic int unsigned mbox_dword_sum(bit [7:0] data[]);
@@ -146,12 +147,23 @@ function automatic void mbox_expect_status(int unsigned key, int unsigned status
 endfunction
 
 // Success, and for the vendor-specific command the sum of the dwords in DW0,
-// stated here as well as by the model.
+// stated here as well as by the model. An image download must have landed
+// in the firmware's image at its offset.
 function automatic void mbox_expect_h2c(int unsigned key, bit [7:0] data[], string what);
+  int unsigned offset;
   mbox_expect_status(key, StSuccess, what);
-  if (cmds[key].done && cmds[key].sqid != 0 && cmds[key].dw0 != mbox_dword_sum(data))
+  if (!cmds[key].done) return;
+  if (cmds[key].sqid != 0 && cmds[key].dw0 != mbox_dword_sum(data))
     tb_fail($sformatf("%s: DW0 %h, the dwords sum to %h", what, cmds[key].dw0,
                       mbox_dword_sum(data)));
+  if (cmds[key].sqid != 0) return;
+  offset = 4 * mbox_image_offset[key];
+  foreach (data[i]) begin
+    if (!fw_image.exists(offset + i) || fw_image[offset+i] != data[i]) begin
+      tb_fail($sformatf("%s: image byte %0d is not what the host wrote", what, offset + i));
+      return;
+    end
+  end
 endfunction
 
 task automatic mbox_setup(int unsigned chunk = 4096, int unsigned sgls = 0);
@@ -294,8 +306,8 @@ endtask
 // HOST TO CONTROLLER DATA
 // Buffers from one dword to a full page at random offsets, alternately an
 // image download on the admin queue and the vendor-specific command on two
-// I/O queues, an SGL that firmware refuses while SGLS is 0, and opcodes that
-// firmware does not know.
+// I/O queues, an image piece of three pages, requests that firmware
+// refuses, and opcodes that firmware does not know.
 task automatic test_mbox_h2c();
   int unsigned key;
   bit [7:0] data[];
@@ -313,9 +325,21 @@ task automatic test_mbox_h2c();
     mbox_expect_h2c(key, data, what);
     mbox_check_received(data, what);
   end
+  mbox_h2c(0, 12284, key, data, .image_offset(100));
+  wait_cmd(key);
+  mbox_expect_h2c(key, data, "Firmware Image Download of 12,284 bytes through a PRP list");
+  mbox_check_received(data, "Firmware Image Download of 12,284 bytes through a PRP list");
+
+  // requests that firmware refuses
   mbox_h2c(1, 64, key, data, .sgl(1));
   wait_cmd(key);
   mbox_expect_status(key, StFwInvalidField, "vendor-specific write through an SGL with SGLS 0");
+  mbox_h2c(2, 4100, key, data);
+  wait_cmd(key);
+  mbox_expect_status(key, StFwInvalidField, "vendor-specific write of more than 4 KiB");
+  mbox_h2c(0, 64, key, data, .image_offset(FwImageBytes / 4 - 8));
+  wait_cmd(key);
+  mbox_expect_status(key, StFwInvalidField, "Firmware Image Download past the image");
   io_command(1, 'h82, 1, 0, 1, key);
   io_command(2, 'h0E, 1, 0, 1, key);
   wait_idle();
