@@ -42,6 +42,9 @@ Testbench
    * - ``dv/tb/tb_err.svh``
      - Abort and AER submission, firmware events, invalid doorbells, the
        error log check and the hook that settles order-free Abort outcomes
+   * - ``dv/tb/tb_dsm.svh``
+     - Dataset Management range lists through PRP or SGL, their submission,
+       and watches of the Deallocate frame on ``be_wr`` and of list reads
    * - ``dv/tb/tb_firmware.svh``
      - firmware model on ``s_fw`` and ``fw_irq``
    * - ``dv/tb/tb_cover.svh``
@@ -722,19 +725,25 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        page is asked for. The log bytes in host memory must equal what
        firmware read from ERROR_LOG, and each failed command must have an
        entry with its SQID, CID and status
-   * - ``mbox_dsm``
-     - Dataset Management with 1 to 256 ranges at random offsets, a range
-       past NSZE, an inactive namespace, and unknown I/O opcodes. The range
-       list that reached firmware must equal what the host wrote
-   * - ``mbox_dsm_sgl``
-     - the same through an SGL data block or a last segment of up to three
-       blocks, with SGLS 000F_0001h
+   * - ``mbox_h2c``
+     - host data for firmware of 4 bytes to 4 KiB at random offsets, as
+       Firmware Image Download on the admin queue at random image offsets
+       and as the vendor-specific write (opcode 81h) on two I/O queues, then
+       an SGL refused while SGLS is 0 and two unknown I/O opcodes. The bytes
+       that reached firmware must equal what the host wrote, and the
+       vendor-specific write must return the sum of its dwords in DW0
+   * - ``mbox_h2c_sgl``
+     - the vendor-specific write through an SGL data block or a last segment
+       of up to three blocks, with SGLS 000F_0001h
    * - ``mbox_xfer_split``
-     - Identify and Dataset Management moved in requests of 1,000 and 508
-       bytes, which end inside pages and beats
+     - Identify, the vendor-specific write and Firmware Image Download moved
+       in requests of 1,000 and 508 bytes, which end inside pages and beats.
+       Each command must take exactly the number of requests its length
+       needs
    * - ``mbox_xfer_slverr``
      - one 16-byte line of the buffer answers with SLVERR, on Identify to the
-       host and on Dataset Management from it, in requests of 1,024 bytes
+       host and on the vendor-specific write and Firmware Image Download from
+       it, in requests of 1,024 bytes
    * - ``mbox_out_of_order``
      - 40 commands, most of them forwarded, which firmware takes eight at a
        time and completes in random order after random delays. The order of
@@ -1078,6 +1087,181 @@ faulty one on. ``pi64_ref_location`` checks the newest error log entry of
 each decode failure, the location field included, and every test here
 compares the whole log with the model after each namespace or round.
 
+Dataset Management
+~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/test_dsm.svh`` build each range list in host memory
+with the helpers of ``dv/tb/tb_dsm.svh`` and, except in ``dsm_mix``, run one command at a time, so
+the testbench can tie what it sees on the backend port to that command.
+Each case states its status, and the test fails when the model expects
+another one. A command that reaches the backend must send exactly one
+Deallocate descriptor with the namespace, NR in ``be_desc_nlb`` and every
+other field 0, and a frame of NR + 1 beats equal to the ranges in list
+order with ``be_wr_last`` on beat NR. A failing range flags that last beat,
+and a list read error gives a single flagged beat. A command that fails at
+decode or has AD clear must send no descriptor and read no byte of the pages
+that hold its list or its segments.
+
+The blocks that a list names, and the blocks around them, are filled first
+and read back afterwards. Each host byte is checked against the fill while
+no successful Deallocate has named the block, and otherwise against the
+deallocated pattern of the interface specification (zero data and metadata,
+the PI field all FFh where it reaches the host). These checks do not use the
+model, so a model that agrees with the design on a wrong pattern is still
+caught. Random context attributes, IDR and IDW, and random bits in CDW2 to
+CDW5 and CDW12 to CDW15 go with every command, because the controller must
+ignore them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``dsm_ad_clear``
+     - AD clear with 16 ranges, a range past NSZE, a range whose sum carries
+       out, SLVERR on the list, 256 ranges across PRP2, an SGL list and a
+       Type 1 namespace: success, no descriptor, no list read, and every
+       block keeps its data
+   * - ``dsm_ranges``
+     - AD set with 1, 2, 255 and 256 ranges over filled blocks with gaps
+       between them, one list on a Type 1 namespace, and NR 24 of a list of
+       40, whose last 15 ranges must stay allocated
+   * - ``dsm_prp_cross``
+     - lists of 1, 64, 256 and 200 ranges from page offsets 4,088, 3,584, 4
+       and 1,028, which cross into the PRP2 page
+   * - ``dsm_sgl``
+     - the list in SGL1 alone, in one last segment of data blocks cut at
+       random bytes, in chained segments across 4 KiB boundaries (up to 256
+       ranges), in data blocks of a few bytes, and with one range in a bit
+       bucket of its own at a random place and last
+   * - ``dsm_field_checks``
+     - plan review case D1, see below, and FUSE 01b and 10b, NSID 0,
+       ``NumNs`` + 1 and FFFF_FFFFh, an inactive namespace and PSDT 11b,
+       alone and two or three at a time, each with its status, DNR and
+       location (0001h, 0004h, 0601h, 0018h) in the newest error log entry
+   * - ``dsm_range_errors``
+     - one failing range first, in the middle or last of 3 to 256 ranges
+       (one block past NSZE, an SLBA of all ones, a length of NSZE + 1),
+       through PRP and SGL: LBA Out of Range with DNR, location FFFFh, and
+       no block of the good ranges deallocated
+   * - ``dsm_nsze``
+     - plan review case D2, see below
+   * - ``dsm_slverr``
+     - SLVERR on the PRP1 page and on the PRP2 page of the list, on an SGL
+       data block, on the last segment and on a chained segment: Data
+       Transfer Error, a single flagged beat, nothing deallocated
+   * - ``dsm_rewrite``
+     - written blocks deallocated and read back as the pattern with PRACT 0
+       and 1, the blocks between the ranges still holding their data, the
+       deallocated blocks written again and read back, and blocks
+       deallocated before they were ever written, on a plain and a Type 1
+       namespace
+   * - ``dsm_pi_read``
+     - plan review case D3, see below
+   * - ``dsm_mix``
+     - Deallocates of 1 to 12 ranges, up to three in flight on two queues
+       through PRP and SGL, while 120 Reads and Writes of other blocks run on
+       two more queues at 10 to 300 cycles of host latency. The deallocated
+       region is read back at the end
+
+``dsm_field_checks`` runs plan review case D1. PRP1 of a one-range list is 1,
+2 or 3 bytes past a dword, with AD set and clear. The dword-aligned 16 bytes
+below PRP1 hold a range of blocks 1 to 4, and the same bytes read from PRP1
+name 2^24, 2^16 or 2^8 blocks from LBA 0, all on a namespace of 2^32 blocks.
+Every command must complete with PRP Offset Invalid (0h/13h, DNR) and
+location 0018h, and blocks 0 to 15 must read back as filled, so a list read
+from either address shows.
+
+``dsm_nsze`` runs plan review case D2 on the namespace of 1,000 blocks, one
+range a command with up to four ranges of length 0 around it. SLBA 992 with
+8 blocks, 999 with 1 and 0 with 1,000 must pass, 993 with 8, 1,000 with 1,
+0 with 1,001 and 0 with 10001h (1 in 16 bits) must fail, and so must SLBAs
+FFFF_FFFF_FFFF_FFFCh with 8 blocks and all ones with 1 block, whose sums
+carry out. Length 0 passes at SLBA 5,000 and at all ones. On the namespace
+of 2^32 blocks, ranges of 65,536 and 70,000 blocks and of FFFF_FFFFh blocks
+from LBA 1 end exactly at NSZE and must pass, and the same lengths one block
+further must fail. The blocks at and around the end of each range are read
+back.
+
+``dsm_pi_read`` runs plan review case D3. On Types 1, 2 and 3, with the PI
+first and last, it takes 512-byte blocks with 8 and 16 bytes of extended
+metadata and 4 KiB blocks with 8 bytes of separate metadata under the 16-bit
+guard, and 4 KiB blocks with 16 bytes (extended and separate) and 32 bytes
+of metadata under the 64-bit guard with STS 0, 16 and 40. Four blocks are
+filled and deallocated, and two of them and two blocks that were never
+written are read with PRCHK 111b, STC and a Type 1 reference tag equal to
+SLBA, with PRACT 0 and 1. Every read must succeed and return zero data,
+zero metadata and the PI field all FFh, which PRACT 1 strips when the
+metadata is exactly the PI size.
+
+Dataset Management in the system
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests in ``dv/tests/test_dsm_sys.svh`` run Dataset Management among
+other traffic, resets, Aborts and queue deletion. Every command states the
+status that its range list gives (LBA Out of Range when a range fails, else
+success), and the test fails when the model expects another. A watch on the
+backend port checks each Deallocate descriptor and frame against the list
+that the host wrote: the fields other than tag, namespace and NR are 0, the
+frame has NR + 1 beats holding the ranges in list order, its last beat is
+flagged exactly when a range fails, no beat of another tag comes inside it,
+and a cancel never follows a beat. Each command with AD set that was not
+aborted must have had exactly one frame, and one with AD clear none. No host
+read may touch the PRP pages of a list with AD clear.
+
+The tests keep blocks that a Dataset Management command names out of flight
+with Reads and Writes of the same blocks. Each namespace is cut into slots of
+8 blocks, and a command holds its slots until it completes. Reads, Writes and
+Write Zeroes use the first LBA of their slot as the tag field and
+application tag 1234h, so blocks that were filled or written with PI pass
+every check when they are read again, and deallocated blocks pass by their
+all-ones PI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``dsm_abort_shutdown``
+     - plan review case D5: a command with AD set over 64 blocks of data
+       waits for a channel behind eight held writes and is aborted there once
+       they free. Its status returns 3,000 cycles late, and CC.SHN 01b is
+       written after the Abort completes. The Abort must report aborted, the
+       command must complete with Command Abort Requested after its backend
+       status (aborted) and with one cancel and no frame, the flush-all must
+       follow that status, SHST must reach 10b, and the 64 blocks must hold
+       their data. Traffic with Dataset Management runs again after a
+       controller reset
+   * - ``dsm_delete_sq``
+     - Delete I/O SQ with commands of the SQ queued. Ten commands behind a
+       full CQ must all complete with Command Aborted due to SQ Deletion and
+       send no descriptor. Six that wait for channels must all complete
+       normally before the Delete. Three behind a full CQ whose head doorbell
+       is taken from 120 cycles before to 120 cycles after the Delete's
+       doorbell, in steps of 6, must each complete once, either way, with
+       both outcomes seen and every CQE of the SQ written before the
+       Delete's. The model undoes the aborted ones, and the media must agree
+   * - ``dsm_cc_reset``
+     - CC.EN cleared with 60 random commands in flight, Dataset Management
+       among them, first with every backend status held and then with the
+       backend taking write data at 2% of the cycles, so frames are cut.
+       The reset is checked as in ``cc_reset_traffic``, and after each
+       reset the traffic runs on fresh blocks
+   * - ``dsm_random``
+     - 240 random commands over four queues and four namespaces (512 bytes
+       without metadata, 512 + 8 bytes with 16-bit guard Type 1, 4,096 + 16
+       bytes with 64-bit guard Type 2 and STS 16, 4,096 + 32 bytes with
+       64-bit guard Type 3 and STS 8, extended or separate and the PI first
+       or last by seed): Dataset Management with AD set over 1 to 4 slots and
+       with AD clear, 1 to 256 ranges with some of length 0 anywhere, some
+       ending exactly at NSZE and one failing range in 15% of the commands
+       (past NSZE or a sum that carries out), through PRP and SGL with junk
+       in MPTR and the PI fields, among Reads, Writes and Write Zeroes with
+       random PRACT and PRCHK, never-written and deallocated blocks read back,
+       and random host latency and backend pace. The count of Deallocate
+       descriptors must equal the commands with AD set. Every slot used is
+       read back with PRCHK 111b at the end, seeds 444 to 446
+
 Bounds of the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1263,11 +1447,11 @@ as soon as SHST reads 10b and again after SHN 00b, and neither may start a
 fetch.
 
 ``mbox_reset_late`` is plan review case R5. Firmware holds an Identify and a
-Dataset Management when CC.EN is cleared, and acknowledges 500 to 3,000
+vendor-specific write when CC.EN is cleared, and acknowledges 500 to 3,000
 cycles late. No host write or message may start more than 8 cycles after the
 CC write. Firmware then starts a transfer and sends a completion for each
 held command with its old epoch, once while the controller is disabled and
-once after the next enable, when a new Identify and Dataset Management hold
+once after the next enable, when a new Identify and vendor-specific write hold
 contexts (the log says how many took an old tag). Each transfer must be
 refused, each completion dropped, DROP must be set after both, the new
 commands must stay outstanding, and neither the old nor the new buffers may

@@ -33,6 +33,8 @@
 `include "test_pi64_smoke.svh"
 `include "test_pi64_err.svh"
 `include "test_pi64_rules.svh"
+`include "test_dsm.svh"
+`include "test_dsm_sys.svh"
 
 // TEST SELECTION
 initial begin
@@ -135,8 +137,8 @@ initial begin
     "err_reset": fork test_err_reset(); join
     "mbox_identify": fork test_mbox_identify(); join
     "mbox_get_log": fork test_mbox_get_log(); join
-    "mbox_dsm": fork test_mbox_dsm(); join
-    "mbox_dsm_sgl": fork test_mbox_dsm_sgl(); join
+    "mbox_h2c": fork test_mbox_h2c(); join
+    "mbox_h2c_sgl": fork test_mbox_h2c_sgl(); join
     "mbox_xfer_split": fork test_mbox_xfer_split(); join
     "mbox_xfer_slverr": fork test_mbox_xfer_slverr(); join
     "mbox_out_of_order": fork test_mbox_out_of_order(); join
@@ -198,6 +200,21 @@ initial begin
     "pi64_ref_location": fork test_pi64_ref_location(); join
     "pi64_write_fault": fork test_pi64_write_fault(); join
     "pi64_modes": fork test_pi64_modes(); join
+    "dsm_ad_clear": fork test_dsm_ad_clear(); join
+    "dsm_ranges": fork test_dsm_ranges(); join
+    "dsm_prp_cross": fork test_dsm_prp_cross(); join
+    "dsm_sgl": fork test_dsm_sgl(); join
+    "dsm_field_checks": fork test_dsm_field_checks(); join
+    "dsm_range_errors": fork test_dsm_range_errors(); join
+    "dsm_nsze": fork test_dsm_nsze(); join
+    "dsm_slverr": fork test_dsm_slverr(); join
+    "dsm_rewrite": fork test_dsm_rewrite(); join
+    "dsm_pi_read": fork test_dsm_pi_read(); join
+    "dsm_mix": fork test_dsm_mix(); join
+    "dsm_abort_shutdown": fork test_dsm_abort_shutdown(); join
+    "dsm_delete_sq": fork test_dsm_delete_sq(); join
+    "dsm_cc_reset": fork test_dsm_cc_reset(); join
+    "dsm_random": fork test_dsm_random(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
