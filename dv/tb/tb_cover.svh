@@ -257,8 +257,7 @@ function automatic void cover_submit(int unsigned sqid, sqe_t sqe);
     cover_admin.sample(opcode);
     return;
   end
-  if (opcode == pln_pkg::OPC_NVM_DSM || (nsid >= 1 && nsid <= NumNs))
-    cover_note(cmd_key(sqid, sqe[0] >> 16), sqe);
+  cover_note(cmd_key(sqid, sqe[0] >> 16), sqe);
   if (nsid < 1 || nsid > NumNs) return;
   cover_io.sample(opcode, ns_data_bytes(nsid), ns_ms[nsid-1] == 0 ? 0 : (ns_ext[nsid-1] ? 1 : 2),
                   ns_pit[nsid-1]);
@@ -269,6 +268,8 @@ function automatic void cover_note(int unsigned key, sqe_t sqe);
   int unsigned nsid;
   int unsigned n;
   bit          pract;
+  // a command that a reset dropped may have left its CID behind
+  cover_cmds.delete(key);
   note = '{default: 0};
   note.opcode = sqe[0] & 'hFF;
   nsid = sqe[1];
@@ -280,6 +281,7 @@ function automatic void cover_note(int unsigned key, sqe_t sqe);
     cover_cmds[key] = note;
     return;
   end
+  if (nsid < 1 || nsid > NumNs) return;
   if (note.opcode != pln_pkg::OPC_NVM_READ && note.opcode != pln_pkg::OPC_NVM_WRITE &&
       note.opcode != pln_pkg::OPC_NVM_COMPARE && note.opcode != pln_pkg::OPC_NVM_WRITE_ZEROES)
     return;
