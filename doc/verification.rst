@@ -139,9 +139,9 @@ descriptors:
 - Write and Compare: beats are collected into blocks and checked for
   framing (the beat count of data plus metadata, or a single flagged beat,
   ``be_wr_err`` only with ``be_wr_last``, no beat of another tag inside a
-  block). A flagged block is not written and ends the command. Write faults
-  stop the writing at the marked block, and Compare reports the first block
-  that differs.
+  block). A flagged block is not written and ends the command, so a fault
+  marked on it or after it is never reported. Write faults stop the writing
+  at the marked block, and Compare reports the first block that differs.
 - Write Zeroes writes zero data and, with PRACT on a PI namespace, the
   generated PI of the descriptor's format. The 16-bit guard of zero bytes is
   0000h. The 64-bit guard is the CRC-64 of the zero bytes ahead of the PI,
@@ -151,7 +151,14 @@ descriptors:
   the marked block, which is reported as Write Fault. Flush and flush-all
   return success.
 - Compare reports a block marked with an unrecovered read error as
-  Unrecovered Read Error. Media that was never written reads as zeros.
+  Unrecovered Read Error. Each block holds data or is deallocated, and a
+  block that was never written is deallocated. A deallocated block reads as
+  zero data and metadata with the PI field all FFh on a PI namespace.
+- Deallocate takes one range list frame of NR + 1 beats, or a single flagged
+  beat, and returns success after its last beat. Only a whole unflagged
+  frame deallocates its ranges. A range past NSZE in an unflagged frame, a
+  cancel after the frame started and a beat of a cancelled Deallocate fail
+  the test.
 - Cancel drops blocks not yet on the wire, lets a block on the wire finish,
   and returns the aborted status once, with a random ``be_status_blk``
   because that field is don't care. A cancel of a command whose status
@@ -167,7 +174,8 @@ descriptors:
 - ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
   write data ready, so a test can slow the write path alone.
 
-Checks: one descriptor per tag until its status, ``be_desc_pif`` and
+Checks: one descriptor per tag until its status, a Deallocate with every
+field but its tag, namespace and NR at 0, ``be_desc_pif`` and
 ``be_desc_sts`` of a Read, Write, Compare or Write Zeroes equal to the
 namespace's format (both 0 without PI), no tag bits above bit 31 on a
 16-bit guard namespace, no credit beyond the
@@ -188,8 +196,10 @@ firmware would. It enables the FWD and RESET interrupts, and on ``fw_irq``
 and pops forwarded commands (FWD_HEAD, the 16 dwords of FWD_SQE, FWD_POP).
 Each command is answered from the model's own tables (see the firmware part
 of the reference model): Identify data is written to DATA and sent to the
-host, a Dataset Management range list is fetched into the region and read
-back, and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS.
+host, the data of a Firmware Image Download or of vendor opcode 81h is
+fetched into the region and read back (into the image, or summed into DW0),
+and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS. A
+Dataset Management command that reaches firmware fails the test.
 A transfer is a set of requests of at most ``fw_chunk`` bytes, each started
 by XFER_CTRL and polled on XFER_STATUS, and the first request that ends with
 ERROR or REFUSED makes the command complete with Data Transfer Error.
@@ -1529,7 +1539,7 @@ many instances and runs hold it, and is hit when any of them hit it.
 Verilator does not count the taken side of an ``if`` that ends in
 ``return`` inside a function, so those lines read as not hit even when the
 tests reach them (``area_of`` in ``pln_bar``, ``status_rank`` in
-``pln_ctx_state``). We leave them in, so the figures are slightly low.
+``pln_pkg``). We leave them in, so the figures are slightly low.
 
 Exclusions
 ~~~~~~~~~~
@@ -1546,11 +1556,10 @@ that never runs in simulation is excluded.
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
    * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
-   * - ``rtl/pi/pln_pi_engine.sv`` 82 to 111
+   * - ``rtl/pi/pln_pi_crc.sv`` 28 to 32
+     - ``reverse()`` only computes the polynomial parameter
+   * - ``rtl/pi/pln_pi_crc.sv`` 44 to 77
      - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
-       parameters
-   * - ``rtl/pi/pln_pi_crc64.sv`` 27 to 56
-     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC-64 mask
        parameters
 
 Formal
@@ -1626,11 +1635,20 @@ reaches.
        request taken to its CQE write (2 to its list, 11 for each of up to
        6 pops of its CQ, 4 after its own pop) is asserted but not reached
    * - ``pi_crc64_bytes4`` to ``pi_crc64_bytes16``
-     - ``pln_pi_crc64``, both stages joined, 4, 8, 12 and 16 covered bytes
+     - ``pln_pi_crc`` as the CRC-64/NVME of the engine, both stages joined,
+       4, 8, 12 and 16 covered bytes
      - ABC's pdr after a BDD collapse of each output bit, unbounded
      - every bit of the updated CRC-64 register equals the bit-serial
-       reflected CRC-64 over the covered bytes, from any register value and
-       any data (10 to 25 s each)
+       reflected CRC-64 over the covered bytes, from any register value or
+       from the all-ones start of a block, and any data. The guard output is
+       the register inverted
+   * - ``pi_crc16_bytes4`` to ``pi_crc16_bytes16``
+     - ``pln_pi_crc`` as the CRC-16 of the engine, both stages joined, 4, 8,
+       12 and 16 covered bytes
+     - as ``pi_crc64``
+     - the same for the CRC-16 (8BB7h, most significant bit first), from any
+       register value or from the zero start of a block, with the guard
+       equal to the register
    * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
      - as above
      - cover, 8, 16 and 17 steps
@@ -1799,10 +1817,10 @@ Every proof must finish within the 240 s limit with a margin of at least
 twice its own run time, so that ``make formal`` also passes on a host that
 runs other jobs. The times below are wall times on a quiet host (load below
 4), measured on the release RTL with ``JOBS=4``. The four ``cpl_safety``
-tasks, run on the release RTL, and the ``pi_crc64`` proofs, run on the RTL
-with the 64-bit guard format, are given as CPU time instead (the time that
-SymbiYosys reports for the run and its engines), because no quiet host was
-free when they were measured. On a loaded host the CPU time of a proof
+tasks, run on the release RTL, and the ``pi_crc64`` and ``pi_crc16``
+proofs, run on the RTL with the shared CRC module, are given as CPU time
+instead (the time that SymbiYosys reports for the run and its engines),
+because no quiet host was free when they were measured. On a loaded host the CPU time of a proof
 is up to about 1.9 times its quiet wall time (190 s against 105 s for
 all ``cpl_safety`` properties in one run), so those figures are high.
 
@@ -1864,8 +1882,8 @@ all ``cpl_safety`` properties in one run), so those figures are high.
      - 13 s
      - 17 times the run time
    * - ``pi_crc64_bytes4``
-     - 1 s (CPU)
-     - 239 times the run time
+     - 2 s (CPU)
+     - 119 times the run time
    * - ``pi_crc64_bytes8``
      - 3 s (CPU)
      - 79 times the run time
@@ -1875,6 +1893,9 @@ all ``cpl_safety`` properties in one run), so those figures are high.
    * - ``pi_crc64_bytes16``
      - 5 s (CPU)
      - 47 times the run time
+   * - ``pi_crc16_bytes4`` to ``pi_crc16_bytes16``
+     - under 1 s to 1 s (CPU)
+     - at least 239 times the run time
 
 The longest proof keeps a margin of 2.9 times its run time. With about 12
 runnable processes per core, every proof took 5 to 30 times as long as on a
