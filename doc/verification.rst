@@ -142,9 +142,9 @@ descriptors:
 - Write and Compare: beats are collected into blocks and checked for
   framing (the beat count of data plus metadata, or a single flagged beat,
   ``be_wr_err`` only with ``be_wr_last``, no beat of another tag inside a
-  block). A flagged block is not written and ends the command. Write faults
-  stop the writing at the marked block, and Compare reports the first block
-  that differs.
+  block). A flagged block is not written and ends the command, so a fault
+  marked on it or after it is never reported. Write faults stop the writing
+  at the marked block, and Compare reports the first block that differs.
 - Write Zeroes writes zero data and, with PRACT on a PI namespace, the
   generated PI of the descriptor's format. The 16-bit guard of zero bytes is
   0000h. The 64-bit guard is the CRC-64 of the zero bytes ahead of the PI,
@@ -154,7 +154,14 @@ descriptors:
   the marked block, which is reported as Write Fault. Flush and flush-all
   return success.
 - Compare reports a block marked with an unrecovered read error as
-  Unrecovered Read Error. Media that was never written reads as zeros.
+  Unrecovered Read Error. Each block holds data or is deallocated, and a
+  block that was never written is deallocated. A deallocated block reads as
+  zero data and metadata with the PI field all FFh on a PI namespace.
+- Deallocate takes one range list frame of NR + 1 beats, or a single flagged
+  beat, and returns success after its last beat. Only a whole unflagged
+  frame deallocates its ranges. A range past NSZE in an unflagged frame, a
+  cancel after the frame started and a beat of a cancelled Deallocate fail
+  the test.
 - Cancel drops blocks not yet on the wire, lets a block on the wire finish,
   and returns the aborted status once, with a random ``be_status_blk``
   because that field is don't care. A cancel of a command whose status
@@ -170,7 +177,8 @@ descriptors:
 - ``ready_percent`` sets the descriptor ready and ``wr_ready_percent`` the
   write data ready, so a test can slow the write path alone.
 
-Checks: one descriptor per tag until its status, ``be_desc_pif`` and
+Checks: one descriptor per tag until its status, a Deallocate with every
+field but its tag, namespace and NR at 0, ``be_desc_pif`` and
 ``be_desc_sts`` of a Read, Write, Compare or Write Zeroes equal to the
 namespace's format (both 0 without PI), no tag bits above bit 31 on a
 16-bit guard namespace, no credit beyond the
@@ -191,8 +199,10 @@ firmware would. It enables the FWD and RESET interrupts, and on ``fw_irq``
 and pops forwarded commands (FWD_HEAD, the 16 dwords of FWD_SQE, FWD_POP).
 Each command is answered from the model's own tables (see the firmware part
 of the reference model): Identify data is written to DATA and sent to the
-host, a Dataset Management range list is fetched into the region and read
-back, and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS.
+host, the data of a Firmware Image Download or of vendor opcode 81h is
+fetched into the region and read back (into the image, or summed into DW0),
+and the command is completed through CPL_TAG, CPL_DW0 and CPL_STATUS. A
+Dataset Management command that reaches firmware fails the test.
 A transfer is a set of requests of at most ``fw_chunk`` bytes, each started
 by XFER_CTRL and polled on XFER_STATUS, and the first request that ends with
 ERROR or REFUSED makes the command complete with Data Transfer Error.
@@ -566,13 +576,14 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - 8 rounds, each giving four namespaces a new format (512 or 4,096 data
        bytes, metadata 0 or 8 to 64 bytes, extended or separate, PI type 0
        to 3, first or last), then 24 random Reads, Writes, Compares and
-       Write Zeroes with random PRACT, PRCHK, tags and buffers. In 40% of
-       the formats the guard is 64 bits, with 16 to 64 bytes of metadata, STS
-       0 to 48, a random LBSTM, random STC and storage tags, and random CDW3
-       bits that the format ignores. Some host
+       Write Zeroes with random PRACT, PRCHK, tags and buffers. In 60% of
+       the 4,096-byte formats the guard is 64 bits, with 16 to 64 bytes of
+       metadata, STS 0 to 48, a random LBSTM, random STC and storage tags,
+       and random CDW3 bits that the format ignores. Some host
        blocks and media blocks are spoiled, some carry another storage tag,
        some commands reach the transfer limit, and FMT writes with a size,
-       PIF or STS that is not allowed must be ignored. LBSTM must read back
+       PIF or STS that is not allowed, or with the 64-bit guard on 512-byte
+       blocks, must be ignored. LBSTM must read back
        as written. Host memory and media are checked after every round
    * - ``meet_sq_doorbell``, ``meet_cq_doorbell``, ``meet_msix_table``,
        ``meet_msix_function``, ``meet_delete_sq``, ``meet_fw_cpl_reset``,
@@ -958,8 +969,8 @@ format change.
      - What it does
    * - ``pi64_formats``
      - 13 rounds of metadata sizes 16 to 64 bytes in steps of 4, each on four
-       namespaces with the PI first and last, extended and separate, 512 and
-       4,096-byte blocks, Types 1 to 3 and STS 0, 8, 16 and 40: Write, Read,
+       namespaces of 4,096-byte blocks with the PI first and last, extended
+       and separate, Types 1 to 3 and STS 0, 8, 16 and 40: Write, Read,
        Compare and Write Zeroes with PRACT 0 and 1, a Compare with one wrong
        byte, and a read of Write Zeroes without PI that must fail its guard
    * - ``pi64_g1``
@@ -974,7 +985,8 @@ format change.
    * - ``pi64_prchk``
      - every PRCHK value with STC 0 and 1 against a wrong guard, application
        tag, reference tag, storage tag and all four, on reads and writes of
-       four formats (STS 8 to 47), differences inside and outside LBATM and
+       four formats of 4,096-byte blocks (STS 8 to 47), differences inside
+       and outside LBATM and
        LBSTM, a Type 2 write whose first reference tag is wrong while LBATM
        hides a wrong application tag, and a later check in an earlier block
        that wins over a guard error in the next one
@@ -998,7 +1010,8 @@ format change.
    * - ``pi64_check_errors``
      - guard, application tag, reference tag and storage tag errors alone in
        the first, a middle and the last block of Reads and Writes on four
-       64-bit guard formats (Types 1 to 3, STS 8 to 40), then two, three or
+       64-bit guard formats of 4,096-byte blocks (Types 1 to 3, STS 8 to
+       40), then two, three or
        four wrong fields in one block, where the first in check order must
        win
    * - ``pi64_straddle``
@@ -1010,9 +1023,10 @@ format change.
      - plan review case G2: FMT writes at and past each limit read back
        against ``pm_ns_fmt_readback`` (STS 0, 1, 47 and 48 taken, 49, 64 and
        127 ignored, STS 1 and 8 on the 16-bit guard, PIF 01b and 11b,
-       metadata of 8, 12 and 16 bytes under the 64-bit guard, and the
-       metadata rules of the first release), each followed by a Write and a
-       checked Read on the format the namespace holds
+       metadata of 8, 12 and 16 bytes under the 64-bit guard, PIF 10b on
+       512-byte blocks ignored with and without PI, and the metadata rules
+       of the first release), each followed by a Write and a checked Read on
+       the format the namespace holds
    * - ``pi64_lbstm_regs``
      - plan review case G3: NSZE, FMT and both LBSTM dwords of every
        namespace read back after reset, after random formats with bits that
@@ -1025,13 +1039,35 @@ format change.
        metadata, then Reads with PRCHK 7, with and without STC, with another
        LBAT, storage tag or reference tag, and a Write Zeroes whose reference
        tag wraps to 0
+   * - ``pi64_ref_location``
+     - the Type 1 decode check of the initial reference tag with STS 0, 4,
+       8, 16, 32 and 48 on 4,096-byte blocks and on a 16-bit guard
+       namespace, for Reads, Writes, Compares and Write Zeroes at SLBAs with
+       bits 47:32 set: a wrong bit in tag field bits 47:32 alone must log
+       location 000Ch, one in bits 31:0 or in both halves 0038h, a CDW3 of 0
+       fails where bits 47:32 hold reference tag bits, and storage tag bits,
+       PRCHK bit 0 clear, STS 48, a Type 2 namespace and the CDW3 of a
+       16-bit guard command must pass decode
+   * - ``pi64_write_fault``
+     - Writes whose block k fails one check while the media has a write
+       fault at block k, at a block before k or after it, on two 64-bit and
+       two 16-bit guard formats: a fault at or after k must give the check
+       status and leave block k and the later ones as they were, and a
+       fault at j < k must give Write Fault at block j. Block k must come
+       flagged and last on ``be_wr`` either way
+   * - ``pi64_modes``
+     - each guard format, PI type and PI position with an insert, a strip,
+       an overwrite, check and pass and plain pass, a Compare, every PRCHK
+       value with STC on STS 8, 40 and 48, and each check error in block 1
+       of a Read
    * - ``perf_read_pi64``, ``perf_write_pi64``
      - ``perf_read_pi`` and ``perf_write_pi`` on a 64-bit guard namespace
        with 16 bytes of Type 1 PI, stripped on reads and checked and passed
        on writes, at least 85% of 16 bytes a cycle
 
 The tests from ``pi64_check_errors`` to ``pi64_wz`` are in
-``dv/tests/test_pi64_err.svh`` and use the same PI helpers. In
+``dv/tests/test_pi64_err.svh``, and the three after them in
+``dv/tests/test_pi64_rules.svh``. They use the same PI helpers. In
 ``pi64_check_errors`` and ``pi64_straddle`` the model must fail the block
 that the case spoiled, and the CQE must carry the check status with DNR
 clear. The newest error log entry
@@ -1039,6 +1075,11 @@ must hold the command's SQ, CID, status, NSID and the LBA of that block. A
 failing Write must put exactly the blocks before it on ``be_wr``, then that
 block with ``be_wr_err``. The media must then hold the host blocks before it
 and keep the failing block and every later one as they were filled.
+``pi64_write_fault`` makes the same checks, with the LBA of the block that
+decided the status and, after a Write Fault, no check of the blocks from the
+faulty one on. ``pi64_ref_location`` checks the newest error log entry of
+each decode failure, the location field included, and every test here
+compares the whole log with the model after each namespace or round.
 
 Dataset Management
 ~~~~~~~~~~~~~~~~~~
@@ -1398,6 +1439,35 @@ their own, with ``iff``. Each run prints one line per group starting with
      - every SGL Read, Write and Compare
      - opcode crossed with PSDT (01b, 10b) and with the number of segments
        (SGL1 only, 1, 2, more)
+   * - ``cg_pi_mode``
+     - every Read, Write and Compare on a namespace with PI that completes
+       with success
+     - guard format crossed with PI type (1 to 3), PI position (first,
+       last) and action (insert, strip, overwrite, check and pass, plain
+       pass), taken from PRACT, the metadata size and PRCHK as the
+       End-to-end protection table of the specification gives them
+   * - ``cg_pi64_tags``
+     - every Read, Write and Compare on a 64-bit guard namespace with PI
+       that completes with success or an SCT 2h status
+     - STS (0, 1 to 31, 32 to 47, 48), and each PRCHK value of a command
+       with STC set on a namespace with a storage tag, where the command
+       checks its PI (an insert or an overwrite is left out)
+   * - ``cg_pi_error``
+     - every I/O completion of a Read, Write, Compare or Write Zeroes on a
+       namespace with PI
+     - guard, application tag and reference tag check errors of each guard
+       format, and the storage tag check error of the 64-bit guard
+   * - ``cg_dsm``
+     - every Dataset Management completion with PSDT 00b, 01b or 10b
+     - AD (clear, set), NR (0, 1 to 254, 255), PRP or SGL, and outcome
+       (success, LBA Out of Range, Data Transfer Error, an SGL error,
+       Command Abort Requested or Aborted due to SQ Deletion)
+
+Each of these groups takes the namespace format that the host had given
+when it submitted the command, so a later format change does not move a
+sample. ``pi64_modes`` hits every bin of ``cg_pi_mode``, ``cg_pi64_tags``
+and ``cg_pi_error``. The bins of ``cg_dsm`` are left to the Dataset
+Management tests.
 
 The block pipe checkers add eight cover properties of the 64-bit guard
 format. ``pln_pi_engine_chk`` covers a guard check failure
@@ -1579,7 +1649,7 @@ many instances and runs hold it, and is hit when any of them hit it.
 Verilator does not count the taken side of an ``if`` that ends in
 ``return`` inside a function, so those lines read as not hit even when the
 tests reach them (``area_of`` in ``pln_bar``, ``status_rank`` in
-``pln_ctx_state``). We leave them in, so the figures are slightly low.
+``pln_pkg``). We leave them in, so the figures are slightly low.
 
 Exclusions
 ~~~~~~~~~~
@@ -1596,11 +1666,10 @@ that never runs in simulation is excluded.
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
    * - ``rtl/common/pln_ram_1r1w_tiles.sv`` 24 to 42
      - ``tiles()`` and ``best_kind()`` only compute the ``Kind`` parameter
-   * - ``rtl/pi/pln_pi_engine.sv`` 82 to 111
+   * - ``rtl/pi/pln_pi_crc.sv`` 28 to 32
+     - ``reverse()`` only computes the polynomial parameter
+   * - ``rtl/pi/pln_pi_crc.sv`` 44 to 77
      - ``beat_masks()`` and ``zero_masks()`` only compute the CRC mask
-       parameters
-   * - ``rtl/pi/pln_pi_crc64.sv`` 27 to 56
-     - ``beat_masks()`` and ``zero_masks()`` only compute the CRC-64 mask
        parameters
 
 Formal
@@ -1676,11 +1745,20 @@ reaches.
        request taken to its CQE write (2 to its list, 11 for each of up to
        6 pops of its CQ, 4 after its own pop) is asserted but not reached
    * - ``pi_crc64_bytes4`` to ``pi_crc64_bytes16``
-     - ``pln_pi_crc64``, both stages joined, 4, 8, 12 and 16 covered bytes
+     - ``pln_pi_crc`` as the CRC-64/NVME of the engine, both stages joined,
+       4, 8, 12 and 16 covered bytes
      - ABC's pdr after a BDD collapse of each output bit, unbounded
      - every bit of the updated CRC-64 register equals the bit-serial
-       reflected CRC-64 over the covered bytes, from any register value and
-       any data (10 to 25 s each)
+       reflected CRC-64 over the covered bytes, from any register value or
+       from the all-ones start of a block, and any data. The guard output is
+       the register inverted
+   * - ``pi_crc16_bytes4`` to ``pi_crc16_bytes16``
+     - ``pln_pi_crc`` as the CRC-16 of the engine, both stages joined, 4, 8,
+       12 and 16 covered bytes
+     - as ``pi_crc64``
+     - the same for the CRC-16 (8BB7h, most significant bit first), from any
+       register value or from the zero start of a block, with the guard
+       equal to the register
    * - ``ctx_state_reach``, ``ctx_lists_reach``, ``cpl_reach``
      - as above
      - cover, 8, 16 and 17 steps
@@ -1849,10 +1927,10 @@ Every proof must finish within the 240 s limit with a margin of at least
 twice its own run time, so that ``make formal`` also passes on a host that
 runs other jobs. The times below are wall times on a quiet host (load below
 4), measured on the release RTL with ``JOBS=4``. The four ``cpl_safety``
-tasks, run on the release RTL, and the ``pi_crc64`` proofs, run on the RTL
-with the 64-bit guard format, are given as CPU time instead (the time that
-SymbiYosys reports for the run and its engines), because no quiet host was
-free when they were measured. On a loaded host the CPU time of a proof
+tasks, run on the release RTL, and the ``pi_crc64`` and ``pi_crc16``
+proofs, run on the RTL with the shared CRC module, are given as CPU time
+instead (the time that SymbiYosys reports for the run and its engines),
+because no quiet host was free when they were measured. On a loaded host the CPU time of a proof
 is up to about 1.9 times its quiet wall time (190 s against 105 s for
 all ``cpl_safety`` properties in one run), so those figures are high.
 
@@ -1914,8 +1992,8 @@ all ``cpl_safety`` properties in one run), so those figures are high.
      - 13 s
      - 17 times the run time
    * - ``pi_crc64_bytes4``
-     - 1 s (CPU)
-     - 239 times the run time
+     - 2 s (CPU)
+     - 119 times the run time
    * - ``pi_crc64_bytes8``
      - 3 s (CPU)
      - 79 times the run time
@@ -1925,6 +2003,9 @@ all ``cpl_safety`` properties in one run), so those figures are high.
    * - ``pi_crc64_bytes16``
      - 5 s (CPU)
      - 47 times the run time
+   * - ``pi_crc16_bytes4`` to ``pi_crc16_bytes16``
+     - under 1 s to 1 s (CPU)
+     - at least 239 times the run time
 
 The longest proof keeps a margin of 2.9 times its run time. With about 12
 runnable processes per core, every proof took 5 to 30 times as long as on a
