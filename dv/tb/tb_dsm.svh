@@ -282,6 +282,22 @@ class dsm_calls;
     if (wrong != 0) tb_fail($sformatf("%s: %0d host bytes differ", what, wrong));
   endfunction
 
+  // where the flags of a frame sit, for a failure message
+  static function string frame_text(int unsigned tag);
+    int unsigned lasts;
+    int unsigned errs;
+    int          first_err;
+    lasts = 0;
+    errs = 0;
+    first_err = -1;
+    foreach (dsm_frame_err[tag][k]) begin
+      lasts += dsm_frame_last[tag][k];
+      errs  += dsm_frame_err[tag][k];
+      if (dsm_frame_err[tag][k] && first_err < 0) first_err = k;
+    end
+    return $sformatf("%0d with last, %0d flagged, the first at beat %0d", lasts, errs, first_err);
+  endfunction
+
   static function void check_frame(int unsigned kind, int unsigned nsid, string what);
     int unsigned tag;
     int unsigned beats;
@@ -303,11 +319,13 @@ class dsm_calls;
                         dsm_tag_ns[tag], dsm_tag_nlb[tag], nsid - 1, dsm_nr));
     if (kind == DsmFrameListErr) begin
       if (beats != 1 || !dsm_frame_err[tag][0] || !dsm_frame_last[tag][0])
-        tb_fail($sformatf("%s: frame of %0d beats, expected a single flagged beat", what, beats));
+        tb_fail($sformatf("%s: frame of %0d beats (%s), expected a single flagged beat", what,
+                          beats, frame_text(tag)));
       return;
     end
     if (beats != dsm_nr + 1) begin
-      tb_fail($sformatf("%s: frame of %0d beats, expected %0d", what, beats, dsm_nr + 1));
+      tb_fail($sformatf("%s: frame of %0d beats (%s), expected %0d", what, beats, frame_text(tag),
+                        dsm_nr + 1));
       return;
     end
     for (int unsigned k = 0; k < beats; k++) begin
