@@ -652,8 +652,9 @@ have no effect on the command. A command that passes the checks goes on by AD:
   no metadata and no protection information, whatever the namespace's block
   size and format. The list is read through PRP1 and PRP2 (see `PRP rules`_;
   it never needs a PRP list, because it is at most 4,096 bytes) or through
-  SGL1 with every rule of `SGL rules`_. A Bit Bucket descriptor drops its
-  bytes of the list, and the metadata pointer is not used.
+  SGL1 with every rule of `SGL rules`_ for a Write, so a Bit Bucket
+  descriptor is SGL Descriptor Type Invalid. The metadata pointer is not
+  used.
 
 The list then goes to the backend as one frame of NR + 1 beats, one range a
 beat in list order, and the block checks each range as it passes. A range
@@ -664,8 +665,9 @@ carries out. A range of length 0 never fails. When any range fails, the
 frame's last beat carries ``be_wr_err``, nothing is deallocated, and the
 command completes with LBA Out of Range (0h/80h) and DNR set. An SGL error or
 a Data Transfer Error while the list is read fails the command in the same
-way, with its own status (see `Status precedence`_), and the frame is then a
-single flagged beat. A command succeeds when every range passes and the
+way, with its own status (see `Status precedence`_), and the frame's last
+beat is then flagged, as for a failed Write block. Such a frame is a single
+beat when the error is found before any of the list is read. A command succeeds when every range passes and the
 backend's status is success.
 
 Abort, SQ deletion, a controller reset and shutdown treat a Dataset
