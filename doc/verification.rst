@@ -1097,8 +1097,11 @@ Each case states its status, and the test fails when the model expects
 another one. A command that reaches the backend must send exactly one
 Deallocate descriptor with the namespace, NR in ``be_desc_nlb`` and every
 other field 0, and a frame of NR + 1 beats equal to the ranges in list
-order with ``be_wr_last`` on beat NR. A failing range flags that last beat,
-and a list read error gives a single flagged beat. A command that fails at
+order with ``be_wr_last`` on beat NR. A failing range flags that last beat.
+A list read error or an SGL error flags the last beat too, of NR + 1 beats
+or of a single beat, and the frame must be a single beat when the error
+comes before any of the list is read (SGL1 a Bit Bucket, an error response
+on the first descriptor of the only segment). A command that fails at
 decode or has AD clear must send no descriptor and read no byte of the pages
 that hold its list or its segments.
 
@@ -1132,8 +1135,9 @@ ignore them.
    * - ``dsm_sgl``
      - the list in SGL1 alone, in one last segment of data blocks cut at
        random bytes, in chained segments across 4 KiB boundaries (up to 256
-       ranges), in data blocks of a few bytes, and with one range in a bit
-       bucket of its own at a random place and last
+       ranges) and in data blocks of a few bytes. A Bit Bucket as SGL1, over
+       a range inside the list and over the last range must fail with SGL
+       Descriptor Type Invalid (0h/11h, DNR) and deallocate nothing
    * - ``dsm_field_checks``
      - plan review case D1, see below, and FUSE 01b and 10b, NSID 0,
        ``NumNs`` + 1 and FFFF_FFFFh, an inactive namespace and PSDT 11b,
@@ -1148,8 +1152,9 @@ ignore them.
      - plan review case D2, see below
    * - ``dsm_slverr``
      - SLVERR on the PRP1 page and on the PRP2 page of the list, on an SGL
-       data block, on the last segment and on a chained segment: Data
-       Transfer Error, a single flagged beat, nothing deallocated
+       data block, on the first descriptor of the only segment and on the
+       second of chained segments: Data Transfer Error, the last beat flagged
+       (a single beat for the only segment), nothing deallocated
    * - ``dsm_rewrite``
      - written blocks deallocated and read back as the pattern with PRACT 0
        and 1, the blocks between the ranges still holding their data, the

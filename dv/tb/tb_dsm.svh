@@ -7,7 +7,8 @@ localparam int unsigned DsmAd = 1 << 2;
 localparam int unsigned DsmFrameNone = 0;  // no Deallocate descriptor
 localparam int unsigned DsmFrameWhole = 1;  // NR + 1 beats, the ranges, none flagged
 localparam int unsigned DsmFrameRangeErr = 2;  // NR + 1 beats, the last one flagged
-localparam int unsigned DsmFrameListErr = 3;  // a single flagged beat
+localparam int unsigned DsmFrameListErr = 3;  // NR + 1 beats or a single one, the last flagged
+localparam int unsigned DsmFrameEarlyErr = 4;  // a single flagged beat
 
 typedef struct {
   int unsigned     attr;
@@ -317,7 +318,7 @@ class dsm_calls;
     if (dsm_tag_ns[tag] != nsid - 1 || dsm_tag_nlb[tag] != dsm_nr)
       tb_fail($sformatf("%s: Deallocate of ns %0d NR %0d, expected ns %0d NR %0d", what,
                         dsm_tag_ns[tag], dsm_tag_nlb[tag], nsid - 1, dsm_nr));
-    if (kind == DsmFrameListErr) begin
+    if (kind == DsmFrameEarlyErr || (kind == DsmFrameListErr && beats == 1)) begin
       if (beats != 1 || !dsm_frame_err[tag][0] || !dsm_frame_last[tag][0])
         tb_fail($sformatf("%s: frame of %0d beats (%s), expected a single flagged beat", what,
                           beats, frame_text(tag)));
@@ -332,11 +333,12 @@ class dsm_calls;
       bit [127:0] want;
       bit         flag;
       for (int unsigned b = 0; b < 16; b++) want[8*b+:8] = dsm_bytes[16*k+b];
-      flag = (kind == DsmFrameRangeErr) && k == beats - 1;
+      flag = (kind == DsmFrameRangeErr || kind == DsmFrameListErr) && k == beats - 1;
       if (dsm_frame_last[tag][k] != (k == beats - 1) || dsm_frame_err[tag][k] != flag)
         tb_fail($sformatf("%s: beat %0d last %0d err %0d, expected last %0d err %0d", what, k,
                           dsm_frame_last[tag][k], dsm_frame_err[tag][k], k == beats - 1, flag));
-      if (!flag && !dsm_in_bucket(k) && dsm_frame[tag][k] != want)
+      // the beats of a failed list read are don't care
+      if (!flag && kind != DsmFrameListErr && !dsm_in_bucket(k) && dsm_frame[tag][k] != want)
         tb_fail($sformatf("%s: beat %0d holds %h, expected range %0d as %h", what, k,
                           dsm_frame[tag][k], k, want));
     end

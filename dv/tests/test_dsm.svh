@@ -4,6 +4,7 @@ localparam int unsigned DsmStDataXfer = 'h0004;
 localparam int unsigned DsmStInvalidNs = 'h400B;
 localparam int unsigned DsmStPrpOffset = 'h4013;
 localparam int unsigned DsmStLbaRange = 'h4080;
+localparam int unsigned DsmStSglType = 'h4011;
 
 localparam int unsigned DsmLocFuse = 'h0001;
 localparam int unsigned DsmLocNsid = 'h0004;
@@ -183,11 +184,12 @@ endtask
 
 // SGL
 // The list cut at random bytes into data blocks of any address, in one last
-// segment, in chained segments across 4 KiB boundaries, in SGL1 alone, and
-// with a range in a bit bucket.
+// segment, in chained segments across 4 KiB boundaries and in SGL1 alone. A
+// Bit Bucket is a type error as in a Write, found before any of the list is
+// read when it is SGL1, and after some of it otherwise.
 task automatic test_dsm_sgl();
   dsm_bring_up();
-  for (int unsigned round = 0; round < 7; round++) begin
+  for (int unsigned round = 0; round < 8; round++) begin
     longint unsigned lba;
     longint unsigned span;
     int unsigned     count;
@@ -221,6 +223,11 @@ task automatic test_dsm_sgl();
         per_segment = 7;
         what = "data blocks of a few bytes";
       end
+      7: begin
+        pieces = 1;
+        per_segment = 0;
+        what = "SGL1 a bit bucket";
+      end
       default: begin
         pieces = host_rng.range(3, 6);
         per_segment = 2;
@@ -228,19 +235,25 @@ task automatic test_dsm_sgl();
       end
     endcase
     what = $sformatf("%s, %0d ranges", what, count);
-    if (round >= 5) begin
-      // the bucket holds a range of length 0 in the list as built, and the
-      // data blocks hold the rest
-      int unsigned bucket;
-      bucket = (round == 5) ? host_rng.range(0, count - 1) : count - 1;
-      dsm_ranges[bucket].len = 0;
-      dsm_plan_sgl(pieces, per_segment, bucket);
-    end else dsm_plan_sgl(pieces, per_segment);
+    if (round == 7) begin
+      dsm_plan_sgl(1, 0);
+      sgl_pieces[0].kind = SglBitBucket;
+      sgl_pieces[0].addr = 0;
+    end else if (round >= 5) dsm_plan_sgl(pieces, per_segment, (round == 5) ?
+                                          host_rng.range(1, count - 1) : count - 1);
+    else dsm_plan_sgl(pieces, per_segment);
     dsm_place_sgl();
-    dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), StSuccess, DsmFrameWhole, what);
+    if (round < 5)
+      dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), StSuccess, DsmFrameWhole, what);
+    else begin
+      dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStSglType,
+              (round == 7) ? DsmFrameEarlyErr : DsmFrameListErr, what);
+      dsm_check_log(dsm_key_last, DsmNsBig, DsmLocNone, what);
+    end
     dsm_read_all(2 - round % 2, DsmNsBig, lba, span, what);
   end
   wait_idle();
+  err_check_log("after the SGL lists");
 endtask
 
 // FIELD CHECKS, PLAN REVIEW CASE D1
@@ -433,8 +446,10 @@ endtask
 
 // SLVERR ON THE LIST
 // An error response to a list read completes with Data Transfer Error, the
-// frame is one flagged beat and nothing is deallocated: on either PRP page,
-// on a data block of an SGL and on its segment.
+// frame's last beat is flagged and nothing is deallocated: on either PRP
+// page, on a data block of an SGL, on the first descriptor of its only
+// segment, where the frame is a single beat, and on the second of chained
+// segments.
 task automatic test_dsm_slverr();
   dsm_bring_up();
   for (int unsigned round = 0; round < 6; round++) begin
@@ -463,14 +478,17 @@ task automatic test_dsm_slverr();
       default: begin
         dsm_plan_sgl(host_rng.range(4, 8), (round == 4) ? 100 : 2);
         dsm_place_sgl();
-        line = (round == 4) ? sgl_segment_addr[0] + 16 * host_rng.range(0, sgl_counts[0] - 1) :
+        // on the only segment the first descriptor fails, so no list byte
+        // can be read before the error
+        line = (round == 4) ? sgl_segment_addr[0] :
             sgl_segment_addr[1] + 16 * host_rng.range(0, sgl_counts[1] - 1);
-        what = (round == 4) ? "SLVERR on the last segment" : "SLVERR on a chained segment";
+        what = (round == 4) ? "SLVERR on the only segment" : "SLVERR on a chained segment";
       end
     endcase
     what = $sformatf("%s, %0d ranges", what, count);
     err_window({line[63:4], 4'h0}, 16, 1);
-    dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStDataXfer, DsmFrameListErr, what);
+    dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStDataXfer,
+            (round == 4) ? DsmFrameEarlyErr : DsmFrameListErr, what);
     dsm_check_log(dsm_key_last, DsmNsBig, DsmLocNone, what);
     err_window({line[63:4], 4'h0}, 16, 0);
     dsm_read_all(2 - round % 2, DsmNsBig, lba, span, what);
