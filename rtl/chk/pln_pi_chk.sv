@@ -15,7 +15,6 @@ module pln_pi_chk
     input logic                e_first,
     input logic                e_last,
     input status_t             e_status,
-    input logic                e_ranges,
     input logic                s0_valid,
     input logic                s0_first,
     input logic                s0_ranges,
@@ -57,6 +56,7 @@ module pln_pi_chk
   logic [63:0] nsze_now;
   logic [64:0] range_end;
   logic        rule_valid;
+  logic        list_out;  // a range list beat at the engine output
   logic        rule_first;
   logic        rule_fail;
   logic        rule_list_fail;
@@ -69,10 +69,12 @@ module pln_pi_chk
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
       rule_valid  <= 1'b0;
+      list_out    <= 1'b0;
       ranges_seen <= '0;
     end else if (en) begin
       rule_valid <= s0_valid && s0_ranges;
-      if (e_valid && e_ranges) ranges_seen <= e_last ? '0 : ranges_seen + 1'b1;
+      list_out   <= rule_valid;
+      if (e_valid && list_out) ranges_seen <= e_last ? '0 : ranges_seen + 1'b1;
     end
   end
 
@@ -83,7 +85,7 @@ module pln_pi_chk
       rule_fail  <= (s0_data[63:32] != '0) && (range_end > {1'b0, nsze_now});
     end
     if (en && rule_valid) rule_list_fail <= rule_fail || (!rule_first && rule_list_fail);
-    if (en && e_valid && e_ranges) fail_before <= range_fail;
+    if (en && e_valid && list_out) fail_before <= range_fail;
   end
 
   default clocking cb @(posedge clk);
@@ -102,9 +104,9 @@ module pln_pi_chk
   // The checker is no deeper than the engine, so its result for the whole
   // list stands beside the list's last beat at the engine output.
   a_range_ready :
-  assert property (e_valid && e_ranges |-> range_valid && range_last == e_last);
+  assert property (e_valid && list_out |-> range_valid && range_last == e_last);
   a_range_beside :
-  assert property (range_valid |-> e_valid && e_ranges);
+  assert property (range_valid |-> e_valid && list_out);
   a_range_rule :
   assert property (range_valid |-> range_fail == rule_list_fail);
   a_range_list :
@@ -151,25 +153,23 @@ module pln_pi_chk
   c_strip_pi64 :
   cover property (job_prot && job.pi64 && job.op == PI_OP_STRIP);
   c_range_fail_first :
-  cover property (en && e_valid && e_ranges && e_first && range_fail);
+  cover property (en && e_valid && list_out && e_first && range_fail);
   c_range_fail_middle :
-  cover property (en && e_valid && e_ranges && !e_first && !e_last && range_fail && !fail_before);
+  cover property (en && e_valid && list_out && !e_first && !e_last && range_fail && !fail_before);
   c_range_fail_last :
-  cover property (en && e_valid && e_ranges && !e_first && e_last && range_fail && !fail_before);
+  cover property (en && e_valid && list_out && !e_first && e_last && range_fail && !fail_before);
   c_ranges_1 :
-  cover property (en && e_valid && e_ranges && e_first && e_last);
+  cover property (en && e_valid && list_out && e_first && e_last);
   c_ranges_256 :
-  cover property (en && e_valid && e_ranges && e_last && ranges_seen == 9'd255);
+  cover property (en && e_valid && list_out && e_last && ranges_seen == 9'd255);
   // Beat k of a list at the engine output leaves beat k - 1 or k - 2 on be_wr.
   c_ranges_stalled :
-  cover property (e_valid && e_ranges && ranges_seen >= 9'd3 && wr_valid && !wr_ready);
+  cover property (e_valid && list_out && ranges_seen >= 9'd3 && wr_valid && !wr_ready);
 
 endmodule
 
 bind pln_pi pln_pi_chk u_pln_pi_chk (
     .*,
-    .e_ranges   (e_user.ranges),
-    .s0_ranges  (s0_user.ranges),
     .s0_nsze    (mbox_if.ns_fmt[s0_ns].nsze),
     .req_valid  (stage_if.rd_req_valid),
     .req_ready  (stage_if.rd_req_ready),

@@ -37,7 +37,6 @@ module pln_pi
     logic             cmd_first;
     logic             flag;
     logic             nodata;
-    logic             ranges;     // a checked Deallocate range list
     logic             emit;
     logic             out_last;
   } user_t;
@@ -214,6 +213,7 @@ module pln_pi
   logic  [SrTagW-1:0] s0_stag_mask;
   logic  [      15:0] s0_lbat;
   logic  [      15:0] s0_lbatm;
+  logic               s0_ranges;
   logic  [   NsW-1:0] s0_ns;
   user_t              s0_user;
 
@@ -238,6 +238,7 @@ module pln_pi
       s0_stag_mask <= feed.job.stag_mask;
       s0_lbat      <= feed.job.lbat;
       s0_lbatm     <= feed.job.lbatm;
+      s0_ranges    <= feed.job.dsm && !feed.job.nodata && !feed.job.discard;
       s0_ns        <= feed.job.ns;
       s0_lo        <= feed.prot && (beat == feed.lo_beat);
       s0_hi        <= feed.prot && (beat == feed.hi_beat);
@@ -252,7 +253,6 @@ module pln_pi
           cmd_first: feed.job.first,
           flag: feed.job.flag,
           nodata: feed.job.nodata,
-          ranges: feed.job.dsm && !feed.job.nodata && !feed.job.discard,
           emit: (beat < feed.out_beats),
           out_last: (beat == feed.out_beats - 1'b1)
       };
@@ -304,12 +304,13 @@ module pln_pi
   );
 
   // RANGE CHECK
-  // Every beat of a Deallocate range list is one range. The result is ready
-  // by the time the list's last beat leaves the engine.
+  // Every beat of a Deallocate range list is one range. The checker moves in
+  // step with the engine, so range_valid marks the list's beats at the engine
+  // output and no flag needs to pass through the engine.
+  logic range_valid;
   logic range_fail;
   // Read only by the bound checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic range_valid;
   logic range_last;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -318,7 +319,7 @@ module pln_pi
       .rst_n    (rst_n),
       .clr      (init),
       .en       (en),
-      .in_valid (s0_valid && s0_user.ranges),
+      .in_valid (s0_valid && s0_ranges),
       .in_first (s0_first),
       .in_last  (s0_last),
       .in_data  (s0_data),
@@ -355,7 +356,7 @@ module pln_pi
 
   assign blk_drop = e_first ? (drop_seen[e_user.chan] && !e_user.cmd_first && e_user.to_media) :
       blk_drop_q;
-  assign out_of_range = e_user.ranges && range_fail;
+  assign out_of_range = range_valid && range_fail;
   assign blk_fail = (e_status != ST_SUCCESS) || out_of_range;
   assign out_push = e_valid && e_user.emit && !blk_drop;
   assign en = out_in_ready;
