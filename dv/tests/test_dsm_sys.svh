@@ -702,6 +702,7 @@ endtask
 
 // Fetched and waiting for channels: every one must finish normally first.
 task automatic dsm_delete_fetched();
+  int unsigned status;
   int unsigned delete_key;
   int unsigned keys[$];
   int unsigned holders[$];
@@ -729,6 +730,8 @@ task automatic dsm_delete_fetched();
     tb_fail("a CQE of the deleted SQ was written after the Delete's");
   foreach (holders[i]) wait_cmd(holders[i]);
   dsm_drop_pair(2);
+  delete_queue(1, 1, status);
+  if (status != StSuccess) tb_fail($sformatf("Delete I/O SQ 1 %s", status_text(status)));
   dsm_drop_pair(1);
 endtask
 
