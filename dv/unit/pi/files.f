@@ -13,6 +13,7 @@ rtl/chk/pln_pi_chk.sv
 rtl/chk/pln_pi_engine_chk.sv
 rtl/pi/pln_pi_crc.sv
 rtl/pi/pln_pi_engine.sv
+rtl/pi/pln_pi_range.sv
 rtl/pi/pln_pi.sv
 dv/model/pln_model_crc.c
 dv/unit/pi/tb_pi.sv
