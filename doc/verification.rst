@@ -1091,8 +1091,9 @@ Dataset Management
 ~~~~~~~~~~~~~~~~~~
 
 The tests in ``dv/tests/test_dsm.svh`` build each range list in host memory
-with the helpers of ``dv/tb/tb_dsm.svh`` and, except in ``dsm_mix``, run one command at a time, so
-the testbench can tie what it sees on the backend port to that command.
+with the helpers of ``dv/tb/tb_dsm.svh``. Except in ``dsm_mix`` they run one
+command at a time, so the testbench can tie what it sees on the backend port
+to that command.
 Each case states its status, and the test fails when the model expects
 another one. A command that reaches the backend must send exactly one
 Deallocate descriptor with the namespace, NR in ``be_desc_nlb`` and every
