@@ -197,9 +197,8 @@ firmware part never sees it.
   is not read, so an error window on it or a bad range changes nothing.
 - With AD set the list of (NR + 1) x 16 bytes is mapped like the data of a
   Write of one block, through PRP1 and PRP2 or SGL1, and takes the same Data
-  Transfer Error and SGL statuses. A Bit Bucket is allowed, and we take its
-  bytes as zeros, which makes its ranges length 0. The interface
-  specification says only that its bytes are dropped.
+  Transfer Error and SGL statuses. A Bit Bucket is SGL Descriptor Type
+  Invalid, as in a Write.
 - A range fails when its length is not 0 and SLBA + length is above NSZE or
   carries out of 64 bits. One failing range gives LBA Out of Range with DNR,
   and nothing is deallocated.

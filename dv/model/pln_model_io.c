@@ -797,8 +797,7 @@ static int check_fields(const uint32_t *sqe, struct io_cmd *cmd)
 
 /* DATASET MANAGEMENT
  * The range list moves like a Write of one block of (NR + 1) x 16 bytes
- * with no metadata. A Bit Bucket is allowed and its bytes reach the range
- * check as zeros. */
+ * with no metadata, so a Bit Bucket is a descriptor type error. */
 static void range_fields(const uint8_t *range, uint64_t *slba, uint64_t *blocks)
 {
   int i;
@@ -865,7 +864,7 @@ static void dataset_management(const uint32_t *sqe, struct io_cmd *cmd, struct i
     struct pm_sgl_loss loss;
 
     pm_sgl_loss_init(&loss);
-    pm_sgl_map_data(cmd->dptr1, cmd->dptr2, 1, cmd->data.addr, cmd->data.len, &loss);
+    pm_sgl_map_data(cmd->dptr1, cmd->dptr2, 0, cmd->data.addr, cmd->data.len, &loss);
     stream_sgl_loss(&cmd->data, &loss);
   } else {
     prp_walk(cmd, &cmd->data);

@@ -1678,8 +1678,8 @@ static void test_dsm(void)
   expect("dsm length 0 keeps", pm_media_written(1, 10), 1);
   expect("dsm length 1", pm_media_written(1, 265), 0);
 
-  /* SGL: a data block, a short list, a keyed block, and a bit bucket whose
-     bytes count as a range of length 0 */
+  /* SGL: a data block, a short list, a keyed block, and a bit bucket, which
+     a range list refuses as a Write does */
   media_blocks(1, 20, 4, 512);
   dsm_range(RANGE_BUF + 0x2003, 0, 20, 2);
   dsm_range(RANGE_BUF + 0x2003, 1, 5000, 9);
@@ -1695,8 +1695,8 @@ static void test_dsm(void)
   sqe[7] = 0;
   sqe[8] = 32;
   sqe[9] = 0x30 << 24;
-  expect("dsm sgl bucket", io(sqe), 0);
-  expect("dsm sgl deallocated", written_count(1, 20, 4), 2);
+  expect("dsm sgl bucket", io(sqe), 0x4011);
+  expect("dsm sgl bucket keeps", written_count(1, 20, 4), 4);
   sgl_desc(LIST_BUF + 16, RANGE_BUF + 0x2013, 16, 0x00);
   expect("dsm sgl two pieces", io(sqe), 0x4080);
 

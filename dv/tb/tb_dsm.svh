@@ -8,6 +8,7 @@ localparam int unsigned DsmFrameNone = 0;  // no Deallocate descriptor
 localparam int unsigned DsmFrameWhole = 1;  // NR + 1 beats, the ranges, none flagged
 localparam int unsigned DsmFrameRangeErr = 2;  // NR + 1 beats, the last one flagged
 localparam int unsigned DsmFrameListErr = 3;  // a single flagged beat
+localparam int unsigned DsmFrameFlagged = 4;  // a single flagged beat, or NR + 1 beats with the last flagged
 
 typedef struct {
   int unsigned     attr;
@@ -317,7 +318,13 @@ class dsm_calls;
     if (dsm_tag_ns[tag] != nsid - 1 || dsm_tag_nlb[tag] != dsm_nr)
       tb_fail($sformatf("%s: Deallocate of ns %0d NR %0d, expected ns %0d NR %0d", what,
                         dsm_tag_ns[tag], dsm_tag_nlb[tag], nsid - 1, dsm_nr));
-    if (kind == DsmFrameListErr) begin
+    if (kind == DsmFrameFlagged && beats != 1) begin
+      if (beats != dsm_nr + 1 || !dsm_frame_err[tag][beats-1] || !dsm_frame_last[tag][beats-1])
+        tb_fail($sformatf("%s: frame of %0d beats (%s), expected its last beat flagged", what,
+                          beats, frame_text(tag)));
+      return;
+    end
+    if (kind == DsmFrameListErr || kind == DsmFrameFlagged) begin
       if (beats != 1 || !dsm_frame_err[tag][0] || !dsm_frame_last[tag][0])
         tb_fail($sformatf("%s: frame of %0d beats (%s), expected a single flagged beat", what,
                           beats, frame_text(tag)));

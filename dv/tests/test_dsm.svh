@@ -4,6 +4,7 @@ localparam int unsigned DsmStDataXfer = 'h0004;
 localparam int unsigned DsmStInvalidNs = 'h400B;
 localparam int unsigned DsmStPrpOffset = 'h4013;
 localparam int unsigned DsmStLbaRange = 'h4080;
+localparam int unsigned DsmStSglType = 'h4011;
 
 localparam int unsigned DsmLocFuse = 'h0001;
 localparam int unsigned DsmLocNsid = 'h0004;
@@ -184,7 +185,8 @@ endtask
 // SGL
 // The list cut at random bytes into data blocks of any address, in one last
 // segment, in chained segments across 4 KiB boundaries, in SGL1 alone, and
-// with a range in a bit bucket.
+// with a bit bucket, which a range list takes as a Write does: the command
+// fails with SGL Descriptor Type Invalid and deallocates nothing.
 task automatic test_dsm_sgl();
   dsm_bring_up();
   for (int unsigned round = 0; round < 7; round++) begin
@@ -237,7 +239,9 @@ task automatic test_dsm_sgl();
       dsm_plan_sgl(pieces, per_segment, bucket);
     end else dsm_plan_sgl(pieces, per_segment);
     dsm_place_sgl();
-    dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), StSuccess, DsmFrameWhole, what);
+    if (round >= 5)
+      dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStSglType, DsmFrameFlagged, what);
+    else dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), StSuccess, DsmFrameWhole, what);
     dsm_read_all(2 - round % 2, DsmNsBig, lba, span, what);
   end
   wait_idle();
