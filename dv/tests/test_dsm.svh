@@ -247,7 +247,7 @@ task automatic test_dsm_sgl();
       dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), StSuccess, DsmFrameWhole, what);
     else begin
       dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStSglType,
-              (round == 7) ? DsmFrameEarlyErr : DsmFrameListErr, what);
+              (round == 7) ? DsmFrameListErr : DsmFrameFlagged, what);
       dsm_check_log(dsm_key_last, DsmNsBig, DsmLocNone, what);
     end
     dsm_read_all(2 - round % 2, DsmNsBig, lba, span, what);
@@ -488,7 +488,7 @@ task automatic test_dsm_slverr();
     what = $sformatf("%s, %0d ranges", what, count);
     err_window({line[63:4], 4'h0}, 16, 1);
     dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStDataXfer,
-            (round == 4) ? DsmFrameEarlyErr : DsmFrameListErr, what);
+            (round == 4) ? DsmFrameListErr : DsmFrameFlagged, what);
     dsm_check_log(dsm_key_last, DsmNsBig, DsmLocNone, what);
     err_window({line[63:4], 4'h0}, 16, 0);
     dsm_read_all(2 - round % 2, DsmNsBig, lba, span, what);
