@@ -26,7 +26,10 @@ module pln_pi_engine_chk
     input logic                s2_pi64,
     input logic    [      1:0] s2_pit,
     input logic                escape,
-    input status_t             st_now
+    input status_t             st_now,
+    input logic                out_valid,
+    input status_t             out_status,
+    input logic                out_failed
 );
 
   localparam logic [15:0] Poly16 = 16'h8BB7;
@@ -118,6 +121,8 @@ module pln_pi_engine_chk
   // REACHED CASES
   c_guard64_fail :
   cover property (s2_move && s2_hi && s2_pi64 && st_now == ST_GUARD_CHECK);
+  a_failed_bit :
+  assert property (out_valid |-> out_failed == (out_status != ST_SUCCESS));
   c_stag_fail :
   cover property (s2_move && s2_hi && st_now == ST_STAG_CHECK);
   c_pi64_split_dw1 :
@@ -156,5 +161,8 @@ bind pln_pi_engine pln_pi_engine_chk u_pln_pi_engine_chk (
     .s2_pi64   (s2_side.pi64),
     .s2_pit    (s2_side.pit),
     .escape    (escape),
-    .st_now    (st_now)
+    .st_now    (st_now),
+    .out_valid (out_valid),
+    .out_status(out_status),
+    .out_failed(out_failed)
 );

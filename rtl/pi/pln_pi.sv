@@ -266,6 +266,7 @@ module pln_pi
   logic                e_last;
   user_t               e_user;
   status_t             e_status;
+  logic                e_failed;
   logic                e_busy;
 
   pln_pi_engine #(
@@ -300,6 +301,7 @@ module pln_pi
       .out_last    (e_last),
       .out_user    (e_user),
       .out_status  (e_status),
+      .out_failed  (e_failed),
       .busy        (e_busy)
   );
 
@@ -357,7 +359,7 @@ module pln_pi
   assign blk_drop = e_first ? (drop_seen[e_user.chan] && !e_user.cmd_first && e_user.to_media) :
       blk_drop_q;
   assign out_of_range = range_valid && range_fail;
-  assign blk_fail = (e_status != ST_SUCCESS) || out_of_range;
+  assign blk_fail = e_failed || out_of_range;
   assign out_push = e_valid && e_user.emit && !blk_drop;
   assign en = out_in_ready;
 

@@ -37,6 +37,7 @@ module pln_pi_engine
     output logic                out_last,
     output logic    [UserW-1:0] out_user,
     output status_t             out_status,  // with out_last
+    output logic                out_failed,  // out_status is not success
     output logic                busy
 );
 
@@ -286,6 +287,8 @@ module pln_pi_engine
   logic    stag_fail;
   status_t st_now;
   status_t st_q;
+  logic    fail_now;
+  logic    fail_q;
 
   assign flags_beat = '{
           guard:
@@ -317,14 +320,24 @@ module pln_pi_engine
     else st_now = ST_SUCCESS;
   end
 
+  // The pipe's write error takes this bit, which is shallower than a compare
+  // of the encoded status.
+  assign fail_now = s2_side.check && !escape && (guard_fail || app_fail || ref_fail || stag_fail);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clr) begin
       flags_q <= '0;
       st_q    <= ST_SUCCESS;
+      fail_q  <= 1'b0;
     end else if (en && s2_valid) begin
       if (s2_side.lo) flags_q <= flags_beat;
-      if (s2_side.hi) st_q <= st_now;
-      else if (s2_side.first) st_q <= ST_SUCCESS;
+      if (s2_side.hi) begin
+        st_q   <= st_now;
+        fail_q <= fail_now;
+      end else if (s2_side.first) begin
+        st_q   <= ST_SUCCESS;
+        fail_q <= 1'b0;
+      end
     end
   end
 
@@ -334,6 +347,7 @@ module pln_pi_engine
   assign out_last   = s2_side.last;
   assign out_user   = s2_side.user;
   assign out_status = s2_side.hi ? st_now : s2_side.first ? ST_SUCCESS : st_q;
+  assign out_failed = s2_side.hi ? fail_now : !s2_side.first && fail_q;
   assign busy       = s1_valid || s2_valid;
 
 endmodule
