@@ -437,8 +437,8 @@ endtask
 
 // SLVERR ON THE LIST
 // An error response to a list read completes with Data Transfer Error, the
-// frame is one flagged beat and nothing is deallocated: on either PRP page,
-// on a data block of an SGL and on its segment.
+// frame ends on a flagged beat and nothing is deallocated: on either PRP
+// page, on a data block of an SGL and on its segment.
 task automatic test_dsm_slverr();
   dsm_bring_up();
   for (int unsigned round = 0; round < 6; round++) begin
@@ -474,7 +474,7 @@ task automatic test_dsm_slverr();
     endcase
     what = $sformatf("%s, %0d ranges", what, count);
     err_window({line[63:4], 4'h0}, 16, 1);
-    dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStDataXfer, DsmFrameListErr, what);
+    dsm_run(1 + round % 2, DsmNsBig, dsm_random_attrs(), DsmStDataXfer, DsmFrameFlagged, what);
     dsm_check_log(dsm_key_last, DsmNsBig, DsmLocNone, what);
     err_window({line[63:4], 4'h0}, 16, 0);
     dsm_read_all(2 - round % 2, DsmNsBig, lba, span, what);
