@@ -123,6 +123,7 @@ static void identify_namespace(uint32_t nsid, uint8_t *page)
     page[28] = (uint8_t)((1 << (ns->pit - 1)) | (ns->pi_first ? 0x08 : 0x10));
     page[29] = (uint8_t)(ns->pit | (ns->pi_first ? 0x08 : 0));
   }
+  page[33] = 0x01; /* DLFEAT: deallocated blocks read as zeros, guard all ones */
   put_le(page, 128, (uint64_t)ns->ms | ((uint64_t)(ns->lba4k ? 12 : 9) << 16), 4);
 }
 

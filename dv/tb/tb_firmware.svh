@@ -125,6 +125,7 @@ function automatic void fw_identify_namespace(int unsigned nsid, ref bit [7:0] p
     page[28] = (1 << (ns_pit[n] - 1)) | (ns_pi_first[n] ? 8'h08 : 8'h10);
     page[29] = ns_pit[n] | (ns_pi_first[n] ? 8'h08 : 8'h00);
   end
+  page[33] = 8'h01;  // DLFEAT: deallocated blocks read as zeros, guard all ones
   fw_put(page, 128, ns_ms[n] | ((ns_lba4k[n] ? 12 : 9) << 16), 4);
 endfunction
 

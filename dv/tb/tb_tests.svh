@@ -92,6 +92,7 @@ initial begin
     "queue_16m_cross": fork test_queue_16m_cross(); join
     "fetch_rr_group": fork test_fetch_rr_group(); join
     "be_flush_fields": fork test_be_flush_fields(); join
+    "be_io_fields": fork test_be_io_fields(); join
     "chan_reload": fork test_chan_reload(); join
     "sgl_meta_page_end": fork test_sgl_meta_page_end(); join
     "ns_format_sweep": fork test_ns_format_sweep(); join

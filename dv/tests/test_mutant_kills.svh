@@ -148,6 +148,65 @@ task automatic test_be_flush_fields();
   if (flushes_seen != 8) tb_fail($sformatf("%0d Flush descriptors seen, expected 8", flushes_seen));
 endtask
 
+// DESCRIPTOR FIELDS OF DATA COMMANDS
+// A descriptor carries FUA, PRACT, PRCHK, SLBA and NLB of its command as the
+// entry holds them. Each command runs alone, so the last descriptor seen is
+// its own.
+task automatic test_be_io_fields();
+  int unsigned     key;
+  int unsigned     seen;
+  int unsigned     want_seen;
+  bit              fua;
+  bit              pract;
+  bit        [2:0] prchk;
+  longint unsigned slba;
+  int unsigned     blocks;
+  int unsigned     opcode;
+  logic      [4:0] got_flags;
+  logic     [63:0] got_slba;
+  logic     [15:0] got_nlb;
+  bring_up();
+  set_namespace(1, 4096, 0, 8, 1, 3, 0);
+  create_pair(1, 16);
+  seen = 0;
+  fork
+    forever begin
+      @(posedge clk);
+      if (be_desc_valid && be_desc_ready && be_desc_op != 3'(pln_pkg::BE_OP_CANCEL)) begin
+        seen++;
+        got_flags = {be_desc_fua, be_desc_pract, be_desc_prchk};
+        got_slba  = be_desc_slba;
+        got_nlb   = be_desc_nlb;
+      end
+    end
+  join_none
+
+  want_seen = 0;
+  for (int unsigned i = 0; i < 32; i++) begin
+    fua    = i[0];
+    pract  = i[1];
+    prchk  = (i[2] ? 3'b100 : 3'b000) | (i[3] ? 3'b010 : 3'b000);
+    slba   = 64 + 8 * i;
+    blocks = 1 + i % 4;
+    case (i[4])
+      1'b0: opcode = pln_pkg::OPC_NVM_WRITE;
+      default: opcode = pln_pkg::OPC_NVM_READ;
+    endcase
+    io_command(1, opcode, 1, slba, blocks, key, .cdw12_extra((32'(fua) << 30) | (32'(pract) << 29) |
+                                                            (32'(prchk) << 26)),
+               .cdw15(32'hFFFF_0000), .host_pi(opcode == pln_pkg::OPC_NVM_WRITE));
+    wait_cmd(key);
+    want_seen++;
+    if (seen != want_seen)
+      tb_fail($sformatf("command %0d: %0d descriptors seen, expected %0d", i, seen, want_seen));
+    else if (got_flags != {fua, pract, prchk} || got_slba != slba || got_nlb != 16'(blocks - 1))
+      tb_fail($sformatf({"command %0d: descriptor FUA, PRACT, PRCHK %b, SLBA %0d, NLB %0d, ",
+                         "expected %b, %0d, %0d"}, i, got_flags, got_slba, got_nlb,
+                        {fua, pract, prchk}, slba, blocks - 1));
+  end
+  wait_idle();
+endtask
+
 // CHANNEL LOADED IN THE CYCLE AFTER ITS RELEASE
 // A read on SQ 1 takes channel 0, and a read on SQ 2 is rung after a delay
 // that grows by one cycle each round. In some rounds the binder gives channel
