@@ -76,7 +76,9 @@ task automatic dsm_send_list(int unsigned sqid, int unsigned nsid, bit [127:0] r
   attrs = (ad ? DsmAd : 0) | host_rng.range(0, 3);
   if (!sgl) dsm_prp(sqid, nsid, key, .attrs(attrs), .ring(0));
   else if (host_rng.chance(20)) dsm_sgl(sqid, nsid, key, 1, 0, .attrs(attrs), .ring(0));
-  else dsm_sgl(sqid, nsid, key, host_rng.range(2, 16), host_rng.range(1, 6), .attrs(attrs), .ring(0));
+  else
+    dsm_sgl(sqid, nsid, key, host_rng.range(2, 16), host_rng.range(1, 6), .attrs(attrs),
+            .ring(0));
   if (!ad && !sgl) foreach (dsm_pages[page]) dsm_unread_page[page] = 1;
 
   dsm_list_first[key] = dsm_pool.size();
@@ -118,8 +120,8 @@ function automatic void dsm_watch_frame_end(int unsigned tag, bit err);
   match = -1;
   dsm_watch_framed[tag] = 1;
   if (dsm_watch_beats.size() != dsm_watch_nr[tag] + 1)
-    tb_fail($sformatf("Deallocate tag %0h: frame of %0d beats for NR %0d", tag, dsm_watch_beats.size(),
-                      dsm_watch_nr[tag]));
+    tb_fail($sformatf("Deallocate tag %0h: frame of %0d beats for NR %0d", tag,
+                      dsm_watch_beats.size(), dsm_watch_nr[tag]));
   foreach (dsm_list_first[k]) begin
     bit same;
     if (!cmds.exists(k) || cmds[k].done || dsm_list_count[k] != dsm_watch_beats.size()) continue;
@@ -282,7 +284,7 @@ function automatic void dsm_release();
   end
 endfunction
 
-// A run of free slots, or -1 after a few tries.
+// a free run of slots, or -1
 function automatic int dsm_pick_run(int unsigned nsid, int unsigned count);
   for (int unsigned attempt = 0; attempt < 24; attempt++) begin
     int unsigned first;
@@ -350,8 +352,9 @@ endfunction
 // With AD set the ranges fall in the held run of slots, except a few of
 // length 0 anywhere, a few that end exactly at NSZE and, in some commands,
 // one that fails. With AD clear the list is never read, so any range goes.
-task automatic dsm_random_dsm(int unsigned sqid, int unsigned nsid, bit ad, longint unsigned run_lba,
-                              int unsigned run_blocks, output int unsigned key);
+task automatic dsm_random_dsm(int unsigned sqid, int unsigned nsid, bit ad,
+                              longint unsigned run_lba, int unsigned run_blocks,
+                              output int unsigned key);
   bit [127:0] ranges[$];
   int unsigned count;
   int bad;
@@ -477,8 +480,8 @@ task automatic test_dsm_random();
   dsm_traffic(commands, host_rng.range(4, 32));
   wait_idle();
   dsm_check_frames("random mix");
-  $display("tb: %0d Dataset Management commands with AD set, %0d Deallocate descriptors, %0d frames",
-           dsm_ad_sent, dsm_desc_seen, dsm_frame_total());
+  $display("tb: %0d commands with AD set, %0d Deallocate descriptors, %0d frames", dsm_ad_sent,
+           dsm_desc_seen, dsm_frame_total());
   if (dsm_desc_seen != dsm_ad_sent)
     tb_fail($sformatf("%0d Deallocate descriptors for %0d commands with AD set", dsm_desc_seen,
                       dsm_ad_sent));
@@ -512,7 +515,7 @@ task automatic dsm_wait_desc(int unsigned count, string what);
     tb_fail($sformatf("%0d Deallocate descriptors %s, expected %0d", dsm_desc_seen, what, count));
 endtask
 
-// Backend media of a run of blocks, for a check that does not rest on the model.
+// backend media, for a check apart from the model
 function automatic void dsm_media_snapshot(int unsigned nsid, longint unsigned lba,
                                            int unsigned blocks, ref int unsigned image[$]);
   image.delete();
@@ -571,7 +574,8 @@ task automatic test_dsm_abort_shutdown();
   err_abort(2, cmds[key].cid, abort_key);
   wait_cycles(500);
   if (cmds[key].done) tb_fail("the Dataset Management waiting for a channel completed early");
-  if (u_be.desc_count[pln_pkg::BE_OP_CANCEL] != cancels) tb_fail("a cancel while every channel was held");
+  if (u_be.desc_count[pln_pkg::BE_OP_CANCEL] != cancels)
+    tb_fail("a cancel while every channel was held");
 
   u_be.latency_min = 3000;
   u_be.latency_max = 3000;
@@ -579,11 +583,13 @@ task automatic test_dsm_abort_shutdown();
   for (int unsigned i = 0; i < 50000 && dsm_cancel_seen == 0; i++) @(posedge clk);
   if (dsm_cancel_seen != 1) tb_fail($sformatf("%0d cancels of the Deallocate", dsm_cancel_seen));
   err_wait_done(abort_key, 20000, "Abort");
-  $display("tb: cancel at cycle %0d, Abort done at %0d, Dataset Management %s", dsm_last_cancel_cycle,
-           cmds[abort_key].done_cycle, cmds[key].done ? "already done" : "still waiting");
+  $display("tb: cancel at cycle %0d, Abort done at %0d, Dataset Management %s",
+           dsm_last_cancel_cycle, cmds[abort_key].done_cycle,
+           cmds[key].done ? "already done" : "still waiting");
 
   flushes = u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL];
-  if (!cmds[key].done) $display("tb: CC.SHN written while the aborted command waits for its status");
+  if (!cmds[key].done)
+    $display("tb: CC.SHN written while the aborted command waits for its status");
   dsm_write_shn(1);
   csts = 0;
   for (int i = 0; i < 4000 && csts[3:2] != 2'b10; i++) begin
@@ -592,17 +598,20 @@ task automatic test_dsm_abort_shutdown();
       tb_fail($sformatf("CSTS.SHST %b during the shutdown", csts[3:2]));
     wait_cycles(20);
   end
-  if (csts[3:2] != 2'b10) tb_fail($sformatf("CSTS.SHST %b, the shutdown did not finish", csts[3:2]));
+  if (csts[3:2] != 2'b10)
+    tb_fail($sformatf("CSTS.SHST %b, the shutdown did not finish", csts[3:2]));
   if (u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL] != flushes + 1)
-    tb_fail($sformatf("%0d flush-all descriptors, expected 1", u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL] - flushes));
+    tb_fail($sformatf("%0d flush-all descriptors, expected 1",
+                      u_be.desc_count[pln_pkg::BE_OP_FLUSH_ALL] - flushes));
   if (tag >= 0 && dsm_flush_all_cycle < err_status_cycle[tag])
     tb_fail("the flush-all went out before the status of the aborted Deallocate");
 
   err_expect_outcome(key, abort_key, 1, "Dataset Management waiting for a channel");
   if (tag >= 0) begin
     if (dsm_watch_framed[tag]) tb_fail("the aborted Dataset Management sent a frame");
-    if (err_status_cycle[tag] < dsm_last_cancel_cycle || err_status_cycle[tag] > cmds[key].done_cycle)
-      tb_fail($sformatf("aborted Dataset Management completed at cycle %0d, its status taken at %0d",
+    if (err_status_cycle[tag] < dsm_last_cancel_cycle ||
+        err_status_cycle[tag] > cmds[key].done_cycle)
+      tb_fail($sformatf("aborted command completed at cycle %0d, its status taken at %0d",
                         cmds[key].done_cycle, err_status_cycle[tag]));
     if (err_status_code[tag] != pln_pkg::BE_ST_ABORTED)
       tb_fail($sformatf("backend status %0d for the cancelled Deallocate", err_status_code[tag]));
@@ -613,7 +622,7 @@ task automatic test_dsm_abort_shutdown();
   check_media();
   check_host_memory();
 
-  // deallocation works again after a controller reset
+  // after a controller reset
   u_be.latency_min = 10;
   u_be.latency_max = 80;
   dsm_write_shn(0);
@@ -652,7 +661,7 @@ task automatic dsm_drop_pair(int unsigned qid);
   if (status != StSuccess) tb_fail($sformatf("Delete I/O CQ %0d %s", qid, status_text(status)));
 endtask
 
-// Dataset Management with AD set over blocks of data, one command per 8 blocks.
+// one command with AD set per 8 blocks of data
 task automatic dsm_over_data(int unsigned sqid, longint unsigned lba, int unsigned count,
                              ref int unsigned keys[$], input bit ring = 1);
   for (int unsigned i = 0; i < count; i++) begin
@@ -678,7 +687,8 @@ task automatic dsm_delete_unfetched();
   cq_hold[1] = 1;
   for (int unsigned i = 0; i < 3; i++) io_command(1, pln_pkg::OPC_NVM_FLUSH, 1, 0, 1, key);
   for (int unsigned i = 0; i < 5000 && cq_posted[1] < 3; i++) @(posedge clk);
-  if (cq_posted[1] != 3) tb_fail($sformatf("%0d CQEs on CQ 1 of 4 entries, expected 3", cq_posted[1]));
+  if (cq_posted[1] != 3)
+    tb_fail($sformatf("%0d CQEs on CQ 1 of 4 entries, expected 3", cq_posted[1]));
   descriptors = dsm_desc_seen;
   dsm_over_data(1, 8192, 10, keys);
   foreach (keys[i]) begin
@@ -717,14 +727,17 @@ task automatic dsm_delete_fetched();
   dsm_delete_sq(2, delete_key);
   ring_sq(0);
   wait_cycles(1500);
-  if (cmds[delete_key].done) tb_fail("Delete I/O SQ completed while its commands wait for channels");
+  if (cmds[delete_key].done)
+    tb_fail("Delete I/O SQ completed while its commands wait for channels");
   u_be.wr_ready_percent = 85;
   err_wait_done(delete_key, 60000, "Delete I/O SQ of waiting commands");
   wait_cycles(200);
   foreach (keys[i]) begin
-    if (!cmds[keys[i]].done) tb_fail($sformatf("Dataset Management %0d not done after the Delete", i));
+    if (!cmds[keys[i]].done)
+      tb_fail($sformatf("Dataset Management %0d not done after the Delete", i));
     else if (cmds[keys[i]].status != StSuccess)
-      tb_fail($sformatf("fetched Dataset Management %0d: %s", i, status_text(cmds[keys[i]].status)));
+      tb_fail($sformatf("fetched Dataset Management %0d: %s", i,
+                        status_text(cmds[keys[i]].status)));
   end
   if (u_mem.cqe_write_cycle[2] > u_mem.cqe_write_cycle[0])
     tb_fail("a CQE of the deleted SQ was written after the Delete's");
