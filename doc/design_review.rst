@@ -296,6 +296,21 @@ before the RTL was written. Each finding came with a failing case and
 changed the plan, and each row names the top-level test that runs the case.
 The tests were written from doc/interface.rst and the C model.
 
+Each row's test was also run, on the large build, against a copy of the tree
+with the row's fault put back, and failed there:
+
+- D1: decode takes the PRP1 offset check for Read, Write and Compare only
+  (``dsm_field_checks``);
+- D2: the range check fails a range whose low half of the end equals that of
+  NSZE (``>=`` for ``>``, ``dsm_nsze``);
+- D3: the backend model reads the PI field of never-written and deallocated
+  blocks as zeros (``dsm_pi_read``);
+- D4: every mailbox transfer moves data to the host, so no host data reaches
+  the region (``mbox_h2c``);
+- D5: the backend model answers the cancel of a Deallocate only after a
+  frame (``dsm_abort_shutdown``: the aborted command does not complete
+  within its 20,000-cycle bound and SHST stays 01b).
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 30 18
