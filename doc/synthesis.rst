@@ -89,14 +89,15 @@ Figures
 -------
 
 The figures of this section were measured by ``make synth`` on commit
-``166daa3``, the RTL with the 64-bit guard format. The tables are filled from
+``f172356``, the RTL with Dataset Management. The small build's run is the
+synthesis step of ``make pnr`` on the same RTL. The tables are filled from
 ``summary.txt`` of the two builds, and the worst path by the layout estimate
 from ``estimate.txt``. Release 1.0 (commit ``ed84a53``) gave a protection
 engine of 422 um2 (1.6% of the small build), a small build of 27,053 um2 and
 a large build of 28,699 um2, with slacks of 6.2 and 7.1 ps (small) and 46.4
 and 92.4 ps (large) by the layout estimate and at an ideal clock.
 
-.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``166daa3``
+.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``f172356``
    :header-rows: 1
 
    * - Unit
@@ -106,80 +107,80 @@ and 92.4 ps (large) by the layout estimate and at an ideal clock.
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 9,427
+     - 9,497
      - 32.5%
      - 871
-     - 9,479
+     - 9,566
      - 953
    * - ``pln_dma``
-     - 3,543
-     - 12.2%
+     - 3,540
+     - 12.1%
      - 0
      - 3,552
      - 0
    * - ``pln_err``
-     - 2,312
-     - 8.0%
+     - 2,306
+     - 7.9%
      - 0
-     - 3,231
+     - 3,244
      - 0
    * - ``pln_stage``
-     - 2,184
+     - 2,196
      - 7.5%
      - 11,008
-     - 2,186
+     - 2,192
      - 11,008
    * - ``pln_queue``
-     - 2,137
-     - 7.4%
+     - 2,138
+     - 7.3%
      - 0
-     - 2,336
+     - 2,341
      - 1,483
    * - ``pln_ctx``
-     - 1,631
+     - 1,630
      - 5.6%
      - 3,117
      - 606
      - 16,486
    * - ``pln_mbox``
-     - 1,622
+     - 1,623
      - 5.6%
      - 0
-     - 1,994
+     - 2,003
      - 1,483
    * - ``pln_decode``
-     - 1,251
-     - 4.3%
-     - 0
-     - 1,317
-     - 0
-   * - ``pln_cpl``
-     - 1,129
-     - 3.9%
-     - 330
-     - 1,879
-     - 3,956
-   * - ``pln_intr``
-     - 801
-     - 2.8%
-     - 0
      - 1,242
-     - 742
-   * - ``pln_pi`` without the engine
-     - 756
-     - 2.6%
-     - 0
-     - 755
-     - 0
-   * - ``pln_pi_engine``
-     - 1,209
      - 4.2%
      - 0
-     - 1,287
+     - 1,300
+     - 0
+   * - ``pln_cpl``
+     - 1,132
+     - 3.9%
+     - 330
+     - 1,874
+     - 3,956
+   * - ``pln_intr``
+     - 803
+     - 2.7%
+     - 0
+     - 1,244
+     - 742
+   * - ``pln_pi`` without the engine
+     - 901
+     - 3.1%
+     - 0
+     - 943
+     - 0
+   * - ``pln_pi_engine``
+     - 1,245
+     - 4.3%
+     - 0
+     - 1,290
      - 0
    * - ``pln_be``
-     - 392
-     - 1.4%
+     - 393
+     - 1.3%
      - 0
      - 393
      - 0
@@ -187,28 +188,28 @@ and 92.4 ps (large) by the layout estimate and at an ideal clock.
      - 349
      - 1.2%
      - 989
-     - 516
+     - 517
      - 989
    * - ``pln_bar``
      - 176
      - 0.6%
      - 0
-     - 177
+     - 176
      - 0
    * - ``pln_ctrl``
      - 74
      - 0.3%
      - 0
-     - 73
+     - 74
      - 0
    * - ``pln_top`` itself
-     - 4
+     - 3
      - 0.0%
      - 0
      - 6
      - 0
 
-.. list-table:: Totals and targets, ``make synth``, commit ``166daa3``
+.. list-table:: Totals and targets, ``make synth``, commit ``f172356``
    :header-rows: 1
 
    * - Figure
@@ -217,8 +218,8 @@ and 92.4 ps (large) by the layout estimate and at an ideal clock.
      - Target
      - Result
    * - Standard-cell area
-     - 31,031 um2
-     - 28,997 um2
+     - 31,319 um2
+     - 29,248 um2
      -
      -
    * - Macro area
@@ -233,16 +234,16 @@ and 92.4 ps (large) by the layout estimate and at an ideal clock.
      - met
    * - Engine share of the small build
      -
-     - 4.2%
+     - 4.3%
      - at most 10%
      - met
    * - ``pln_xfer`` cells in the small build
      -
-     - 9,427 um2
+     - 9,497 um2
      - at most 7,000 um2 (goal of the walk engine)
      - missed
 
-.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``166daa3``
+.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``f172356``
    :header-rows: 1
 
    * - Figure
@@ -250,25 +251,29 @@ and 92.4 ps (large) by the layout estimate and at an ideal clock.
      - Small
    * - Slack by the layout estimate
      - 5.7 ps (met)
-     - 8.0 ps (met)
+     - 11.0 ps (met)
    * - Worst path by the layout estimate
-     - ``rd_chan`` to ``c_page`` in the read stage of the walk engine
-     - ``rd_chan`` to ``c_page`` in the read stage of the walk engine
+     - ``s0_data`` to the low sum of the range check in ``pln_pi``
+     - ``s0_data`` to the low sum of the range check in ``pln_pi``
    * - Slack at an ideal clock
-     - 53.1 ps (met)
-     - 29.6 ps (met)
+     - -9.5 ps (missed)
+     - 71.4 ps (met)
    * - Worst path at an ideal clock, depth
-     - ``u_mbox`` completion tag to the forward queue's held entry, 29
-     - ``rd_chan`` to ``c_page`` of the walk engine, 34
+     - ``w_cut`` to ``d_len`` in the write stage of the walk engine, 25
+     - ``dq_load`` to ``seg_left`` of the descriptor decode, 17
    * - Protection engine at an ideal clock
-     - 141.2 ps (``s1_side`` to the CRC-64 register)
-     - 123.7 ps (``s1_side`` to the CRC-64 register)
+     - 117.6 ps (``s1_side`` to the CRC-64 register)
+     - 127.6 ps (``s1_side`` to the CRC-64 register)
 
-No endpoint has a negative slack in either view of either build. The
-protection engine grew from 422 to 1,209 um2 in the small build with the
-CRC-64 stages, the 16-byte PI field logic and the storage tag check, and
-``pln_xfer`` from 8,751 to 9,427 um2 with the format fields of the channel
-rows and the registered issue room.
+The large build misses the ideal-clock view by 9.5 ps in the write stage of
+the walk engine, which Dataset Management did not change. On commit
+``ce35918``, one RTL edit earlier, the same build met both views (29.0 ps by
+the layout estimate, 18.1 ps at an ideal clock) while the small build missed
+the ideal-clock view by 68.9 ps on the write error of the block pipe, which
+``f172356`` then shortened with a failure bit from the engine. Both attempts
+are listed in the README's known issues. The range check of Deallocate
+lists adds about 145 um2 to ``pln_pi``. Merging the two CRC updates into one
+parameterised module left the engine's area as it was.
 
 Walk engine, before and after
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
