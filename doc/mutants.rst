@@ -78,6 +78,13 @@ the drawn commit adds or changes against ``REV``, alone or together with
 to 56 were drawn that way from the lines of the 64-bit guard format in
 ``rtl/pi``, ``pln_decode``, ``pln_mbox_ns``, ``pln_xfer_bind`` and
 ``pln_be`` (three control and three data rows), and all six are killed.
+Rows 57 to 64 were drawn the same way from the lines of Dataset Management
+in ``pln_decode``, ``pln_xfer_bind``, ``pln_xfer_chan``, ``pln_pi``,
+``pln_pi_range`` and ``pln_err_log``, in two draws of six and two rows,
+because the line of row 57 was rewritten for timing before its first run
+and the row left the table. Row 59 is waived as equivalent, with its reason
+in the table, and the other six rows (three control and three data) are
+killed, row 64 by ``be_io_fields``, which was written for it.
 
 Running
 -------

@@ -2447,7 +2447,10 @@ Figures
 The figures are kept here and nowhere else in the verification notes. Each
 names the make target that measured it and the commit it was measured on.
 The RTL of ``98642b3`` is that of ``166daa3``, on which the throughput was
-measured. ``make coverage`` writes the figures of each unit to
+measured. The RTL with Dataset Management (``f172356``) has not yet been
+through a whole run of ``make test``, ``make coverage``, ``make formal`` or
+``make perf``. The runs that it has been through are listed in the README
+under Measured results. ``make coverage`` writes the figures of each unit to
 ``build/cov/report.txt``.
 
 .. list-table::
