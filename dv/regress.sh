@@ -175,8 +175,11 @@ if [ $verilator = 1 ]; then
       build_current "$dir" && [ -x "$dir/$binary" ] && continue
       echo "all: $name"
       echo "$name:"
-      printf '\t+$(MAKE) -C %s -f %s.mk >>%s 2>&1 || touch %s\n' "$dir" "$binary" \
-        "$out/build_$name.log" "$out/build_$name.failed"
+      # A failed make is run once more, because under -j Verilator's objects
+      # can read its precompiled header while it is still being written.
+      printf '\t+$(MAKE) -C %s -f %s.mk >>%s 2>&1 || $(MAKE) -C %s -f %s.mk >>%s 2>&1 || touch %s\n' \
+        "$dir" "$binary" "$out/build_$name.log" "$dir" "$binary" "$out/build_$name.log" \
+        "$out/build_$name.failed"
       printf '\tprintf %%s "%s" >%s\n' "${VL_BUILD_OPTS:-}" "$dir/.stamp.new"
     done
   } >"$out/builds.mk"
