@@ -30,7 +30,6 @@ localparam int unsigned StFwInvalidOpcode = 'h4001;
 localparam int unsigned StFwInvalidField = 'h4002;
 localparam int unsigned StFwDataXfer = 'h0004;
 localparam int unsigned StFwInvalidNs = 'h400B;
-localparam int unsigned StFwLbaRange = 'h4080;
 localparam int unsigned StFwInvalidLog = 'h4109;
 
 localparam int unsigned FwOpcImageDownload = 'h11;
