@@ -95,7 +95,8 @@ include tools/equiv.mk
 # The synthesized netlist runs the top-level testbench with the cell models
 # of the platform. gls-<build> starts from a random state like the
 # regression, and xstart-<build> starts from unknown values and fails when a
-# control output is unknown after reset.
+# control output is unknown after reset or an output of pln_top is neither
+# checked nor listed as data.
 .PHONY: $(BUILDS:%=gls-%) $(BUILDS:%=xstart-%)
 
 # A gate-level test can run past the 900 s that a regression test is given.
@@ -111,6 +112,7 @@ $(BUILDS:%=gls-%): gls-%:
 	  dv/regress.sh $(BUILD_DIR)/gls/$*/gls.list
 
 $(BUILDS:%=xstart-%): xstart-%:
+	dv/gls/check_outputs.sh
 	dv/gls/filelist.sh $* $(BUILD_DIR)/syn/$*/pln_top.v $(BUILD_DIR)/gls/$*
 	$(call gate_list,dv/gls/xstart.list,$*,$(BUILD_DIR)/gls/$*/xstart.list)
 	FILELIST_DIR=$(BUILD_DIR)/gls/$* TB_FILELIST=dv/gls/tb_xstart.f REGRESS_OUT=$(BUILD_DIR)/gls/$*/xstart \

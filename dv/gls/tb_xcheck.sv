@@ -2,17 +2,15 @@
 module tb_xcheck (
     input logic clk,
     input logic rst_n,
+
+    // BAR0
     input logic s_bar_awready,
     input logic s_bar_wready,
     input logic s_bar_bvalid,
     input logic s_bar_arready,
     input logic s_bar_rvalid,
-    input logic s_fw_awready,
-    input logic s_fw_wready,
-    input logic s_fw_bvalid,
-    input logic s_fw_arready,
-    input logic s_fw_rvalid,
-    input logic fw_irq,
+
+    // HOST MEMORY
     input logic m_axi_awvalid,
     input logic m_axi_wvalid,
     input logic m_axi_wlast,
@@ -20,10 +18,14 @@ module tb_xcheck (
     input logic m_axi_arvalid,
     input logic m_axi_rready,
     input logic m_axi_flush_req,
+
+    // MSI-X MESSAGES
     input logic m_msix_awvalid,
     input logic m_msix_wvalid,
     input logic m_msix_bready,
     input logic m_msix_flush_req,
+
+    // BACKEND
     input logic be_desc_valid,
     input logic be_wr_valid,
     input logic be_wr_last,
@@ -31,72 +33,34 @@ module tb_xcheck (
     input logic be_credit_valid,
     input logic be_rd_ready,
     input logic be_status_ready,
-    input logic be_abort_req
+    input logic be_alloc_ready,
+    input logic be_abort_req,
+
+    // FIRMWARE MAILBOX
+    input logic s_fw_awready,
+    input logic s_fw_wready,
+    input logic s_fw_bvalid,
+    input logic s_fw_arready,
+    input logic s_fw_rvalid,
+    input logic fw_irq
 );
 
-  localparam int unsigned NumControl = 27;
+  // Each input but clk and rst_n is the signal of exactly one check below, and
+  // every output of pln_top that is not an input here is listed in
+  // dv/gls/data_outputs.list. dv/gls/check_outputs.sh fails the run otherwise.
+  `define XCHECK_KNOWN(signal) \
+  if ($isunknown(signal)) begin \
+    unknown = 1; \
+    if (unknown_cycles < 4) $error("tb_xcheck: %s is %b at %0t", `"signal`", signal, $time); \
+  end
 
-  // CONTROL OUTPUTS
-  logic [NumControl-1:0] control;
-  assign control = {
-    s_bar_awready,
-    s_bar_wready,
-    s_bar_bvalid,
-    s_bar_arready,
-    s_bar_rvalid,
-    s_fw_awready,
-    s_fw_wready,
-    s_fw_bvalid,
-    s_fw_arready,
-    s_fw_rvalid,
-    fw_irq,
-    m_axi_awvalid,
-    m_axi_wvalid,
-    m_axi_bready,
-    m_axi_arvalid,
-    m_axi_rready,
-    m_axi_flush_req,
-    m_msix_awvalid,
-    m_msix_wvalid,
-    m_msix_bready,
-    m_msix_flush_req,
-    be_desc_valid,
-    be_wr_valid,
-    be_credit_valid,
-    be_rd_ready,
-    be_status_ready,
-    be_abort_req
-  };
-
-  string names[NumControl] = '{
-      "s_bar_awready",
-      "s_bar_wready",
-      "s_bar_bvalid",
-      "s_bar_arready",
-      "s_bar_rvalid",
-      "s_fw_awready",
-      "s_fw_wready",
-      "s_fw_bvalid",
-      "s_fw_arready",
-      "s_fw_rvalid",
-      "fw_irq",
-      "m_axi_awvalid",
-      "m_axi_wvalid",
-      "m_axi_bready",
-      "m_axi_arvalid",
-      "m_axi_rready",
-      "m_axi_flush_req",
-      "m_msix_awvalid",
-      "m_msix_wvalid",
-      "m_msix_bready",
-      "m_msix_flush_req",
-      "be_desc_valid",
-      "be_wr_valid",
-      "be_credit_valid",
-      "be_rd_ready",
-      "be_status_ready",
-      "be_abort_req"
-  };
+  // Qualifiers of a beat count only while its valid is asserted, like the data.
+  `define XCHECK_KNOWN_WITH(valid, signal) \
+  if (valid === 1'b1 && $isunknown(signal)) begin \
+    unknown = 1; \
+    if (unknown_cycles < 4) \
+      $error("tb_xcheck: %s is %b with %s at %0t", `"signal`", signal, `"valid`", $time); \
+  end
 
   // CHECK
   // The reset is synchronous, so the outputs are judged from the edge after
@@ -107,27 +71,46 @@ module tb_xcheck (
 
   always @(posedge clk) begin
     bit unknown;
+    unknown = 0;
     if (reset_sampled) begin
       checked_cycles++;
-      unknown = $isunknown(control);
-      if (unknown && unknown_cycles < 4) begin
-        for (int i = 0; i < NumControl; i++) begin
-          if ($isunknown(control[NumControl-1-i])) begin
-            $error("tb_xcheck: %s is %b at %0t", names[i], control[NumControl-1-i], $time);
-          end
-        end
-      end
 
-      // Qualifiers of a beat count only while its valid is asserted, like the data.
-      if (m_axi_wvalid === 1'b1 && $isunknown(m_axi_wlast)) begin
-        unknown = 1;
-        $error("tb_xcheck: m_axi_wlast is %b with m_axi_wvalid at %0t", m_axi_wlast, $time);
-      end
-      if (be_wr_valid === 1'b1 && $isunknown({be_wr_last, be_wr_err})) begin
-        unknown = 1;
-        $error("tb_xcheck: be_wr_last and be_wr_err are %b with be_wr_valid at %0t", {
-               be_wr_last, be_wr_err}, $time);
-      end
+      `XCHECK_KNOWN(s_bar_awready)
+      `XCHECK_KNOWN(s_bar_wready)
+      `XCHECK_KNOWN(s_bar_bvalid)
+      `XCHECK_KNOWN(s_bar_arready)
+      `XCHECK_KNOWN(s_bar_rvalid)
+
+      `XCHECK_KNOWN(m_axi_awvalid)
+      `XCHECK_KNOWN(m_axi_wvalid)
+      `XCHECK_KNOWN_WITH(m_axi_wvalid, m_axi_wlast)
+      `XCHECK_KNOWN(m_axi_bready)
+      `XCHECK_KNOWN(m_axi_arvalid)
+      `XCHECK_KNOWN(m_axi_rready)
+      `XCHECK_KNOWN(m_axi_flush_req)
+
+      `XCHECK_KNOWN(m_msix_awvalid)
+      `XCHECK_KNOWN(m_msix_wvalid)
+      `XCHECK_KNOWN(m_msix_bready)
+      `XCHECK_KNOWN(m_msix_flush_req)
+
+      `XCHECK_KNOWN(be_desc_valid)
+      `XCHECK_KNOWN(be_wr_valid)
+      `XCHECK_KNOWN_WITH(be_wr_valid, be_wr_last)
+      `XCHECK_KNOWN_WITH(be_wr_valid, be_wr_err)
+      `XCHECK_KNOWN(be_credit_valid)
+      `XCHECK_KNOWN(be_rd_ready)
+      `XCHECK_KNOWN(be_status_ready)
+      `XCHECK_KNOWN(be_alloc_ready)
+      `XCHECK_KNOWN(be_abort_req)
+
+      `XCHECK_KNOWN(s_fw_awready)
+      `XCHECK_KNOWN(s_fw_wready)
+      `XCHECK_KNOWN(s_fw_bvalid)
+      `XCHECK_KNOWN(s_fw_arready)
+      `XCHECK_KNOWN(s_fw_rvalid)
+      `XCHECK_KNOWN(fw_irq)
+
       if (unknown) unknown_cycles++;
     end
     if (rst_n === 1'b0) reset_sampled = 1;
@@ -137,7 +120,11 @@ module tb_xcheck (
     if (!reset_sampled) $error("tb_xcheck: rst_n was never sampled low");
     $display("tb_xcheck: %0d cycles checked, %0d with an unknown control output", checked_cycles,
              unknown_cycles);
+    if (unknown_cycles != 0) $error("tb_xcheck: a control output was unknown after reset");
   end
+
+  `undef XCHECK_KNOWN
+  `undef XCHECK_KNOWN_WITH
 
 endmodule
 
