@@ -144,7 +144,8 @@ target of its own:
      - the test fails or does not finish
    * - Gate-level start from unknown values
      - ``make xstart-small``
-     - the test fails, or a control output is unknown after reset
+     - the test fails, a control output is unknown after reset, or an
+       output of ``pln_top`` is neither checked nor listed as data
 
 Every step runs even when an earlier one has failed, and a step whose input
 is missing fails. Each run starts by removing the results of the last one,
@@ -194,11 +195,16 @@ The tests are listed in ``dv/gls/gls.list`` and ``dv/gls/xstart.list``.
   as the regression starts the RTL. The RAM contents start unknown.
 - ``make xstart-small`` starts every register and RAM from unknown values.
   The checker ``dv/gls/tb_xcheck.sv`` fails the run at any clock edge after
-  the first edge with ``rst_n`` low where a valid, ready or flush request
-  output, ``fw_irq`` or ``be_abort_req`` is unknown. ``m_axi_wlast``,
-  ``be_wr_last`` and ``be_wr_err`` are checked only while their valid is
-  asserted, because ``m_axi_wlast`` is carried in the write data register of
-  ``pln_dma``, which has no reset.
+  the first edge with ``rst_n`` low where a control output of ``pln_top`` is
+  unknown. The control outputs are every valid, ready and flush request
+  output, ``fw_irq`` and ``be_abort_req``. ``m_axi_wlast``, ``be_wr_last``
+  and ``be_wr_err`` are checked only while their valid is asserted, because
+  ``m_axi_wlast`` is carried in the write data register of ``pln_dma``,
+  which has no reset. Every other output carries the payload of a channel,
+  which is read only while its valid is asserted, and is listed in
+  ``dv/gls/data_outputs.list``. Before the simulation,
+  ``dv/gls/check_outputs.sh`` fails the run when an output of ``pln_top`` is
+  neither checked nor listed there, or is both.
 
 A gate-level test is given 5,400 s instead of the regression's 900 s,
 because a netlist of cells runs slower than the RTL on a shared machine.
