@@ -784,7 +784,10 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        PRP list of scattered pages in both directions, checked against host
        memory, and makes refused starts
    * - ``perf_latency``
-     - doorbell to first backend descriptor on an idle controller
+     - doorbell to first backend descriptor on an idle controller at 10, 50
+       and 300 cycles of host read latency, counted from the W handshake of
+       the tail doorbell to the descriptor's handshake, less the cycles from
+       the fetch's AR handshake to its first R beat
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
      - 4 KiB commands, 32 in flight over 4 queues, 300 cycles of host
        latency; the PI variants strip Type 1 PI on reads and check and pass

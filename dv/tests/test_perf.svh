@@ -1,8 +1,24 @@
-// Doorbell to first backend descriptor on an idle controller, at a fixed host
-// read latency. The target is 40 cycles beyond that latency.
+// Doorbell to first backend descriptor on an idle controller: from the W
+// handshake of the tail doorbell to the descriptor's handshake, less the host
+// latency of the fetch from its AR handshake to its first R beat. The target
+// is 40 cycles.
 longint unsigned bar_w_cycle;
+longint unsigned fetch_ar_cycle;
+longint unsigned fetch_r_cycle;
+bit              fetch_r_wait;
 
 always @(posedge clk) if (s_bar_wvalid && s_bar_wready) bar_w_cycle <= cycle;
+
+// SQ fetches are ID class 1
+always @(posedge clk) begin
+  if (m_axi_arvalid && m_axi_arready && (m_axi_arid[IdW-1-:2] == 2'd1)) begin
+    fetch_ar_cycle <= cycle;
+    fetch_r_wait   <= 1'b1;
+  end else if (fetch_r_wait && m_axi_rvalid && m_axi_rready && (m_axi_rid[IdW-1-:2] == 2'd1)) begin
+    fetch_r_cycle <= cycle;
+    fetch_r_wait  <= 1'b0;
+  end
+end
 
 task automatic perf_settings(int unsigned latency);
   u_mem.read_latency_min = latency;
@@ -22,22 +38,34 @@ endtask
 task automatic test_perf_latency();
   int unsigned key;
   int unsigned worst;
+  int unsigned settings[3] = '{10, 50, 300};
+  int unsigned lba;
   bring_up();
   set_namespace(1, 4096, 0, 0, 0, 0, 0);
   create_pair(1, 16);
-  perf_settings(300);
   worst = 0;
-  for (int unsigned i = 0; i < 4; i++) begin
-    longint unsigned desc_before;
-    int unsigned     latency;
-    wait_idle();
-    wait_cycles(100);
-    desc_before = u_be.last_desc_cycle;
-    media_fill(1, i, 1);
-    io_command(1, pln_pkg::OPC_NVM_READ, 1, i, 1, key);
-    while (u_be.last_desc_cycle == desc_before) @(posedge clk);
-    latency = u_be.last_desc_cycle - bar_w_cycle - 300;
-    if (latency > worst) worst = latency;
+  lba = 0;
+  foreach (settings[s]) begin
+    perf_settings(settings[s]);
+    for (int unsigned i = 0; i < 4; i++) begin
+      longint unsigned desc_before;
+      int unsigned     host;
+      int unsigned     latency;
+      wait_idle();
+      wait_cycles(100);
+      desc_before = u_be.last_desc_cycle;
+      media_fill(1, lba, 1);
+      io_command(1, pln_pkg::OPC_NVM_READ, 1, lba, 1, key);
+      lba++;
+      while (u_be.last_desc_cycle == desc_before) @(posedge clk);
+      if (fetch_r_wait || (fetch_ar_cycle < bar_w_cycle) || (fetch_r_cycle < fetch_ar_cycle))
+        tb_fail("no fetch between the doorbell and the descriptor");
+      host = fetch_r_cycle - fetch_ar_cycle;
+      latency = u_be.last_desc_cycle - bar_w_cycle - host;
+      $display("measure: %s host latency setting %0d, fetch AR to first R %0d, doorbell to descriptor %0d",
+               test_name, settings[s], host, latency);
+      if (latency > worst) worst = latency;
+    end
   end
   wait_idle();
   $display("measure: %s doorbell_to_descriptor %0d cycles beyond host latency (target 40)",
