@@ -482,7 +482,10 @@ Shutdown
 ~~~~~~~~
 
 When CC.SHN is written as 01b or 10b while CSTS.RDY is 1, CSTS.SHST becomes
-01b and fetching stops. Commands that were already fetched run to completion,
+01b and fetching stops: no batch is claimed later than two cycles after the
+CC write is taken, and the at most two batches claimed before it are still
+read, once contexts are free, and run to completion. Commands that were
+already fetched run to completion,
 except Asynchronous Event Requests, which stay outstanding. Armed aborts
 complete as not aborted. A Delete I/O SQ that is still waiting for its queue to
 drain completes with Command Sequence Error (0h/0Ch, DNR set) and leaves the
@@ -642,7 +645,8 @@ or Format. Every failed check completes the command at once with DNR set.
 FUSE is not checked on Flush. Write Zeroes ignores PSDT. SGL descriptors are
 not checked at decode. Their errors are found while the data moves, as `SGL
 rules`_ describes. For a namespace without protection information the
-descriptor carries PRACT and PRCHK as 0.
+descriptor carries PRACT and PRCHK as 0, and the tag fields as the command
+gave them.
 
 Dataset Management
 ~~~~~~~~~~~~~~~~~~
@@ -1309,7 +1313,9 @@ bit instead. When the vector becomes deliverable and its pending bit is set,
 one message is sent and the bit clears. Several events of one vector while it
 is pending give one message, and so do events that arrive before the
 vector's message has been issued. An event after the AW of that message gives
-another message. After the last CQE of a vector, a message is issued after that
+another message. An event arrives when the interrupt unit takes it, after the
+CQE's write response and those of earlier CQE writes, so a message may find
+its CQ without a new entry. After the last CQE of a vector, a message is issued after that
 CQE's write response. The MSI-X Enable and Function Mask inputs act one cycle
 after they change.
 
@@ -1318,8 +1324,9 @@ has not yet been issued. A message whose AW was issued completes.
 
 Coalescing (feature 08h) applies to I/O vectors whose CD bit (feature 09h) is
 clear. A message is sent when the number of CQEs since the last message of
-the vector reaches THR + 1, or when TIME x ``CoalTick`` cycles have passed since
-the first of them. TIME 0 means no delay, so the default values send a message
+the vector reaches THR + 1, or at the TIME-th tick of a free-running
+``CoalTick`` counter after the first of them, more than (TIME - 1) x
+``CoalTick`` and at most TIME x ``CoalTick`` cycles after it. TIME 0 means no delay, so the default values send a message
 for every CQE. The admin vector is never coalesced.
 
 Backend interface
@@ -1368,7 +1375,9 @@ LBAT, LBATM, PIF and STS.
 
 Each command has exactly one descriptor, and its tag is unique among the
 commands that have not yet returned a status. A cancel is sent only after the
-descriptor it cancels. The fields that an operation does not use are 0.
+descriptor it cancels. A command's write data and credits may reach the
+backend before its descriptor is taken, and the backend keeps them by tag.
+The fields that an operation does not use are 0.
 
 Block framing
 ~~~~~~~~~~~~~
@@ -1883,7 +1892,8 @@ An accepted start clears ERROR and REFUSED and sets BUSY. The transfer takes
 one DMA channel, issues its host requests like an I/O command, and ends when
 all of its data is in the region (DIR 0) or every host write has its write
 response (DIR 1). BUSY then falls and IRQ_STATUS.XFER is set. An SLVERR or
-DECERR on any of its host reads or writes, or an SGL error, sets ERROR, and
+DECERR on a data read or write, or on a list or descriptor read whose entries
+the transfer uses, or an SGL error, sets ERROR, and
 firmware chooses the command's status (normally Data Transfer Error, 0h/04h).
 Longer data is moved by several transfers, one at a time. Firmware must not
 access DATA while BUSY is 1, because the bytes of the region under transfer
@@ -1916,7 +1926,9 @@ CSTS.RDY falls. BUSY falls with ERROR set when the reset clears the
 controller state.
 
 If firmware does not acknowledge within 65,536 cycles of the reset's start,
-the reset goes on and RESET_CAUSE.TIMEOUT is set. This is safe because the
+the reset goes on and RESET_CAUSE.TIMEOUT is set. An acknowledgement counts
+in the cycle in which the mailbox acts on the write, one or two cycles after
+the later of its AW and W handshakes. This is safe because the
 reset empties the forward queue and ends the waiting state of every
 forwarded command, and the epoch advances before the next command can be
 forwarded. A completion or transfer that firmware issues later therefore
@@ -2372,7 +2384,9 @@ Performance targets
        descriptor
      - at least 85% of 16 bytes a cycle
    * - Doorbell to first backend descriptor
-     - idle controller
+     - idle controller, from the W handshake of the tail doorbell to the
+       descriptor's handshake, less the host latency from the fetch's AR
+       handshake to its first R beat
      - at most 40 cycles beyond the host read latency
    * - Protection engine area
      - small build
