@@ -268,7 +268,7 @@ module pln_xfer_chan
 
   // COMPLETION
   assign jobs_target = (mbox && write) ? '0 :
-      (write && list_failed && !fail_partial && !stop) ? rsv_cnt + 1'b1 : rsv_cnt;
+      (write && list_failed && !fail_partial && (!stop || nodata_sent)) ? rsv_cnt + 1'b1 : rsv_cnt;
   assign no_more_rsv = !rsv_pend && (stop || aborted || (rsv_cnt == total) ||
       (list_failed && (!fail_partial || fail_rsv)));
   // Segments left after a failure are popped before the channel is released.
