@@ -163,7 +163,8 @@ module pln_xfer_chan
   logic                     data_stop;
   logic                     list_failed;
   logic                     fail_partial;  // the failing block is sent with its data, flagged
-  logic                     fail_rsv;  // the failing block is reserved
+  logic                     fail_rsv;  // every block up to the failure is reserved
+  logic                     fail_rsv_now;
   logic    [      CntW-1:0] fail_blk;
   logic                     flag_valid;
   logic    [      CntW-1:0] flag_blk;
@@ -270,7 +271,7 @@ module pln_xfer_chan
   assign jobs_target = (mbox && write) ? '0 :
       (write && list_failed && !fail_partial && (!stop || nodata_sent)) ? rsv_cnt + 1'b1 : rsv_cnt;
   assign no_more_rsv = !rsv_pend && (stop || aborted || (rsv_cnt == total) ||
-      (list_failed && (!fail_partial || fail_rsv)));
+      (list_failed && fail_rsv));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
       (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && !abort_cancel && list_quiet &&
@@ -521,6 +522,12 @@ module pln_xfer_chan
   assign derr_now = stg_err && write && busy;
   assign list_now = list_fail && busy;
 
+  // Reservations end with the failing block when it is completed, and before
+  // it otherwise. The blocks before it are still reserved after the failure.
+  assign fail_rsv_now = list_partial ?
+      ((rsv_cnt > seg_cnt) || (rsv_step && (rsv_cnt == seg_cnt))) :
+      ((rsv_cnt >= seg_cnt) || (rsv_step && (rsv_cnt_inc == seg_cnt)));
+
   // Within one block an SGL error wins over a data transfer error, and both
   // over a protection or range list error, whichever arrives first.
   function automatic fail_t pick(input fail_t a, input fail_t b);
@@ -584,12 +591,15 @@ module pln_xfer_chan
       if (list_now) begin
         list_failed  <= 1'b1;
         fail_partial <= list_partial;
-        fail_rsv     <= (rsv_cnt > seg_cnt) || ((rsv_grant || mbox_grant) && (rsv_cnt == seg_cnt));
         fail_blk     <= seg_cnt;
+        fail_rsv     <= fail_rsv_now;
         if (!write && !mbox) cancel_pend <= 1'b1;
       end
-      // The compare is kept off the reservation paths by this flag.
-      if (list_failed && (rsv_grant || mbox_grant) && (rsv_cnt == fail_blk)) fail_rsv <= 1'b1;
+      // The compares are kept off the reservation paths by this flag.
+      if (list_failed && rsv_step &&
+          (fail_partial ? (rsv_cnt == fail_blk) : (rsv_cnt_inc == fail_blk))) begin
+        fail_rsv <= 1'b1;
+      end
       if (cancel_take) cancel_pend <= 1'b0;
     end
   end
