@@ -194,6 +194,7 @@ module pln_xfer_chan
   logic                     iss_step;
   logic    [      CntW-1:0] rsv_cnt_inc;
   logic    [      CntW-1:0] iss_cnt_inc;
+  logic    [      CntW-1:0] cred_cnt_inc;
 
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
@@ -261,6 +262,9 @@ module pln_xfer_chan
 
   // The backend drops credited blocks that it has not started when the cancel
   // arrives, so the cancel waits until every credited block is in staging.
+  // A read whose every block is credited ends at the backend without a
+  // cancel, and its status may then come at any time, so its pending cancel
+  // is dropped at the last credit.
   // The cancel of an append waits for a successful allocation answer, because
   // a failed one ends the command on its own and must never meet a cancel.
   assign cancel_ok = !append || (alloc && !alloc_fail);
@@ -441,6 +445,7 @@ module pln_xfer_chan
   assign iss_step = iss_seg && iss_last;
   assign rsv_cnt_inc = rsv_cnt + 1'b1;
   assign iss_cnt_inc = iss_cnt + 1'b1;
+  assign cred_cnt_inc = cred_cnt + 1'b1;
 
   // The issue grant comes back late from the scheduler's arbiter, and the
   // reservation grant late from staging, so the compare behind iss_ok is
@@ -481,7 +486,7 @@ module pln_xfer_chan
         partial <= !iss_last;
         if (iss_last) iss_cnt <= iss_cnt_inc;
       end
-      if (credit_take) cred_cnt <= cred_cnt + 1'b1;
+      if (credit_take) cred_cnt <= cred_cnt_inc;
       if (stg_blk) stg_cnt <= stg_cnt + 1'b1;
       if (job_take) job_cnt <= job_cnt + 1'b1;
       if (job_take && nodata_now) nodata_sent <= 1'b1;
@@ -593,14 +598,14 @@ module pln_xfer_chan
         fail_partial <= list_partial;
         fail_blk     <= seg_cnt;
         fail_rsv     <= fail_rsv_now;
-        if (!write && !mbox) cancel_pend <= 1'b1;
+        if (!write && !mbox && (cred_cnt != total)) cancel_pend <= 1'b1;
       end
       // The compares are kept off the reservation paths by this flag.
       if (list_failed && rsv_step &&
           (fail_partial ? (rsv_cnt == fail_blk) : (rsv_cnt_inc == fail_blk))) begin
         fail_rsv <= 1'b1;
       end
-      if (cancel_take) cancel_pend <= 1'b0;
+      if (cancel_take || (credit_take && (cred_cnt_inc == total))) cancel_pend <= 1'b0;
     end
   end
 
