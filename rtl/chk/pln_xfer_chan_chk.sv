@@ -190,6 +190,16 @@ module pln_xfer_chan_chk
   a_base_once :
   assert property (base_wr |-> busy && append && alloc && !alloc_fail && !ready && !ready_arm &&
                    (job_cnt == '0));
+  a_append_load :
+  assert property (load && ld_append |=> write);
+  a_rgen_append :
+  assert property (load && ld_rgen |-> ld_append);
+  a_job_rgen_tag :
+  assert property (job_take && rgen |-> job.srtag == want_rtag);
+  a_job_remap_tag :
+  assert property (job_take |-> job.remap == ((job.op == PI_OP_REMAP) ? want_rtag : '0));
+  a_job_remap_append :
+  assert property (job_take && (job.op == PI_OP_REMAP) |-> append);
   a_arm_unbound :
   assert property (!busy |-> !ready_arm);
 
