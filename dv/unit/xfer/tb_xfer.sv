@@ -247,6 +247,7 @@ module tb_xfer;
     expect_seg[ctx].delete();
     got_seg[ctx].delete();
     cancel_seen[ctx] = 1'b0;
+    credited[ctx]    = 0;
     pipe_failed[ctx] = 1'b0;
     prefix_only[ctx] = 1'b0;
   endfunction
@@ -258,6 +259,7 @@ module tb_xfer;
       ev_seen[i]     = 1'b0;
       job_blk[i]     = 0;
       cancel_seen[i] = 1'b0;
+      credited[i]    = 0;
       pipe_failed[i] = 1'b0;
       flag_blk[i]    = -1;
       go(i);
@@ -676,6 +678,34 @@ module tb_xfer;
         $error("ctx %0d: %0d jobs of a range list", i, job_blk[i]);
         errors++;
       end
+    end
+    check_idle();
+
+    // LIST FAILURES BESIDE OTHER STATE
+    // Block 0 of a write fails its guard check after the no-data job of block
+    // 1, whose list page is lost, has gone to the pipe. A read of 4 KiB
+    // blocks loses the list page of block 9 while the pipe holds its first
+    // two blocks, so blocks 2 to 8 are reserved after the failure and must be
+    // credited before the cancel.
+    for (int unsigned i = 0; i < 13; i++) forget_cmd(i);
+    make_cmd(0, 1'b1, 2, 12, 3324, 0, 1'b0, 1);
+    pi_fail_blk[0] = 0;
+    pi_fail_st[0]  = ST_GUARD_CHECK;
+    want_status[0] = ST_GUARD_CHECK;
+    want_blk[0]    = 0;
+    make_cmd(1, 1'b0, 1, 16, 0, 0, 1'b0, 9);
+    pipe_hold <= 1'b1;
+    go(0);
+    go(1);
+    repeat (3000) @(posedge clk);
+    pipe_hold <= 1'b0;
+    wait_events(2, 100000, "timeout of the list failures");
+    for (int unsigned i = 0; i < 2; i++) begin
+      check_cmd_outcome(i, want_status[i], want_blk[i], want_flag[i], want_cancel[i], 1'b0);
+    end
+    if (want_blk[1] != 9 || credited[1] != 9) begin
+      $error("ctx 1: %0d blocks credited, expected 9 before block %0d", credited[1], want_blk[1]);
+      errors++;
     end
     check_idle();
 

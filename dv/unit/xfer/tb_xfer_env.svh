@@ -87,6 +87,7 @@ status_t         ev_status                           [NumIoCtx];
 int unsigned     ev_blk                              [NumIoCtx];
 int unsigned     ev_at                               [NumIoCtx];
 bit              cancel_seen                         [NumIoCtx];
+int unsigned     credited                            [NumIoCtx];
 longint unsigned hmem                                [longint unsigned];
 longint unsigned bad_list                            [       $];
 longint unsigned bad_data                            [       $];
@@ -126,6 +127,7 @@ int unsigned     seed_val;
 // and with perf each data path moves 16 bytes a cycle.
 bit              eager = 1'b0;
 bit              perf = 1'b0;
+bit              pipe_hold = 1'b0;  // the block pipe takes no job
 int unsigned     host_free_at = 0;
 int unsigned     be_free_at = 0;
 int unsigned     pipe_free_at = 0;
@@ -239,6 +241,7 @@ endfunction
 function automatic void clear_cmd(input int unsigned ctx);
   job_blk[ctx]     = 0;
   staged[ctx]      = 0;
+  credited[ctx]    = 0;
   ev_seen[ctx]     = 1'b0;
   pi_fail_blk[ctx] = -1;
   flag_blk[ctx]    = -1;
@@ -513,6 +516,14 @@ always @(posedge clk) begin
       $error("credit for unbound ctx %0d", be_if.credit_tag);
       errors++;
     end
+    // After a cancel the backend starts no other block of the command, so a
+    // later credit is never answered.
+    if (cancel_seen[be_if.credit_tag]) begin
+      $error("ctx %0d: credit after the cancel", be_if.credit_tag);
+      errors++;
+      found = 1'b0;
+    end
+    credited[be_if.credit_tag]++;
     ev.due = now + BeLat;
     if (perf) begin
       be_free_at = ((be_free_at > now + BeLat) ? be_free_at : now + BeLat) + 256;
@@ -520,7 +531,7 @@ always @(posedge clk) begin
     end
     ev.err = 1'b0;
     if (be_q.size() != 0 && be_q[$].due > ev.due) ev.due = be_q[$].due;
-    be_q.push_back(ev);
+    if (found) be_q.push_back(ev);
   end
   if (rst_n && be_if.cancel_valid && be_if.cancel_ready) begin
     automatic int unsigned c = be_if.cancel_tag;
@@ -529,6 +540,12 @@ always @(posedge clk) begin
     if (is_append(sqes[c], mbox_if.ns_fmt[sqes[c].nsid-1]) && (!ans_given[c] || ans_fail[c])) begin
       $error("ctx %0d: cancel of an append, answer given %0d failed %0d", c, ans_given[c],
              ans_fail[c]);
+      errors++;
+    end
+    // A read whose every block is credited ends at the backend, which may
+    // have returned its status and reused the tag by now.
+    if (credited[c] != 0 && credited[c] == sqes[c].cdw12[15:0] + 1) begin
+      $error("ctx %0d: cancel after every block is credited", c);
       errors++;
     end
     // After a cancel the backend starts no block of the command, credited or not.
@@ -541,7 +558,7 @@ end
 // BLOCK PIPE
 bit job_ready_rnd;
 always @(posedge clk) job_ready_rnd <= ($urandom % 3) != 0;
-assign pi_if.job_ready = eager || (perf ? (pipe_free_at <= now) : job_ready_rnd);
+assign pi_if.job_ready = !pipe_hold && (eager || (perf ? (pipe_free_at <= now) : job_ready_rnd));
 
 always @(posedge clk) begin
   if (rst_n && pi_if.job_valid && pi_if.job_ready) begin

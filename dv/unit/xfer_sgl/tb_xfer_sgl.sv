@@ -148,6 +148,7 @@ module tb_xfer_sgl;
     status_t st;
     longint unsigned meta_addr;
     bit failed;
+    bit all_credited;
 
     f = mbox_if.ns_fmt[ns];
     data = f.lba4k ? 4096 : 512;
@@ -199,6 +200,7 @@ module tb_xfer_sgl;
     w_last_seg = 1'b0;
     w_rem = 0;
     failed = 1'b0;
+    all_credited = 1'b0;
     want_status[ctx] = ST_SUCCESS;
     want_blk[ctx] = 0;
     want_flag[ctx] = -1;
@@ -266,12 +268,15 @@ module tb_xfer_sgl;
           left -= sg.bytes;
         end
         if (write) want_flag[ctx] = b;
+        all_credited = (b == nblk - 1);
       end
       foreach (pend[i]) expect_seg[ctx].push_back(pend[i]);
       if (failed) break;
       if (meta_bpb != 0) push_range(ctx, meta_addr + b * meta_bpb, meta_bpb, 1'b1);
     end
-    want_cancel[ctx] = failed && !write;
+    // A read whose failing block is its last and is completed has every
+    // block credited, and the backend ends it without a cancel.
+    want_cancel[ctx] = failed && !write && !all_credited;
     clear_cmd(ctx);
   endtask
 
@@ -578,6 +583,50 @@ module tb_xfer_sgl;
     for (int unsigned i = 51; i < 54; i++) go(i);
     wait_events(54, 100000, "timeout of the 64-bit guard commands");
     for (int unsigned i = 51; i < 54; i++) check_cmd(i);
+    check_idle();
+
+    // FAILURES IN THE LAST BLOCK AND AFTER A PI FAILURE
+    // A read whose SGL fails inside its last block, with a fast backend, is
+    // ended by the backend and must not be cancelled. Block 0 of a write
+    // fails its guard check after the no-data job of block 1, whose last
+    // segment read fails, has gone to the pipe.
+    for (int unsigned i = 0; i < 2; i++) begin
+      expect_seg[i].delete();
+      got_seg[i].delete();
+      cancel_seen[i] = 1'b0;
+      pipe_failed[i] = 1'b0;
+    end
+    BeLat = 2;
+    a = alloc_page() + 'h40;
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 'h5, 3 * 4112 - 100));
+    l.push_back(desc(TLast, a, 16));
+    put_desc(a, desc(5, alloc_page(), 100));
+    b = put_seg(alloc_page() + 'h8, l);
+    sgl_cmd(0, 1'b0, 3, 3, desc(TSegment, b, 32));
+    a = alloc_page() + 'h80;
+    l.delete();
+    l.push_back(desc(TData, alloc_page() + 'h3, 4112));
+    l.push_back(desc(TLast, a, 16));
+    put_desc(a, desc(TData, alloc_page(), 6 * 4112));
+    bad_beats.push_back(a);
+    bad_list.push_back(a);
+    b = put_seg(alloc_page() + 'h18, l);
+    sgl_cmd(1, 1'b1, 3, 7, desc(TSegment, b, 32));
+    pi_fail_blk[1] = 0;
+    pi_fail_st[1]  = ST_GUARD_CHECK;
+    want_status[1] = ST_GUARD_CHECK;
+    want_blk[1]    = 0;
+    go(0);
+    go(1);
+    wait_events(2, 100000, "timeout of the last block and PI failures");
+    BeLat = 50;
+    for (int unsigned i = 0; i < 2; i++) check_cmd(i);
+    if (want_status[0] != ST_SGL_TYPE_INVALID || want_blk[0] != 2 || want_cancel[0]) begin
+      $error("ctx 0: expected %h at block %0d, cancel %0d", want_status[0], want_blk[0],
+             want_cancel[0]);
+      errors++;
+    end
     check_idle();
 
     // DEALLOCATE RANGE LISTS
