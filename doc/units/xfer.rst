@@ -813,8 +813,8 @@ Completion
 ----------
 
 A channel is done when no more blocks will be reserved, every reserved block
-has been sent as a job (plus the no-data frame after a list error of a write),
-every job has its result, every host write has its ``wdone``, a pending cancel
+has been sent as a job (plus the no-data frame after a list error of a write,
+once it has been sent), every job has its result, every host write has its ``wdone``, a pending cancel
 has gone out and no list beat is outstanding. Segments left in the queue
 after a failure are popped first. The channel then sends
 ``ctx_if.xev`` (``CTX_EV_XFER``, the first failing block's status or success,
@@ -855,9 +855,9 @@ event.
        and ``flag`` = 1, and nothing after it
    * - list read error (read)
      - the first block whose page is lost
-     - ``be_if.cancel`` once every earlier block is credited and whole in
-       staging, because the backend drops credited blocks that it has not
-       started; those blocks complete normally
+     - ``be_if.cancel`` once every earlier block is reserved, credited and
+       whole in staging, because the backend drops credited blocks that it has
+       not started; those blocks complete normally
    * - SGL error before the block's first segment
      - the block being cut
      - as for a list read error, with the SGL status
@@ -874,6 +874,15 @@ event.
    * - ``wdone_err``
      - the block of the failing request
      - kept; the transfer continues
+
+After a list or SGL error the channel still reserves every block before the
+failing one, and the failing block too when the engine fills it. Reservations
+end there, and the cancel of a read waits for them. Once every block of a read
+is credited the backend ends the command by itself and may return its status
+at any time, so the channel drops a pending cancel at the last credit and the
+read completes with the error's status. A write that has sent its no-data
+frame counts that frame as a job even when an earlier block then fails its
+protection check.
 
 Mailbox transfers
 -----------------
@@ -1001,7 +1010,9 @@ flagged and every job without data is flagged. Error cases cover a lost list
 beat in a read and in a write, a data read error, a data read error on a 4-byte
 first read of a block (the block starts 4 bytes before a page end), a guard
 error of a write, a reference tag error of a read and a host write error before
-a protection error. After these checks the first fourteen commands run again
+a protection error. The backend model drops and reports a credit that comes
+after the cancel of its command, and reports the cancel of a read whose every
+block is credited. After these checks the first fourteen commands run again
 and ``halt`` rises part way through. The models then take no host request and
 drop backend credits. The testbench checks that no request is raised under
 ``halt``, that ``xfer_idle`` rises once the models have answered, and that the
@@ -1020,7 +1031,11 @@ fields that a Write would use (NLB, PRINFO, tags and MPTR) set. It adds a
 failed host read of a list, a list that the pipe model fails with LBA Out of
 Range, and both in one list. Every job of a range list is checked for
 ``dsm``, ``ns``, ``frame_beats`` and a plain write block, and its segments,
-event, flag and staging pages as for any command. ``+perf`` runs the
+event, flag and staging pages as for any command. A round of list failures
+follows: a Write whose block 0 fails its guard check after the no-data job of
+block 1 has gone to the pipe, and a Read of 4 KiB blocks that loses the list
+page of block 9 while the pipe model takes no job, which must credit blocks 0
+to 8 before its cancel. ``+perf`` runs the
 throughput case above. It builds with the simulator and with Verilator
 (``--binary --timing --assert``).
 
@@ -1051,6 +1066,10 @@ read), each descriptor error,
 a lost beat inside and beyond the used part of a segment, an SGL longer than
 the transfer, Bit Buckets in reads, random chains, and a start skip forced on
 the engine's load input (``u_walk.ld_skip``) while channel 0 alone is loaded.
+A Read whose SGL fails inside its last block runs with a fast backend and
+must not be cancelled, and a Write whose block 0 fails its guard check after
+the no-data job of block 1 (a failed last segment read) must end with the
+guard status.
 Range lists run over SGL1 as one data block across a page and one longer
 than the list, as pieces in a chained segment, and with PSDT 10b and a bad
 MPTR descriptor that must not be read. Their errors are those of a write:
