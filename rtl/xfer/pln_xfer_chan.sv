@@ -163,7 +163,8 @@ module pln_xfer_chan
   logic                     data_stop;
   logic                     list_failed;
   logic                     fail_partial;  // the failing block is sent with its data, flagged
-  logic                     fail_rsv;  // the failing block is reserved
+  logic                     fail_rsv;  // every block up to the failure is reserved
+  logic                     fail_rsv_now;
   logic    [      CntW-1:0] fail_blk;
   logic                     flag_valid;
   logic    [      CntW-1:0] flag_blk;
@@ -193,6 +194,7 @@ module pln_xfer_chan
   logic                     iss_step;
   logic    [      CntW-1:0] rsv_cnt_inc;
   logic    [      CntW-1:0] iss_cnt_inc;
+  logic    [      CntW-1:0] cred_cnt_inc;
 
   // Under halt no request leaves the channel. What was issued still counts in
   // when it returns, and init_req clears the rest.
@@ -260,6 +262,9 @@ module pln_xfer_chan
 
   // The backend drops credited blocks that it has not started when the cancel
   // arrives, so the cancel waits until every credited block is in staging.
+  // A read whose every block is credited ends at the backend without a
+  // cancel, and its status may then come at any time, so its pending cancel
+  // is dropped at the last credit.
   // The cancel of an append waits for a successful allocation answer, because
   // a failed one ends the command on its own and must never meet a cancel.
   assign cancel_ok = !append || (alloc && !alloc_fail);
@@ -268,9 +273,9 @@ module pln_xfer_chan
 
   // COMPLETION
   assign jobs_target = (mbox && write) ? '0 :
-      (write && list_failed && !fail_partial && !stop) ? rsv_cnt + 1'b1 : rsv_cnt;
+      (write && list_failed && !fail_partial && (!stop || nodata_sent)) ? rsv_cnt + 1'b1 : rsv_cnt;
   assign no_more_rsv = !rsv_pend && (stop || aborted || (rsv_cnt == total) ||
-      (list_failed && (!fail_partial || fail_rsv)));
+      (list_failed && fail_rsv));
   // Segments left after a failure are popped before the channel is released.
   assign finished_core = busy && no_more_rsv && (job_cnt == jobs_target) && (res_cnt == job_cnt) &&
       (xwr_blocks == '0) && (xwr_out == '0) && !cancel_pend && !abort_cancel && list_quiet &&
@@ -440,6 +445,7 @@ module pln_xfer_chan
   assign iss_step = iss_seg && iss_last;
   assign rsv_cnt_inc = rsv_cnt + 1'b1;
   assign iss_cnt_inc = iss_cnt + 1'b1;
+  assign cred_cnt_inc = cred_cnt + 1'b1;
 
   // The issue grant comes back late from the scheduler's arbiter, and the
   // reservation grant late from staging, so the compare behind iss_ok is
@@ -480,7 +486,7 @@ module pln_xfer_chan
         partial <= !iss_last;
         if (iss_last) iss_cnt <= iss_cnt_inc;
       end
-      if (credit_take) cred_cnt <= cred_cnt + 1'b1;
+      if (credit_take) cred_cnt <= cred_cnt_inc;
       if (stg_blk) stg_cnt <= stg_cnt + 1'b1;
       if (job_take) job_cnt <= job_cnt + 1'b1;
       if (job_take && nodata_now) nodata_sent <= 1'b1;
@@ -520,6 +526,12 @@ module pln_xfer_chan
 
   assign derr_now = stg_err && write && busy;
   assign list_now = list_fail && busy;
+
+  // Reservations end with the failing block when it is completed, and before
+  // it otherwise. The blocks before it are still reserved after the failure.
+  assign fail_rsv_now = list_partial ?
+      ((rsv_cnt > seg_cnt) || (rsv_step && (rsv_cnt == seg_cnt))) :
+      ((rsv_cnt >= seg_cnt) || (rsv_step && (rsv_cnt_inc == seg_cnt)));
 
   // Within one block an SGL error wins over a data transfer error, and both
   // over a protection or range list error, whichever arrives first.
@@ -584,13 +596,16 @@ module pln_xfer_chan
       if (list_now) begin
         list_failed  <= 1'b1;
         fail_partial <= list_partial;
-        fail_rsv     <= (rsv_cnt > seg_cnt) || ((rsv_grant || mbox_grant) && (rsv_cnt == seg_cnt));
         fail_blk     <= seg_cnt;
-        if (!write && !mbox) cancel_pend <= 1'b1;
+        fail_rsv     <= fail_rsv_now;
+        if (!write && !mbox && (cred_cnt != total)) cancel_pend <= 1'b1;
       end
-      // The compare is kept off the reservation paths by this flag.
-      if (list_failed && (rsv_grant || mbox_grant) && (rsv_cnt == fail_blk)) fail_rsv <= 1'b1;
-      if (cancel_take) cancel_pend <= 1'b0;
+      // The compares are kept off the reservation paths by this flag.
+      if (list_failed && rsv_step &&
+          (fail_partial ? (rsv_cnt == fail_blk) : (rsv_cnt_inc == fail_blk))) begin
+        fail_rsv <= 1'b1;
+      end
+      if (cancel_take || (credit_take && (cred_cnt_inc == total))) cancel_pend <= 1'b0;
     end
   end
 
