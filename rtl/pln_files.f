@@ -58,6 +58,7 @@ rtl/xfer/pln_xfer_walk_desc.sv
 rtl/xfer/pln_xfer_walk.sv
 rtl/xfer/pln_xfer_sched.sv
 rtl/xfer/pln_xfer.sv
+rtl/dma/pln_dma_slice.sv
 rtl/dma/pln_dma_rd_issue.sv
 rtl/dma/pln_dma_rd_track.sv
 rtl/dma/pln_dma_rd_align.sv

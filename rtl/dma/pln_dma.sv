@@ -76,6 +76,7 @@ module pln_dma
   logic [       3:0] alloc_hi;
   logic              alloc_req_last;
   logic              alloc_blk_last;
+  logic              alloc_cancel;
   logic              rd_issue_idle;
 
   pln_dma_rd_issue u_rd_issue (
@@ -106,6 +107,7 @@ module pln_dma
       .alloc_hi      (alloc_hi),
       .alloc_req_last(alloc_req_last),
       .alloc_blk_last(alloc_blk_last),
+      .alloc_cancel  (alloc_cancel),
       .ar_valid      (m_axi_arvalid),
       .ar_ready      (m_axi_arready),
       .ar_id         (m_axi_arid),
@@ -141,6 +143,7 @@ module pln_dma
       .alloc_hi      (alloc_hi),
       .alloc_req_last(alloc_req_last),
       .alloc_blk_last(alloc_blk_last),
+      .alloc_cancel  (alloc_cancel),
       .r_valid       (m_axi_rvalid && live),
       .r_ready       (r_ready),
       .r_id          (m_axi_rid),
@@ -207,6 +210,7 @@ module pln_dma
   logic [        5:0] push_bursts;
   logic               cqe_acc_valid;
   logic [   QidW-1:0] cqe_acc_cqid;
+  logic               cqe_cancel;
   logic               wr_idle;
   logic               b_idle;
 
@@ -242,6 +246,7 @@ module pln_dma
       .push_bursts  (push_bursts),
       .cqe_acc_valid(cqe_acc_valid),
       .cqe_acc_cqid (cqe_acc_cqid),
+      .cqe_cancel   (cqe_cancel),
       .aw_valid     (m_axi_awvalid),
       .aw_ready     (m_axi_awready),
       .aw_id        (m_axi_awid),
@@ -269,6 +274,7 @@ module pln_dma
       .chan_space   (chan_space),
       .cqe_acc_valid(cqe_acc_valid),
       .cqe_acc_cqid (cqe_acc_cqid),
+      .cqe_cancel   (cqe_cancel),
       .cqe_space    (cqe_space),
       .aw_done      (m_axi_awvalid && m_axi_awready),
       .b_valid      (m_axi_bvalid && live),

@@ -16,6 +16,7 @@ module pln_dma_b
     // CQE WRITES
     input  logic               cqe_acc_valid,
     input  logic [   QidW-1:0] cqe_acc_cqid,
+    input  logic               cqe_cancel,
     output logic               cqe_space,
     // B CHANNEL
     input  logic               aw_done,
@@ -131,8 +132,13 @@ module pln_dma_b
   logic               slot_hit;
   logic [  SlotW-1:0] slot_idx;
   logic               slot_retire;
+  logic [  SlotW-1:0] slot_last;
 
   assign cqe_space = (slot_count != (SlotW + 1)'(NumSlot));
+
+  // A cancelled CQE write took the youngest slot and gets no response, so
+  // the slot is marked done with an error at once.
+  assign slot_last = slot_tail - 1'b1;
 
   // The oldest waiting slot of the CQ takes the response. The slot being
   // marked in stage 2 is skipped because its done bit is not yet set.
@@ -219,6 +225,7 @@ module pln_dma_b
       cdone_valid <= slot_retire;
       slot_count  <= slot_count + (SlotW + 1)'(cqe_acc_valid) - (SlotW + 1)'(slot_retire);
       if (b2_cqe) slot_done[b2_slot] <= 1'b1;
+      if (cqe_cancel) slot_done[slot_last] <= 1'b1;
       if (slot_retire) begin
         slot_valid[slot_head] <= 1'b0;
         slot_head             <= slot_head + 1'b1;
@@ -233,6 +240,7 @@ module pln_dma_b
 
   always_ff @(posedge clk) begin
     if (b2_cqe) slot_err[b2_slot] <= b2_err;
+    if (cqe_cancel) slot_err[slot_last] <= 1'b1;
     if (cqe_acc_valid) slot_cqid[slot_tail] <= cqe_acc_cqid;
     if (slot_retire) cdone_err <= slot_err[slot_head];
   end

@@ -32,6 +32,7 @@ module pln_dma_rd_issue
     output logic [       3:0] alloc_hi,
     output logic              alloc_req_last,
     output logic              alloc_blk_last,
+    output logic              alloc_cancel,
     // AR CHANNEL
     output logic              ar_valid,
     input  logic              ar_ready,
@@ -231,18 +232,22 @@ module pln_dma_rd_issue
   assign ar_in = {id, (pos[12] ? page_inc : page), pos[11:0], 4'd0, len_beats};
   assign {ar_id, ar_addr, ar_len} = ar_out;
 
-  pln_skid #(
+  // A read dropped from the slice under halt is the youngest tracker entry,
+  // which the tracker then frees.
+  pln_dma_slice #(
       .Width(ArW)
-  ) u_ar_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (init),
-      .in_valid (issue),
-      .in_ready (ar_in_ready),
-      .in_data  (ar_in),
-      .out_valid(ar_valid),
-      .out_ready(ar_ready),
-      .out_data (ar_out)
+  ) u_ar_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (init),
+      .halt      (halt),
+      .in_valid  (issue),
+      .in_ready  (ar_in_ready),
+      .in_data   (ar_in),
+      .out_valid (ar_valid),
+      .out_ready (ar_ready),
+      .out_data  (ar_out),
+      .spare_drop(alloc_cancel)
   );
 
   assign idle = !busy && !ar_valid;

@@ -17,6 +17,7 @@ module pln_dma_rd_track
     input  logic [       3:0] alloc_hi,
     input  logic              alloc_req_last,
     input  logic              alloc_blk_last,
+    input  logic              alloc_cancel,
     // R CHANNEL
     input  logic              r_valid,
     output logic              r_ready,
@@ -65,11 +66,11 @@ module pln_dma_rd_track
   logic [ NumTrk-1:0] ent_blk_last;
 
   // ENTRY FIELDS
-  logic [   TrkW-1:0] ent_next                                         [NumTrk];
-  logic [ AxiIdW-1:0] ent_id                                           [NumTrk];
-  logic [  ChanW-1:0] ent_sub                                          [NumTrk];
-  logic [        3:0] ent_lo                                           [NumTrk];
-  logic [        3:0] ent_hi                                           [NumTrk];
+  logic [   TrkW-1:0] ent_next                                          [NumTrk];
+  logic [ AxiIdW-1:0] ent_id                                            [NumTrk];
+  logic [  ChanW-1:0] ent_sub                                           [NumTrk];
+  logic [        3:0] ent_lo                                            [NumTrk];
+  logic [        3:0] ent_hi                                            [NumTrk];
 
   // RETURN PIPELINE
   logic               s1_valid;
@@ -98,6 +99,8 @@ module pln_dma_rd_track
   logic [ NumTrk-1:0] retire_hit;
   logic [ NumTrk-1:0] link_hit;
   logic               link;
+  logic [   TrkW-1:0] last_idx;  // the youngest entry
+  logic [ NumTrk-1:0] prev_hit;  // the entry linked to the youngest one
 
   always_comb begin
     free_idx = '0;
@@ -121,6 +124,19 @@ module pln_dma_rd_track
   assign link = (link_hit != '0);
   assign alloc_ready = (ent_valid != '1);
   assign alloc = alloc_valid && alloc_ready;
+
+  // CANCEL
+  // A cancel withdraws the youngest entry, whose read never reached the bus,
+  // and makes the entry before it the tail of its ID again.
+  always_ff @(posedge clk) begin
+    if (alloc) last_idx <= free_idx;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      prev_hit[i] = ent_valid[i] && ent_has_next[i] && (ent_next[i] == last_idx);
+    end
+  end
 
   // STAGE 1: MATCH
   // The head of the ID is the match, except right after the head's last beat
@@ -204,6 +220,16 @@ module pln_dma_rd_track
     end else begin
       if (s2_valid) ent_started[s2_idx] <= 1'b1;
 
+      // The retire below takes precedence over the relink of its own entry.
+      if (alloc_cancel) begin
+        for (int i = 0; i < NumTrk; i++) begin
+          if (prev_hit[i]) begin
+            ent_tail[i]     <= 1'b1;
+            ent_has_next[i] <= 1'b0;
+          end
+        end
+      end
+
       if (s2_retire) begin
         ent_valid[s2_idx]    <= 1'b0;
         ent_head[s2_idx]     <= 1'b0;
@@ -224,6 +250,13 @@ module pln_dma_rd_track
             ent_has_next[i] <= 1'b1;
           end
         end
+      end
+
+      // Comes after the retire, which may have just made it the head.
+      if (alloc_cancel) begin
+        ent_valid[last_idx] <= 1'b0;
+        ent_head[last_idx]  <= 1'b0;
+        ent_tail[last_idx]  <= 1'b0;
       end
     end
   end

@@ -37,6 +37,7 @@ module pln_dma_wr
     output logic [        5:0] push_bursts,
     output logic               cqe_acc_valid,
     output logic [   QidW-1:0] cqe_acc_cqid,
+    output logic               cqe_cancel,
     // AW AND W CHANNELS
     output logic               aw_valid,
     input  logic               aw_ready,
@@ -182,21 +183,43 @@ module pln_dma_wr
     end
   end
 
-  pln_skid #(
+  logic aw_push;
+  logic aw_drop;
+  logic aw_last_cqe;  // the youngest AW in the slice is a CQE write
+  logic aw_lost;  // an AW was dropped under halt, its descriptor is the youngest
+
+  assign aw_push = issue && !(issue_data && drop);
+
+  pln_dma_slice #(
       .Width(AwW)
-  ) u_aw_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (init),
-      .in_valid (issue && !(issue_data && drop)),
-      .in_ready (aw_in_ready),
-      .in_data  (aw_in),
-      .out_valid(aw_valid),
-      .out_ready(aw_ready),
-      .out_data (aw_out)
+  ) u_aw_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (init),
+      .halt      (halt),
+      .in_valid  (aw_push),
+      .in_ready  (aw_in_ready),
+      .in_data   (aw_in),
+      .out_valid (aw_valid),
+      .out_ready (aw_ready),
+      .out_data  (aw_out),
+      .spare_drop(aw_drop)
   );
 
   assign {aw_id, aw_addr, aw_len} = aw_out;
+
+  // DROPPED AW
+  // A CQE write dropped from the slice still ends with cdone, flagged as failed.
+  always_ff @(posedge clk) begin
+    if (aw_push) aw_last_cqe <= issue_cqe;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) aw_lost <= 1'b0;
+    else if (aw_drop) aw_lost <= 1'b1;
+  end
+
+  assign cqe_cancel = aw_drop && aw_last_cqe;
 
   // BURST DESCRIPTORS
   logic             queue_valid;
@@ -302,6 +325,7 @@ module pln_dma_wr
   logic             cur_done;
   logic             refill;
   logic             broken;
+  logic             lost_head;  // the head burst's AW was dropped
 
   assign sum = {1'b0, sp} + lane_count;
   assign need_next = (sum > 5'd16);
@@ -309,6 +333,11 @@ module pln_dma_wr
 
   assign data_ok = d_cqe || (cur_valid && (!need_next || hw_valid));
   assign may_start = desc_valid && (!first || d_drop || (aw_credit != '0));
+
+  // Once the slice is empty, every AW before the dropped one has been taken,
+  // so a burst still waiting for its credit is the dropped one. It leaves
+  // without a beat.
+  assign lost_head = aw_lost && desc_valid && first && !d_drop && (aw_credit == '0) && !aw_valid;
   assign w_room = w_in_ready || d_drop;
 
   // Under halt a started burst is completed with empty strobes when the
@@ -320,7 +349,7 @@ module pln_dma_wr
   assign fire = fire_data || fire_dummy;
   assign advance = fire_data && !d_cqe;
   assign w_start = fire && first && !d_drop;
-  assign desc_pop = fire && last;
+  assign desc_pop = (fire && last) || lost_head;
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin

@@ -9,6 +9,7 @@ rtl/chk/pln_fifo_chk.sv
 rtl/chk/pln_skid_chk.sv
 rtl/chk/pln_rr_arb_chk.sv
 rtl/chk/pln_dma_chk.sv
+rtl/dma/pln_dma_slice.sv
 rtl/dma/pln_dma_rd_issue.sv
 rtl/dma/pln_dma_rd_track.sv
 rtl/dma/pln_dma_rd_align.sv
