@@ -9,6 +9,7 @@ rtl/chk/pln_decode_chk.sv
 rtl/chk/pln_decode_qop_chk.sv
 rtl/chk/pln_err_chk.sv
 rtl/chk/pln_dma_chk.sv
+rtl/chk/pln_dma_flush_chk.sv
 rtl/chk/pln_fetch_arb_chk.sv
 rtl/chk/pln_fetch_chk.sv
 rtl/chk/pln_fifo_chk.sv

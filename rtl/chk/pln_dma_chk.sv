@@ -5,6 +5,7 @@ module pln_dma_chk
     input logic              clk,
     input logic              rst_n,
     input logic              init,
+    input logic              halt,
     input logic [       2:0] cfg_mps,
     input logic [       2:0] cfg_mrrs,
     input logic              m_axi_awvalid,
@@ -87,6 +88,29 @@ module pln_dma_chk
   endclocking
   default disable iff (!rst_n || init);
 
+  // RESPONSES FROM BEFORE RST_N
+  // Nothing is issued from rst_n to the first init, so every response in that
+  // window belongs to a transaction from before the reset. Such responses are
+  // legal until the bridge acknowledges its flush (pln_dma_flush_chk), and
+  // they are neither matched nor counted here.
+  logic stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stale <= 1'b1;
+    else if (init) stale <= 1'b0;
+  end
+
+  a_stale_quiet :
+  assert property (stale |-> !m_axi_arvalid && !m_axi_awvalid);
+
+  // HALT
+  // A request shown on AR or AW stays until it is taken, but none is shown
+  // for the first time after a cycle with halt.
+  a_ar_halt :
+  assert property (m_axi_arvalid && $past(halt) |-> $past(m_axi_arvalid && !m_axi_arready));
+  a_aw_halt :
+  assert property (m_axi_awvalid && $past(halt) |-> $past(m_axi_awvalid && !m_axi_awready));
+
   // AR CHANNEL
   a_ar_stable :
   assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
@@ -110,7 +134,7 @@ module pln_dma_chk
     if (!rst_n || init) rd_open <= '0;
     else
       rd_open <= rd_open + 7'(m_axi_arvalid && m_axi_arready)
-                 - 7'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+                 - 7'(m_axi_rvalid && m_axi_rready && m_axi_rlast && !stale);
   end
 
   a_rd_max :
@@ -213,15 +237,15 @@ module pln_dma_chk
 
   // RESPONSE MATCHING
   a_r_matched :
-  assert property (trk_s1_valid |-> trk_s1_ok);
+  assert property (trk_s1_valid && !stale |-> trk_s1_ok);
   a_one_tail_per_id :
   assert property ($onehot0(trk_tail_hit));
   a_b_known_class :
   assert property (b1_valid |-> b1_data || b1_cqe);
   a_b_data_matched :
-  assert property (b1_data |-> b1_chan_hit);
+  assert property (b1_data && !stale |-> b1_chan_hit);
   a_b_cqe_matched :
-  assert property (b1_cqe |-> b1_slot_hit);
+  assert property (b1_cqe && !stale |-> b1_slot_hit);
 
   // HOST STREAM
   // The byte that ends a block must sit in a stream beat marked hw_last.
@@ -275,6 +299,7 @@ bind pln_dma pln_dma_chk u_pln_dma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .init         (ctrl_if.init_req),
+    .halt         (ctrl_if.halt),
     .cfg_mps      (cfg_mps),
     .cfg_mrrs     (cfg_mrrs),
     .m_axi_awvalid(m_axi_awvalid),
