@@ -18,6 +18,9 @@ module tb_dma;
 
   bit flush = 1'b0;  // drop all client work, with init_req
   bit hw_stop = 1'b0;  // the pipe stops supplying the host stream
+  bit ar_hold = 1'b0;  // ARREADY held low
+  bit aw_hold = 1'b0;  // AWREADY held low
+  bit bridge_flush = 1'b0;  // the slave drops every open transaction
   int unsigned n_pass = 0;
   int unsigned n_fail = 0;
 
@@ -129,6 +132,7 @@ module tb_dma;
 
   logic [7:0] wexp[logic [63:0]];  // expected host bytes after all writes
   bit wgot[logic [63:0]];
+  bit cqe_aw[logic [63:0]];  // CQE writes whose AW was taken
 
   // AXI SLAVE: READS
   typedef struct {
@@ -153,8 +157,12 @@ module tb_dma;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || bridge_flush) begin
       m_axi_arready <= 1'b0;
+      if (bridge_flush) begin
+        rd_q.delete();
+        rd_outstanding = 0;
+      end
     end else begin
       if (m_axi_arvalid && m_axi_arready) begin
         burst_t b;
@@ -171,13 +179,13 @@ module tb_dma;
         check(int'(m_axi_arlen) < max_rd_bytes() / 16, "ARLEN above the read limit");
         check(rd_outstanding <= 32, "more than 32 reads outstanding");
       end
-      m_axi_arready <= chance(75);
+      m_axi_arready <= chance(75) && !ar_hold;
     end
   end
 
   // Pick a ready burst that is the oldest of its ID, hold it until accepted.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || bridge_flush) begin
       m_axi_rvalid <= 1'b0;
       r_sel = -1;
     end else begin
@@ -228,9 +236,13 @@ module tb_dma;
   int b_sel;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || bridge_flush) begin
       m_axi_awready <= 1'b0;
       m_axi_wready  <= 1'b0;
+      if (bridge_flush) begin
+        aw_q.delete();
+        w_beat = 0;
+      end
     end else begin
       if (m_axi_awvalid && m_axi_awready) begin
         wburst_t b;
@@ -240,6 +252,7 @@ module tb_dma;
         b.err  = bad_page(m_axi_awaddr);
         b.due  = 0;
         aw_q.push_back(b);
+        if (m_axi_awid[AxiIdW-1-:2] == AXI_CLS_CQE) cqe_aw[m_axi_awaddr] = 1'b1;
         check(m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01, "AW size or burst");
         check((int'(m_axi_awaddr[11:4]) + int'(m_axi_awlen)) < 256, "AW crosses 4 KiB");
         check((int'(m_axi_awlen) + 1) * 16 <= mps_bytes(), "AWLEN above MPS");
@@ -276,14 +289,15 @@ module tb_dma;
           w_beat++;
         end
       end
-      m_axi_awready <= chance(70);
+      m_axi_awready <= chance(70) && !aw_hold;
       m_axi_wready  <= (aw_q.size() != 0) && chance(80);
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || bridge_flush) begin
       m_axi_bvalid <= 1'b0;
+      if (bridge_flush) b_q.delete();
       b_sel = -1;
     end else begin
       if (m_axi_bvalid && m_axi_bready) begin
@@ -693,7 +707,7 @@ module tb_dma;
   } cwr_t;
 
   cwr_t cwr_q[$];
-  bit cdone_exp[$];
+  logic [63:0] cdone_exp[$];  // CQE addresses in write order
 
   task automatic gen_cqes();
     for (int k = 0; k < NumCqe; k++) begin
@@ -703,7 +717,7 @@ module tb_dma;
       w.cqid = 7'($urandom_range(0, 3));
       w.cqe = {$urandom, $urandom, $urandom, $urandom};
       for (int i = 0; i < 16; i++) wexp[w.addr+64'(i)] = w.cqe[i*8+:8];
-      cdone_exp.push_back(bad_page(w.addr));
+      cdone_exp.push_back(w.addr);
       cwr_q.push_back(w);
     end
   endtask
@@ -727,7 +741,12 @@ module tb_dma;
       if (dma_if.cdone_valid) begin
         if (cdone_exp.size() == 0) check(1'b0, "unexpected cdone");
         else begin
-          check(cdone_exp.pop_front() == dma_if.cdone_err, "cdone error flag");
+          logic [63:0] a;
+          bit          e;
+          // A CQE write whose AW was dropped under halt ends as failed.
+          a = cdone_exp.pop_front();
+          e = cqe_aw.exists(a) ? bad_page(a) : 1'b1;
+          check(e == dma_if.cdone_err, "cdone error flag");
           if (dma_if.cdone_err) cdone_errs++;
         end
       end
@@ -779,7 +798,51 @@ module tb_dma;
     @(posedge clk);
     wexp.delete();
     wgot.delete();
+    cqe_aw.delete();
   endtask
+
+  // Halt while traffic runs, and drain to dma_idle with the pipe stopped.
+  task automatic halt_and_drain(input string phase, input int hold_cycles);
+    int unsigned start;
+    int quiet;
+    ctrl_if.halt <= 1'b1;
+    hw_stop <= 1'b1;
+    repeat (hold_cycles) @(posedge clk);
+    ar_hold <= 1'b0;
+    aw_hold <= 1'b0;
+    start = cycle;
+    quiet = 0;
+    while (quiet < 16 && (cycle - start) < Timeout) begin
+      @(posedge clk);
+      quiet = ctrl_if.dma_idle ? quiet + 1 : 0;
+    end
+    check(quiet == 16, {phase, ": dma_idle reached"});
+    check(rd_q.size() == 0 && aw_q.size() == 0 && b_q.size() == 0 && w_beat == 0,
+          {phase, ": no AXI transaction open"});
+    reset_clients();
+    ctrl_if.halt <= 1'b0;
+    hw_stop <= 1'b0;
+    for (int c = 0; c < 8; c++) begin
+      err_blk_exp[c] = 0;
+      err_blk_got[c] = 0;
+    end
+  endtask
+
+  // Under halt a request already shown on AR or AW stays, and no other one
+  // is shown.
+  bit halt_q = 1'b0;
+  bit ar_wait = 1'b0;
+  bit aw_wait = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && halt_q) begin
+      if (m_axi_arvalid && !ar_wait) check(1'b0, "AR shown after a cycle with halt");
+      if (m_axi_awvalid && !aw_wait) check(1'b0, "AW shown after a cycle with halt");
+    end
+    halt_q  = ctrl_if.halt;
+    ar_wait = m_axi_arvalid && !m_axi_arready;
+    aw_wait = m_axi_awvalid && !m_axi_awready;
+  end
 
   initial begin
     ctrl_if.init_req = 1'b0;
@@ -802,24 +865,35 @@ module tb_dma;
     // while the pipe no longer supplies the host stream.
     gen_all();
     repeat ($urandom_range(200, 1500)) @(posedge clk);
+    halt_and_drain("halt", 0);
+
+    // HALT WITH AR AND AW HELD
+    // Both slices fill up while ARREADY and AWREADY are low, and halt comes
+    // before they rise again.
+    gen_all();
+    repeat ($urandom_range(200, 1500)) @(posedge clk);
+    ar_hold <= 1'b1;
+    aw_hold <= 1'b1;
+    repeat ($urandom_range(5, 40)) @(posedge clk);
+    halt_and_drain("halt held", 100);
+
+    // RST_N IN FLIGHT
+    // The slave keeps answering reads and writes from before rst_n until its
+    // flush, and the unit drops those responses.
+    gen_all();
+    repeat ($urandom_range(200, 1500)) @(posedge clk);
+    while (rd_q.size() < 4) @(posedge clk);
+    rst_n <= 1'b0;
     ctrl_if.halt <= 1'b1;
-    hw_stop <= 1'b1;
-    begin
-      int unsigned start;
-      int quiet;
-      start = cycle;
-      quiet = 0;
-      while (quiet < 16 && (cycle - start) < Timeout) begin
-        @(posedge clk);
-        quiet = ctrl_if.dma_idle ? quiet + 1 : 0;
-      end
-      check(quiet == 16, "halt: dma_idle reached");
-      check(rd_q.size() == 0 && aw_q.size() == 0 && b_q.size() == 0 && w_beat == 0,
-            "halt: no AXI transaction open");
-    end
+    repeat ($urandom_range(2, 6)) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat ($urandom_range(100, 300)) @(posedge clk);
+    bridge_flush <= 1'b1;
+    @(posedge clk);
+    bridge_flush <= 1'b0;
+    @(posedge clk);
     reset_clients();
     ctrl_if.halt <= 1'b0;
-    hw_stop <= 1'b0;
     for (int c = 0; c < 8; c++) begin
       err_blk_exp[c] = 0;
       err_blk_got[c] = 0;
