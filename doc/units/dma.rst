@@ -30,6 +30,9 @@ independently at one beat (16 bytes) a cycle in each direction.
    * - ``pln_dma_b``
      - ``rtl/dma/pln_dma_b.sv``
      - B matching, ``wdone`` and ``cdone``
+   * - ``pln_dma_slice``
+     - ``rtl/dma/pln_dma_slice.sv``
+     - AR and AW register slice, spare entry dropped under halt
    * - ``pln_dma_chk``
      - ``rtl/chk/pln_dma_chk.sv``
      - AXI master rules and internal invariants (simulation only)
@@ -176,7 +179,14 @@ Control
 -------
 
 - ``halt`` stops new client requests and new AR and AW at once. A request
-  being split is dropped. ``cwr_ready`` is low under halt, and pln_cpl may
+  being split is dropped. The AR and AW slices keep the request they already
+  show, which stays until it is taken, and drop the one in their spare entry,
+  so nothing new appears on AR or AW after the first cycle of ``halt``. A
+  dropped read frees its tracker entry, which is the youngest one. A dropped
+  AW leaves its burst descriptor behind as the youngest one, and the W stage
+  discards it without a beat once every earlier AW has been taken. A dropped
+  CQE write marks its slot done with an error, so ``cdone`` still follows,
+  with ``cdone_err`` set. ``cwr_ready`` is low under halt, and pln_cpl may
   withdraw a shown CQE write then (see pln_cpl), which is safe because
   nothing of a CQE write is kept before its handshake. Bursts already issued finish, and R and B are always
   accepted. If the pipe stops supplying host data, a started data burst is
@@ -235,13 +245,22 @@ Assertions
 ----------
 
 ``pln_dma_chk`` is bound to ``pln_dma``. It checks that AR, AW and W are held
-stable until accepted, AxSIZE and AxBURST, the 4 KiB rule, ARLEN and AWLEN
+stable until accepted, that no AR or AW is shown for the first time after a
+cycle with ``halt``, AxSIZE and AxBURST, the 4 KiB rule, ARLEN and AWLEN
 limits, at most 32 open reads, WLAST placement and W after AW, the client
 request limits, one context per channel, that every R and B beat matches an
 open transaction, that the tracker holds at most one tail per ID, that the
 block end of a write sits on ``hw_last``, that the W descriptor head is held
 until its burst ends, and that at most five AW handshakes wait for their
 first W beat.
+
+From ``rst_n`` to the first ``init_req`` nothing is issued, so every R or B
+response in that window belongs to a transaction from before the reset. The
+checker neither matches nor counts these responses, and checks that no AR or
+AW is shown in the window. ``pln_dma_flush_chk``
+(``rtl/chk/pln_dma_flush_chk.sv``), bound to ``pln_top``, checks that no
+response arrives from the cycle ``m_axi_flush_ack`` is high to that
+``init_req``.
 
 ``pln_dma_chk`` also checks that the registered W beat flags, lanes, lane
 count, rotation and ``hw`` lanes match the beat counter and the head
@@ -266,6 +285,18 @@ chosen from the seed.
 The testbench checks every fetch and list beat, every staging beat per channel,
 every written host byte (and that no other byte is written), the order and
 error flag of ``wdone`` and ``cdone``, and ``dw_err`` on every staging beat. It
-runs three phases: full traffic, a halt in the middle of traffic that must
-reach ``dma_idle`` with no transaction open, and full traffic again after
-``init_req``. It ends with ``dma: N passed, N failed``.
+runs these phases:
+
+- full traffic,
+- a halt in the middle of traffic that must reach ``dma_idle`` with no
+  transaction open,
+- the same with ARREADY and AWREADY held low from 5 to 40 cycles before the
+  halt until 100 cycles after it, so that both slices hold a spare request,
+- ``rst_n`` low for 2 to 6 cycles while reads are open, after which the slave
+  keeps returning responses from before the reset for 100 to 300 cycles and
+  then drops the rest, as the bridge does before its acknowledgement,
+- full traffic again after ``init_req``.
+
+The testbench also checks that no AR or AW is shown for the first time after a
+cycle with ``halt``. A CQE write whose AW the slave never took must end with
+``cdone_err`` set. It ends with ``dma: N passed, N failed``.
