@@ -183,8 +183,10 @@ field but its tag, namespace and NR at 0, ``be_desc_pif`` and
 namespace's format (both 0 without PI), no tag bits above bit 31 on a
 16-bit guard namespace, no credit beyond the
 command's blocks or for a tag without a read, no write data for a tag
-without a write, after its last block or after a cancel, and nothing on
-the descriptor, credit or write ports during an abort.
+without a write, after its last block or after a cancel, no cancel
+presented for a tag from the edge that takes its status until a new
+descriptor reuses the tag, and nothing on the descriptor, credit or write
+ports during an abort.
 
 Firmware
 ~~~~~~~~

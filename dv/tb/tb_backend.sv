@@ -151,6 +151,8 @@ module tb_backend #(
   bit [127:0] wr_block[$];
   int unsigned wr_block_tag;
   bit status_busy;
+  bit status_taken[NumTags];  // status taken, no new descriptor for the tag since
+  bit cancel_flagged;  // the cancel on be_desc was reported
   longint unsigned cycle;
   tb_rng rng;
 
@@ -804,6 +806,24 @@ module tb_backend #(
     return count;
   endfunction
 
+  // LATE CANCEL
+  // The controller sends a cancel only while the command's status is not in.
+  // From the edge that takes a status until a new descriptor reuses the tag,
+  // a cancel of that tag could reach the wrong command, so presenting one is
+  // an error, once per cancel.
+  function automatic void check_cancel();
+    bit taken;
+    if (!(desc_valid && desc_op == OP_CANCEL)) begin
+      cancel_flagged = 0;
+      return;
+    end
+    taken = status_taken[desc_tag] || (status_valid && status_ready && status_tag == desc_tag);
+    if (taken && !cancel_flagged)
+      fail($sformatf("cancel of tag %0h after its status was taken", desc_tag));
+    cancel_flagged = taken;
+    if (desc_ready) cancel_flagged = 0;
+  endfunction
+
   // DESCRIPTORS
   function automatic void take_desc();
     int unsigned tag;
@@ -845,6 +865,7 @@ module tb_backend #(
     else if (op == OP_DEALLOCATE) check_desc_dealloc(tag);
     cmds[tag] = blank;
     cmds[tag].active = 1;
+    status_taken[tag] = 0;
     cmds[tag].op = op;
     cmds[tag].ns = desc_ns;
     cmds[tag].slba = desc_slba;
@@ -1181,10 +1202,13 @@ module tb_backend #(
       injects.delete();
       cycle = 0;
       drop_all();
+      foreach (status_taken[t]) status_taken[t] = 0;
+      cancel_flagged = 0;
     end else begin
       cycle++;
 
       // inputs
+      check_cancel();
       if (desc_valid && desc_ready) take_desc();
       if (credit_valid) take_credit();
       if (wr_valid && wr_ready) begin
@@ -1227,6 +1251,7 @@ module tb_backend #(
       // status taken
       if (status_valid && status_ready) begin
         cmds[status_tag].active = 0;
+        status_taken[status_tag] = 1;
         status_busy = 0;
       end
 
