@@ -851,6 +851,22 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        96 to 160 bytes, 1 to 6 a segment and random host latency. The SGL
        status must win whichever comes first (interface specification,
        Status precedence)
+   * - ``xfer_fail_order``
+     - a Write, Compare and Zone Append with PRCHK 111b whose block 0 fails
+       its PI check, with block 0 and maybe a few more in PRP1's page and the
+       rest behind a PRP list page that answers SLVERR or DECERR, on 512 +
+       16 separate Type 2 (NLB 12 at page offset 3,324, then random) and 4
+       KiB + 16 with the 64-bit guard. The same as SGL Writes and Compares on
+       extended Type 1 namespaces (4 KiB + 8, NLB 6, block 0 alone in the
+       first segment, then random), where the last segment's read fails.
+       Each must complete with block 0's PI status within 20,000 cycles
+   * - ``sgl_cancel_done``
+     - Reads of 2 to 8 blocks on extended 4 KiB + 8 whose last block starts
+       in a data block and ends in a Transport Data Block of the last
+       segment, 1 to 4,103 bytes long, against a backend that answers in 1
+       to 4 cycles and is always ready, then six with a backend of 300 to
+       600 cycles. The backend's late cancel check must stay quiet, and
+       every Read must complete with SGL Descriptor Type Invalid
    * - ``sgl_cc_reset``
      - CC.EN cleared with up to 100 SGL Reads and Writes in flight on chains
        of short data blocks at 100 to 400 cycles of host latency, checked as
