@@ -152,6 +152,7 @@ module tb_backend #(
   int unsigned wr_block_tag;
   bit status_busy;
   bit status_taken[NumTags];  // status taken, no new descriptor for the tag since
+  longint unsigned status_cycle[NumTags];  // when the status of the tag was last taken
   bit cancel_flagged;  // the cancel on be_desc was reported
   longint unsigned cycle;
   tb_rng rng;
@@ -819,7 +820,8 @@ module tb_backend #(
     end
     taken = status_taken[desc_tag] || (status_valid && status_ready && status_tag == desc_tag);
     if (taken && !cancel_flagged)
-      fail($sformatf("cancel of tag %0h after its status was taken", desc_tag));
+      fail($sformatf("cancel of tag %0h %0d cycles after its status was taken", desc_tag,
+                     status_taken[desc_tag] ? cycle - status_cycle[desc_tag] : 0));
     cancel_flagged = taken;
     if (desc_ready) cancel_flagged = 0;
   endfunction
@@ -1252,6 +1254,7 @@ module tb_backend #(
       if (status_valid && status_ready) begin
         cmds[status_tag].active = 0;
         status_taken[status_tag] = 1;
+        status_cycle[status_tag] = cycle;
         status_busy = 0;
       end
 
