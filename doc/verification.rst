@@ -85,7 +85,8 @@ byte that the host driver writes also goes to the reference model through
 - Write data may arrive before its address. Responses of one ID keep their
   order.
 - An error window (``err_window``, also given to the model through
-  ``pm_host_err_window``) answers every burst that touches it with SLVERR. A
+  ``pm_host_err_window``) answers every burst that touches it with SLVERR,
+  or with DECERR when the window was set so or ``err_decode`` is set. A
   failing write does not change memory.
 - After ``m_axi_flush_req`` every open transaction is dropped and
   ``m_axi_flush_ack`` is raised after a random delay, or held for as long as
@@ -926,6 +927,27 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        cover qwords 504 to 511 in one burst
    * - ``walk_w4_meta``
      - walk engine case W4, see below
+   * - ``list_err_grant``
+     - 220 PRP Reads and Writes of up to 64 blocks of 512 bytes or 32 of
+       4 KiB over four queues, 48 in flight (20 in the small build), with
+       slow backend write data and media reads, so staging is busy and a
+       Read gets its blocks granted one at a time. A fifth of the Reads with
+       a PRP list lose one used list entry to SLVERR or DECERR, mostly from
+       the second 64-byte group of entries on. Every command must complete
+       within 100,000 cycles of the last submission
+   * - ``sgl_fail_later``
+     - SGL Writes on an extended 4 KiB + 8 Type 1 namespace whose SGL goes
+       bad inside block 5 to 7 of 8 to 12 blocks: SGL1 a Segment to a data
+       block that ends inside that block and a Segment or Last Segment
+       pointer, then one descriptor of type 4h, 5h, 6h or Fh, a nonzero
+       subtype, a segment descriptor in a last segment, or a data block
+       that still ends inside the block. Each kind runs alone, after a guard
+       error in block 0 and after one in a later block before it, beside
+       correct PRP and SGL Writes and Reads. Then 120 Writes of 1 to 32
+       blocks on two queues, 12 in flight, half of them such SGL Writes with
+       random pieces and half of those with an earlier guard error. Each
+       Write must deliver exactly the blocks before its first failing block,
+       that block flagged, and nothing after it
 
 The names ``slverr_list_read``, ``slverr_list_write`` and ``sq_full`` also
 select ``list_err_read``, ``list_err_write`` and ``sq_full_head``.

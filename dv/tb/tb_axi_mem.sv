@@ -50,6 +50,7 @@ module tb_axi_mem #(
     int unsigned     sent;
     longint unsigned due;
     bit              error;
+    bit              decerr;
   } read_t;
 
   typedef struct {
@@ -62,6 +63,7 @@ module tb_axi_mem #(
     int unsigned     id;
     longint unsigned due;
     bit              error;
+    bit              decerr;
   } resp_t;
 
   // SETTINGS, changed by tests
@@ -78,6 +80,7 @@ module tb_axi_mem #(
   bit [127:0] mem[longint unsigned];  // 16-byte lines, key is addr >> 4
   longint unsigned err_base[$];
   longint unsigned err_len[$];
+  bit err_dec[$];  // the window answers DECERR
 
   // STATE
   read_t reads[int unsigned][$];
@@ -138,16 +141,19 @@ module tb_axi_mem #(
     return line[(addr[3:0])*8+:8];
   endfunction
 
-  function automatic void set_err_window(longint unsigned addr, longint unsigned len, bit on);
+  function automatic void set_err_window(longint unsigned addr, longint unsigned len, bit on,
+                                         bit decerr = 0);
     if (on) begin
       err_base.push_back(addr);
       err_len.push_back(len);
+      err_dec.push_back(decerr);
       return;
     end
     foreach (err_base[i]) begin
       if (err_base[i] == addr && err_len[i] == len) begin
         err_base.delete(i);
         err_len.delete(i);
+        err_dec.delete(i);
         return;
       end
     end
@@ -156,6 +162,15 @@ module tb_axi_mem #(
   function automatic bit hits_err(longint unsigned addr, longint unsigned len);
     foreach (err_base[i]) begin
       if (addr < err_base[i] + err_len[i] && err_base[i] < addr + len) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A burst that touches a DECERR window answers DECERR, and so does every
+  // failing burst under err_decode.
+  function automatic bit hits_decerr(longint unsigned addr, longint unsigned len);
+    foreach (err_base[i]) begin
+      if (err_dec[i] && addr < err_base[i] + err_len[i] && err_base[i] < addr + len) return 1;
     end
     return 0;
   endfunction
@@ -227,6 +242,7 @@ module tb_axi_mem #(
         request.sent  = 0;
         request.due   = cycle + rng.range(read_latency_min, read_latency_max);
         request.error = hits_err(araddr, request.beats * 16 - araddr[3:0]);
+        request.decerr = hits_decerr(araddr, request.beats * 16 - araddr[3:0]);
         if (!reads.exists(arid)) reads[arid] = {};
         // same-ID returns may not overtake, so a request is never due before the one ahead of it
         if (reads[arid].size() != 0 && request.due < reads[arid][$].due)
@@ -275,8 +291,8 @@ module tb_axi_mem #(
           rdata <= head.error ? '0 : (mem.exists(
               (head.addr >> 4) + head.sent
           ) ? mem[(head.addr>>4)+head.sent] : '0);
-          rresp <= head.error ? (err_decode ? pln_pkg::AXI_RESP_DECERR : pln_pkg::AXI_RESP_SLVERR) :
-              pln_pkg::AXI_RESP_OKAY;
+          rresp <= !head.error ? pln_pkg::AXI_RESP_OKAY :
+              (head.decerr || err_decode) ? pln_pkg::AXI_RESP_DECERR : pln_pkg::AXI_RESP_SLVERR;
           rlast <= (head.sent + 1 == head.beats);
         end else begin
           rvalid <= 1'b0;
@@ -294,6 +310,7 @@ module tb_axi_mem #(
   bit                      wbeat_last                                              [$];
   int unsigned             w_beat;
   bit                      w_error;
+  bit                      w_decerr;
   bit                      aw_pending;
   longint unsigned         quiet_cycle = 64'hFFFF_FFFF_FFFF_FFFF;  // set by a test
   int unsigned             late_writes;
@@ -374,7 +391,10 @@ module tb_axi_mem #(
         line = (head.addr >> 4) + w_beat;
         data = wbeat_data.pop_front();
         strb = wbeat_strb.pop_front();
-        if (w_beat == 0) w_error = hits_err(head.addr, head.beats * 16 - head.addr[3:0]);
+        if (w_beat == 0) begin
+          w_error  = hits_err(head.addr, head.beats * 16 - head.addr[3:0]);
+          w_decerr = hits_decerr(head.addr, head.beats * 16 - head.addr[3:0]);
+        end
         if (wbeat_last.pop_front() != (w_beat + 1 == head.beats))
           fail($sformatf(
                "AW id %0h address %h beat %0d of %0d: WLAST wrong",
@@ -410,6 +430,7 @@ module tb_axi_mem #(
           resp.id = head.id;
           resp.due = cycle + rng.range(write_latency_min, write_latency_max);
           resp.error = w_error;
+          resp.decerr = w_decerr;
           // same-ID responses in order
           foreach (resps[i])
           if (resps[i].id == resp.id && resps[i].due > resp.due) resp.due = resps[i].due;
@@ -443,8 +464,9 @@ module tb_axi_mem #(
         if (pick >= 0 && rng.chance(valid_percent)) begin
           bvalid <= 1'b1;
           bid <= resps[pick].id[IdW-1:0];
-          bresp <= resps[pick].error ? (err_decode ? pln_pkg::AXI_RESP_DECERR : pln_pkg::AXI_RESP_SLVERR) :
-              pln_pkg::AXI_RESP_OKAY;
+          bresp <= !resps[pick].error ? pln_pkg::AXI_RESP_OKAY :
+              (resps[pick].decerr || err_decode) ? pln_pkg::AXI_RESP_DECERR :
+              pln_pkg::AXI_RESP_SLVERR;
           resps.delete(pick);
           b_busy = 1;
         end else begin

@@ -40,6 +40,8 @@
 `include "test_zone_timing.svh"
 `include "test_zone_smoke.svh"
 `include "test_zone_sys.svh"
+`include "test_list_grant.svh"
+`include "test_sgl_later.svh"
 
 // TEST SELECTION
 initial begin
@@ -236,6 +238,8 @@ initial begin
     "zone_many": fork test_zone_many(); join
     "zone_random": fork test_zone_random(); join
     "perf_append": fork test_perf_append(); join
+    "list_err_grant": fork test_list_err_grant(); join
+    "sgl_fail_later": fork test_sgl_fail_later(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
