@@ -42,6 +42,8 @@
 `include "test_zone_sys.svh"
 `include "test_fail_order.svh"
 `include "test_sgl_cancel.svh"
+`include "test_list_grant.svh"
+`include "test_sgl_later.svh"
 
 // TEST SELECTION
 initial begin
@@ -240,6 +242,8 @@ initial begin
     "perf_append": fork test_perf_append(); join
     "xfer_fail_order": fork test_xfer_fail_order(); join
     "sgl_cancel_done": fork test_sgl_cancel_done(); join
+    "list_err_grant": fork test_list_err_grant(); join
+    "sgl_fail_later": fork test_sgl_fail_later(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
