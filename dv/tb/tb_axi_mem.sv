@@ -196,6 +196,78 @@ module tb_axi_mem #(
            ));
   endfunction
 
+  // RESET STOP AND STALE RESPONSES
+  // After a write of CC.EN 0 is taken on BAR0, every AR or AW on m_axi and
+  // every message AW must be presented within ResetStopCycles, counted from
+  // the edge at which both halves of the write were taken. A request held by a
+  // low ready may wait past that. The window closes with the next write of
+  // CC.EN 1 or with rst_n.
+  localparam int unsigned ResetStopCycles = 8;
+
+  bit          ar_hold;  // a test keeps arready low while set
+  bit          aw_hold;  // a test keeps awready low while set
+  bit          stale_return;  // responses of open transactions go on until the flush ack
+  bit          stale_quiet;  // no new stale response, the ack is near
+  int unsigned stale_beats;  // R beats and B responses taken during the flush
+  int unsigned reset_late_starts;
+  bit          reset_window;
+  longint unsigned reset_taken;
+  bit cc_enabled;
+  bit bar_aw_seen, bar_w_seen;
+  bit [13:0] bar_addr;
+  bit [31:0] bar_data;
+  bit [3:0] bar_strb;
+  bit stop_ar_held, stop_aw_held, stop_msix_held;
+
+  function automatic void reset_late(string what);
+    reset_late_starts++;
+    fail($sformatf("%s presented %0d cycles after the write of CC.EN 0", what,
+                   tb.cycle - reset_taken));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!tb.rst_n) begin
+      cc_enabled = 0;
+      reset_window = 0;
+      bar_aw_seen = 0;
+      bar_w_seen = 0;
+    end else begin
+      if (reset_window && tb.cycle > reset_taken + ResetStopCycles) begin
+        if (tb.m_axi_arvalid && !stop_ar_held)
+          reset_late($sformatf("AR id %h address %h", tb.m_axi_arid, tb.m_axi_araddr));
+        if (tb.m_axi_awvalid && !stop_aw_held)
+          reset_late($sformatf("AW id %h address %h", tb.m_axi_awid, tb.m_axi_awaddr));
+        if (tb.m_msix_awvalid && !stop_msix_held)
+          reset_late($sformatf("message AW address %h", tb.m_msix_awaddr));
+      end
+
+      if (tb.s_bar_awvalid && tb.s_bar_awready) begin
+        bar_aw_seen = 1;
+        bar_addr = tb.s_bar_awaddr;
+      end
+      if (tb.s_bar_wvalid && tb.s_bar_wready) begin
+        bar_w_seen = 1;
+        bar_data = tb.s_bar_wdata;
+        bar_strb = tb.s_bar_wstrb;
+      end
+      if (bar_aw_seen && bar_w_seen) begin
+        bar_aw_seen = 0;
+        bar_w_seen = 0;
+        if (bar_addr[13:2] == 12'(RegCc >> 2) && bar_strb[0]) begin
+          if (cc_enabled && !bar_data[0]) begin
+            reset_window = 1;
+            reset_taken = tb.cycle;
+          end
+          if (bar_data[0]) reset_window = 0;
+          cc_enabled = bar_data[0];
+        end
+      end
+    end
+    stop_ar_held = tb.m_axi_arvalid && !tb.m_axi_arready;
+    stop_aw_held = tb.m_axi_awvalid && !tb.m_axi_awready;
+    stop_msix_held = tb.m_msix_awvalid && !tb.m_msix_awready;
+  end
+
   // READ CHANNELS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -208,7 +280,7 @@ module tb_axi_mem #(
       reads.delete();
       outstanding_reads = 0;
       r_busy = 0;
-    end else if (flush_req) begin
+    end else if (flush_req && !(stale_return && !flush_ack)) begin
       reads.delete();
       outstanding_reads = 0;
       r_busy = 0;
@@ -239,7 +311,7 @@ module tb_axi_mem #(
         if (arid[IdW-1-:2] == 2'd1 && first_fetch_cycle == 0) first_fetch_cycle = cycle;
         read_bytes += request.beats * 16;
       end
-      arready <= rng.chance(ready_percent);
+      arready <= rng.chance(ready_percent) && !ar_hold;
 
       // R beat taken
       if (rvalid && rready) begin
@@ -265,7 +337,7 @@ module tb_axi_mem #(
         foreach (reads[id]) begin
           if (reads[id][0].due <= cycle) due_ids.push_back(id);
         end
-        if (due_ids.size() != 0 && rng.chance(valid_percent)) begin
+        if (due_ids.size() != 0 && !stale_quiet && rng.chance(valid_percent)) begin
           read_t head;
           r_id   = due_ids[rng.range(0, due_ids.size()-1)];
           head   = reads[r_id][0];
@@ -316,7 +388,7 @@ module tb_axi_mem #(
       b_busy = 0;
       data_open = 0;
       cycle  = 0;
-    end else if (flush_req) begin
+    end else if (flush_req && !(stale_return && !flush_ack)) begin
       cycle++;
       writes.delete();
       resps.delete();
@@ -355,7 +427,7 @@ module tb_axi_mem #(
           fail($sformatf("CQE AW id %h while %0d data writes wait for their B", awid, data_open));
         if (awid[IdW-1-:2] == 2'd0) data_open++;
       end
-      awready <= rng.chance(ready_percent);
+      awready <= rng.chance(ready_percent) && !aw_hold;
 
       if (wvalid && wready) begin
         wbeat_data.push_back(wdata);
@@ -440,7 +512,7 @@ module tb_axi_mem #(
             end
           end
         end
-        if (pick >= 0 && rng.chance(valid_percent)) begin
+        if (pick >= 0 && !stale_quiet && rng.chance(valid_percent)) begin
           bvalid <= 1'b1;
           bid <= resps[pick].id[IdW-1:0];
           bresp <= resps[pick].error ? (err_decode ? pln_pkg::AXI_RESP_DECERR : pln_pkg::AXI_RESP_SLVERR) :
@@ -465,13 +537,17 @@ module tb_axi_mem #(
       flush_delay = 0;
     end else if (flush_req) begin
       if (flush_hold) flush_ack <= 1'b0;
-      else if (flush_delay == 0) flush_ack <= 1'b1;
-      else flush_delay--;
+      else if (flush_delay == 0 && !(stale_return && (rvalid || bvalid))) flush_ack <= 1'b1;
+      else if (flush_delay != 0) flush_delay--;
       if ((arvalid || awvalid) && !flush_ack) fail("AR or AW issued during the flush");
+      if (!flush_ack && ((rvalid && rready) || (bvalid && bready))) stale_beats++;
     end else begin
       flush_ack <= 1'b0;
-      flush_delay = rng.range(0, 12);
+      flush_delay = stale_return ? rng.range(300, 400) : rng.range(0, 12);
     end
+    // Offers stop a few cycles ahead of the ack, so no response is on the
+    // bus once the ack is given.
+    stale_quiet <= stale_return && flush_req && flush_delay < 8;
   end
 
   function automatic int unsigned writes_pending();
