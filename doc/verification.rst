@@ -90,6 +90,12 @@ byte that the host driver writes also goes to the reference model through
 - After ``m_axi_flush_req`` every open transaction is dropped and
   ``m_axi_flush_ack`` is raised after a random delay, or held for as long as
   a test asks.
+- A test can hold ``m_axi_arready`` or ``m_axi_awready`` low
+  (``ar_hold``, ``aw_hold``). With ``stale_return`` set the memory keeps
+  returning R beats and B responses of transactions from before ``rst_n``
+  during the flush, stops offering them 8 cycles before the acknowledgement
+  and raises ``m_axi_flush_ack`` 300 to 400 cycles after
+  ``m_axi_flush_req``, with no response on the bus.
 
 Protocol checks on every burst: AxSIZE 4, INCR, dword-aligned address (any byte
 for command data, 16-byte aligned for list and descriptor reads), no
@@ -97,6 +103,14 @@ for command data, 16-byte aligned for list and descriptor reads), no
 MPS bytes (counted from the start address to the end of the last beat),
 WLAST on exactly the last beat, no strobes below the start address of the
 first beat, at most 32 reads outstanding, and no AR or AW during a flush.
+
+The memory also watches BAR0 for the write of CC.EN 0 that starts a
+controller reset. From then until the next write of CC.EN 1 or ``rst_n``, an
+AR or AW on ``m_axi`` or an AW on ``m_msix`` that is presented more than 8
+cycles after the edge at which both halves of the CC write were taken fails
+the test. A request already presented and held by a low ready may be taken
+later. We apply this limit to every AR, so data and list reads are held to
+it as well as fetches.
 
 The memory also logs every CQE write (class 3 IDs) for the host driver's
 posting check and records, for each CQ, the testbench cycle of the last
@@ -345,6 +359,9 @@ Checks
      - ``check_interrupts``
    * - every command submitted has completed at the end of the test
      - ``final_checks``
+   * - no AR, AW or message AW is presented more than 8 cycles after a write
+       of CC.EN 0, until the next enable
+     - ``tb_axi_mem``
    * - every valid and ready output is low in reset and in the cycle after it
      - ``tb.sv``
    * - the bus, backend and MSI-X rules above
@@ -592,6 +609,34 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        below
    * - ``reset_cc_sweep``, ``reset_rst_hold``, ``reset_shutdown_idle``
      - resets that meet traffic or an early access, see below
+   * - ``reset_held_port``
+     - nine rounds, each ended by CC.EN cleared and a new enable: 12 Reads of
+       16 blocks with ``m_axi_awready`` held low, 12 Writes of 16 blocks with
+       ``m_axi_arready`` held low, or a 4 KiB firmware transfer started 30
+       cycles before the CC write with both held low. The hold starts 5 to 40
+       cycles before the CC write and ends 100 cycles after it, and every mode
+       must have a request held at the write. The memory's reset check must
+       stay quiet, no host transaction or message may be open when RDY reads
+       0, and the held transfer must read BUSY 0 and ERROR 1
+   * - ``rst_stale_resp``
+     - ``rst_n`` low for 2 to 6 cycles in four rounds, alternately while 8 or
+       more reads of 16 Writes are open (200 to 400 cycles of read latency)
+       and while 4 or more writes of Reads of 32 blocks are open (200 to 400
+       cycles of write response latency). The memory returns responses of
+       those transactions after ``rst_n`` rises and raises
+       ``m_axi_flush_ack`` 300 to 400 cycles later. At least one such
+       response must be taken in each round, the block must drop them, and
+       traffic runs after each new enable
+   * - ``mbox_xfer_reset_end``
+     - 24 rounds of a 4 KiB transfer of a forwarded command with a 64 KiB
+       PRP or SGL buffer, at a random offset, and CC.EN cleared 0 to 200
+       cycles after the start. Two rounds in three go to the host with 300 to
+       600 cycles of write response latency and the rest come from it with
+       300 to 600 cycles of read latency. Firmware acknowledges at once or up
+       to 800 cycles later. Once RDY reads 0, BUSY must be 0, and ERROR clear
+       needs IRQ_STATUS.XFER and, from the host, the data in the region.
+       XFER_STATUS must read the same 1,000 cycles later and after the next
+       enable, and at least one transfer must be cut short
    * - ``payload_sizes``
      - writes and reads under each ``cfg_mps`` and ``cfg_mrrs`` from 0 to 5,
        each set while the controller is disabled, over 512-byte blocks and

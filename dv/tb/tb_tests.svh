@@ -40,6 +40,7 @@
 `include "test_zone_timing.svh"
 `include "test_zone_smoke.svh"
 `include "test_zone_sys.svh"
+`include "test_reset_port.svh"
 
 // TEST SELECTION
 initial begin
@@ -236,6 +237,9 @@ initial begin
     "zone_many": fork test_zone_many(); join
     "zone_random": fork test_zone_random(); join
     "perf_append": fork test_perf_append(); join
+    "reset_held_port": fork test_reset_held_port(); join
+    "rst_stale_resp": fork test_rst_stale_resp(); join
+    "mbox_xfer_reset_end": fork test_mbox_xfer_reset_end(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
