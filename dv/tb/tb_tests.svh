@@ -44,6 +44,7 @@
 `include "test_sgl_cancel.svh"
 `include "test_list_grant.svh"
 `include "test_sgl_later.svh"
+`include "test_reset_port.svh"
 
 // TEST SELECTION
 initial begin
@@ -244,6 +245,9 @@ initial begin
     "sgl_cancel_done": fork test_sgl_cancel_done(); join
     "list_err_grant": fork test_list_err_grant(); join
     "sgl_fail_later": fork test_sgl_fail_later(); join
+    "reset_held_port": fork test_reset_held_port(); join
+    "rst_stale_resp": fork test_rst_stale_resp(); join
+    "mbox_xfer_reset_end": fork test_mbox_xfer_reset_end(); join
     default: tb_fail($sformatf("no test named %s", test_name));
   endcase
   // verilog_format: on
