@@ -1551,8 +1551,9 @@ An Append that is cancelled before its allocation answer still gets the
 answer, success or a zone code, and then the aborted status. After a
 successful answer a cancel is handled as for any write, and the write pointer
 stays past the whole append, so the blocks not written read as never written.
-The controller sends a cancel only while the command's status is not in, and
-never for an Append whose failed allocation it has taken.
+The controller presents a cancel only before the cycle in which it takes that
+command's status, and never for an Append whose failed allocation it has
+taken.
 
 Abort handshake
 ~~~~~~~~~~~~~~~
