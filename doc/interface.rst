@@ -450,8 +450,10 @@ Controller reset
 
 When CC.EN goes from 1 to 0 the controller resets itself. In order:
 
-1. Fetching stops, and no CQE, data write or MSI-X message is started later
-   than 8 cycles after the write data of CC is accepted.
+1. Fetching stops, and no new request (fetch, data or list read, data or CQE
+   write, MSI-X message) is presented on ``m_axi`` or ``m_msix`` later than 8
+   cycles after the later of the AW and W handshakes of the CC write. A
+   request presented before then is held until it is taken.
 2. ``be_abort_req`` rises, and the firmware is told through the reset cause
    (see `Reset handshake`_).
 3. Every AXI transaction that was issued completes (a write burst that has
