@@ -824,6 +824,9 @@ and that block or zero) and is free once the event is taken.
 job sent to the pipe has its result. ``init_req`` is registered once inside
 the unit, because it fans out to every control flop. The wait queue, all
 channels and queues are cleared by the second clock edge after ``init_req``.
+``pln_mbox`` and ``pln_ctx`` clear on ``init_req`` itself, so the unit
+presents no ``mbox_if.xres`` and no ``ctx_if.xev`` while the registered init
+is high. A channel that ends in that cycle is cleared without a result.
 ``xfer_init_done`` falls with ``init_req``, rises three cycles after it and
 stays high until the next ``init_req``.
 

@@ -136,6 +136,7 @@ module pln_xfer
   logic     [  NumChan-1:0][     BlkW-1:0] xev_blk;
   logic     [  NumChan-1:0]                xev_take;
   logic     [    JobsW-1:0]                jobs_out;
+  logic                                    ev_valid;
 
   // The soft reset is registered once here because it fans out to every
   // control flop of the unit.
@@ -183,7 +184,10 @@ module pln_xfer
     end
   end
 
-  assign mbox_if.xres_valid = (mbox_end != '0);
+  // The units that take the mailbox result and the context event clear on
+  // init_req itself, one cycle ahead of this unit, so neither is presented in
+  // the cycle of the registered init. A channel that ends there is dropped.
+  assign mbox_if.xres_valid = (mbox_end != '0) && !init;
   assign mbox_if.xres_err   = (xev_status[mbox_chan] != ST_SUCCESS);
   // The region channel is registered, which keeps the channel encoder off
   // staging's cursor path. Its first host beat comes many cycles after the
@@ -625,6 +629,8 @@ module pln_xfer
   end
 
   // SCHEDULER
+  assign ctx_if.xev_valid = ev_valid && !init;
+
   pln_xfer_sched u_sched (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -675,7 +681,7 @@ module pln_xfer
       .stage_if   (stage_if),
       .pi_if      (pi_if),
       .be_if      (be_if),
-      .xev_valid  (ctx_if.xev_valid),
+      .xev_valid  (ev_valid),
       .xev_ready  (ctx_if.xev_ready),
       .xev        (ctx_if.xev)
   );
