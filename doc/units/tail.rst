@@ -284,7 +284,9 @@ job registers, so later register writes do not change a running job.
 ``mbox_if.xjob`` stays valid until ``pln_xfer`` takes it. When ``halt`` rises
 before that, the job is withdrawn and ends with ERROR. A taken job ends with
 ``mbox_if.xres_valid``, or, when a controller reset drained it, at
-``init_req`` with ERROR. The transfer side of ``pln_xfer`` and staging is
+``init_req`` with ERROR. A result in the cycle of ``init_req`` is ignored,
+and ``pln_xfer`` presents none after it, so a job still busy at ``init_req``
+always ends with ERROR set. The transfer side of ``pln_xfer`` and staging is
 described in the transfer engine and data path notes.
 
 Reset handshake
@@ -341,7 +343,9 @@ that the queue count matches the queued set, that a pop takes a queued head,
 that a completion is accepted only for a held context, that every request on
 ``cpl_if.mbx`` is for a context whose completion was accepted and not yet
 sent, which gives exactly one completion per forwarded context, and that a
-transfer job is offered only for a held context while the controller runs.
+transfer job is offered only for a held context while the controller runs,
+that a transfer result comes only for a taken job, and that a job still busy
+at ``init_req`` ends in the next cycle with ERROR set.
 It also holds the completion, the job, the staging window, the entry read
 and the event injection stable until taken. For the namespace table it
 applies the FMT write rules to every FMT write on its own, and checks that an

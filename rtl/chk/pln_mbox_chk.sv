@@ -35,6 +35,7 @@ module pln_mbox_chk
     input logic     [ CtxW-1:0]       xjob_ctx,
     input logic                       xres_valid,
     input logic                       xfer_busy,
+    input logic                       xfer_error,
     input logic                       fw_ev_valid,
     input logic                       fw_ev_ready,
     input logic     [     31:0]       fw_ev_dw0,
@@ -137,6 +138,11 @@ module pln_mbox_chk
 
   a_res_expected :
   assert property (disable iff (!rst_n || init_req) xres_valid |-> job_out);
+
+  // A job that init_req meets ends there with ERROR, whatever result comes
+  // in the same cycle.
+  a_reset_ends_job :
+  assert property (disable iff (!rst_n) init_req && xfer_busy |=> !xfer_busy && xfer_error);
 
   // PORTS
   a_mb_stable :
@@ -359,6 +365,7 @@ bind pln_mbox pln_mbox_chk #(
     .xjob_ctx   (mbox_if.xjob_ctx),
     .xres_valid (mbox_if.xres_valid),
     .xfer_busy  (xfer_busy),
+    .xfer_error (xfer_status[1]),
     .fw_ev_valid(err_if.fw_ev_valid),
     .fw_ev_ready(err_if.fw_ev_ready),
     .fw_ev_dw0  (err_if.fw_ev_dw0),

@@ -90,7 +90,9 @@ module pln_mbox_xfer
   // JOB STATE
   // A job that pln_xfer has not taken when halt rises is withdrawn, because
   // no channel is bound during a reset. A taken job reports its end, or is
-  // ended by init_req once the reset has drained it.
+  // ended by init_req once the reset has drained it. A result in the cycle
+  // of init_req is ignored, so a job that the reset meets always ends with
+  // ERROR set.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy        <= 1'b0;
@@ -117,12 +119,12 @@ module pln_mbox_xfer
         job_pending <= 1'b0;
       end
 
-      if (mbox_if.xres_valid) begin
-        busy  <= 1'b0;
-        error <= mbox_if.xres_err;
-      end else if (clr && busy) begin
+      if (clr && busy) begin
         busy  <= 1'b0;
         error <= 1'b1;
+      end else if (mbox_if.xres_valid) begin
+        busy  <= 1'b0;
+        error <= mbox_if.xres_err;
       end
     end
   end
