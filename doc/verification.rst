@@ -587,7 +587,7 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        as written. Host memory and media are checked after every round
    * - ``meet_sq_doorbell``, ``meet_cq_doorbell``, ``meet_msix_table``,
        ``meet_msix_function``, ``meet_delete_sq``, ``meet_fw_cpl_reset``,
-       ``meet_fw_cpl_delete_sq``, ``meet_fw_xfer_reset``
+       ``meet_fw_cpl_delete_sq``, ``meet_fw_xfer_reset``, ``mbox_xfer_init``
      - requests that meet on one queue, vector or firmware completion, see
        below
    * - ``reset_cc_sweep``, ``reset_rst_hold``, ``reset_shutdown_idle``
@@ -1621,6 +1621,15 @@ rather than passing it unexercised.
        host write may start more than 8 cycles after the CC write, BUSY
        must be 0 once RDY reads 0, and ERROR tells a transfer cut short
        from one that finished. Both must occur.
+   * - Transfer ending at the clearing step of a controller reset
+     - ``mbox_xfer_init``
+     - A 4 KiB transfer in a 64 KiB buffer (one SGL data block, or PRP1 on a
+       page boundary with a PRP list), in either direction, with host answers
+       300 to 600 cycles late. CC.EN is written 0 to 200 cycles after the
+       start in steps of 5, and firmware acknowledges the reset at once.
+       BUSY must be 0 once RDY reads 0, XFER_STATUS and IRQ_STATUS.XFER must
+       not change afterwards, and ``pln_mbox_chk`` checks that the transfer
+       ends once. At least one transfer must be cut short.
    * - Abort and the completion of its target
      - ``abort_meet``
      - The doorbell of the target is taken from 120 cycles before to 118

@@ -20,6 +20,7 @@
 `include "test_mbox_smoke.svh"
 `include "test_err.svh"
 `include "test_mbox.svh"
+`include "test_mbox_xfer_init.svh"
 `include "test_reset_enable.svh"
 `include "test_model.svh"
 `include "test_err_log.svh"
@@ -157,6 +158,7 @@ initial begin
     "meet_fw_cpl_reset": fork test_meet_fw_cpl_reset(); join
     "meet_fw_cpl_delete_sq": fork test_meet_fw_cpl_delete_sq(); join
     "meet_fw_xfer_reset": fork test_meet_fw_xfer_reset(); join
+    "mbox_xfer_init": fork test_mbox_xfer_init(); join
     "reset_enable_early": fork test_reset_enable_early(); join
     "msix_window_edges": fork test_msix_window_edges(); join
     "error_log_fields": fork test_error_log_fields(); join
