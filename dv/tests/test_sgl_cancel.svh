@@ -6,7 +6,10 @@
 // in before the fault is found, and no cancel may follow it (the backend's
 // late cancel check). With a slow one the controller cancels while the
 // status is still out.
-localparam int unsigned SglCancelBound = 20000;
+// A last block with one byte in its data block is completed by about 4,100
+// one-byte filler segments, each a host write of its own, which takes some
+// 40,000 cycles. The bound only has to tell that case from a hang.
+localparam int unsigned SglCancelBound = 100000;
 localparam int unsigned SglCancelStatus = 'h4011;  // SGL Descriptor Type Invalid, DNR
 
 task automatic sgl_cancel_command(longint unsigned slba, int unsigned blocks, int unsigned short,
