@@ -1925,8 +1925,10 @@ falls only after firmware writes RESET_ACK, besides the other steps of
 listening, and the reset does not wait for an acknowledgement. A running transfer issues no new host request after the reset
 starts. The reset waits for its outstanding requests like for those of any
 command, so the transfer writes neither the region nor host memory after
-CSTS.RDY falls. BUSY falls with ERROR set when the reset clears the
-controller state.
+CSTS.RDY falls. A transfer whose end is reported before the reset clears the
+controller state keeps its own result. One still running then, even with all
+its data moved or with its end reported in that cycle, ends there with BUSY 0
+and ERROR set. Either way it ends once, with one IRQ_STATUS.XFER.
 
 If firmware does not acknowledge within 65,536 cycles of the reset's start,
 the reset goes on and RESET_CAUSE.TIMEOUT is set. An acknowledgement counts
@@ -1982,7 +1984,8 @@ Register values after reset
      - kept
    * - XFER_STATUS
      - 0
-     - BUSY 0, ERROR set if a transfer was cut short, REFUSED kept
+     - BUSY 0, ERROR set if a transfer was still running when the reset
+       cleared the controller state, REFUSED kept
    * - namespace table
      - every namespace inactive, fields 0
      - kept
