@@ -160,6 +160,10 @@ module pln_xfer_chan_chk
   assert property (job_take && job.dsm |-> job.to_media && job.first && job.last &&
                    (job.blk == '0) && (job.frame_beats != '0) && (job.op == PI_OP_NONE) &&
                    (job.ms == '0) && (job.prchk == '0) && (job.stag_mask == '0));
+  // A flagged block is read whole from staging, so a discard is flagged only
+  // once its block is there.
+  a_flag_discard_staged :
+  assert property (job_take && job.discard && job.flag |-> stg_cnt > job_cnt);
   a_flag_after_err :
   assert property (job_take && job.flag && !job.nodata && !job.discard |->
                    (err_seen && (job_cnt == err_blk)) ||

@@ -283,9 +283,11 @@ module pln_xfer_walk_chk
 
     // STOP
     // PRP stops at once. An SGL write finishes the block whose reads have
-    // started, and a failed SGL cuts its fillers, under any stop but halt.
-    // The fill flag of the row follows the failure pulse a cycle later, so
-    // the filler rule starts a cycle after it.
+    // started, and a failed SGL cuts its fillers under any stop but halt,
+    // unless a write stop comes before any read of the failed block. That
+    // block is then dropped unread and needs no fillers. The fill flag of
+    // the row follows the failure pulse a cycle later, so the filler rule
+    // starts a cycle after it.
     a_prp_stop :
     assert property (!sgl[c] && list_stop[c] |-> !emit[c]);
     a_stop_no_cut :
@@ -294,7 +296,8 @@ module pln_xfer_walk_chk
     assert property (sgl[c] && write[c] && blk_read[c] && !failed[c] && busy[c] && !halt |->
                      !stop[c]);
     a_sgl_fill_kept :
-    assert property (sgl[c] && fill_owed[c] && fill_owed_q[c] && busy[c] && !halt |-> !stop[c]);
+    assert property (sgl[c] && fill_owed[c] && fill_owed_q[c] && busy[c] && !halt &&
+                     !(write[c] && list_stop[c] && !blk_read[c]) |-> !stop[c]);
 
     // HANDSHAKES
     a_lrd_held :
@@ -317,6 +320,8 @@ module pln_xfer_walk_chk
     cover property (sgl[c] && write[c] && blk_read[c] && !failed[c] && data_stop[c] && emit[c]);
     c_filler :
     cover property (wq_here[c] && fill_owed[c]);
+    c_fill_dropped :
+    cover property (sgl[c] && write[c] && fill_owed[c] && !blk_read[c] && list_stop[c] && stop[c]);
   end
 
   // A list beat may be registered before its ring write, so the write names

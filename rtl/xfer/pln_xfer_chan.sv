@@ -202,7 +202,8 @@ module pln_xfer_chan
   assign list_stop = stop || aborted || !busy || halt;
   // An SGL block is reserved before all its segments are known, so after a
   // write failure the walk engine still delivers the segments of the block
-  // whose reads are under way.
+  // whose reads are under way. A block whose reads have not started gets
+  // none, and the walk stops even when it owes that block filler segments.
   assign sgl_stop = (stop && !partial) || aborted || !busy || halt;
 
   assign rsv_req = busy && !mbox && !halt && !aborted && !rsv_pend && !stop && (open_left != '0) &&
@@ -232,12 +233,12 @@ module pln_xfer_chan
     job.first = (job_cnt == '0);
     job.last = (job_cnt == CntW'(nblk)) || nodata_now;
     job.nodata = nodata_now && !in_stage;
-    // After a failed allocation a staged block is sent as a flagged discard,
-    // which the pipe reads from staging and drops, and a block without reads
-    // as a plain discard.
-    job.flag = alloc_fail ? in_stage : (nodata_now && !in_stage) ||
-        (write && flag_valid && (flag_blk == job_cnt)) ||
-        (write && fail_partial && (fail_blk == job_cnt));
+    // The pipe reads a flagged block whole from staging, so only a staged
+    // block is flagged. A drain discard stays plain, also when the SGL failed
+    // inside it, because its pages were never written. After a failed
+    // allocation every staged block is flagged and dropped.
+    job.flag = (nodata_now && !in_stage) || (write && in_stage && (alloc_fail ||
+        (flag_valid && (flag_blk == job_cnt)) || (fail_partial && (fail_blk == job_cnt))));
     job.discard = drain || alloc_fail;
     job.blk = job_cnt[BlkW-1:0];
     job.lba4k = lba4k;
