@@ -459,10 +459,13 @@ end
 
 // STAGING
 // Like pln_stage, the model grants nothing while init_req clears it.
+// stage_hold withholds every grant, as a staging full of other commands'
+// pages would.
 logic stage_clr_q;
+bit   stage_hold = 1'b0;
 always @(posedge clk) stage_clr_q <= ctrl_if.init_req;
 assign stage_if.rsv_ready = stage_if.rsv_valid && (stage_if.rsv_pages <= free_pages) &&
-    !ctrl_if.init_req && !stage_clr_q;
+    !ctrl_if.init_req && !stage_clr_q && !stage_hold;
 
 always @(posedge clk) begin
   if (rst_n && stage_if.rsv_valid && stage_if.rsv_ready) free_pages -= stage_if.rsv_pages;

@@ -41,6 +41,24 @@ module tb_xfer_sgl;
     mbox_if.ns_fmt[5] = ns_format(1'b1, 7'd16, 1'b0, 2'd1);
     mbox_if.ns_fmt[5].pi64 = 1'b1;
     mbox_if.ns_fmt[5].sts = 6'd8;
+    mbox_if.ns_fmt[6] = ns_format(1'b1, 7'd8, 1'b1, 2'd1);
+  end
+
+  // STAGING GRANTS AND DROPS OF ONE COMMAND
+  int unsigned hold_ctx = NumIoCtx;
+  int unsigned hold_blk;
+  int unsigned rsv_count;
+  int unsigned hold_dropped = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && stage_if.rsv_valid && stage_if.rsv_ready &&
+        xfer_if.chan_ctx[stage_if.rsv_chan] == hold_ctx) begin
+      rsv_count++;
+    end
+    if (rst_n && pi_if.job_valid && pi_if.job_ready && pi_if.job.ctx == hold_ctx &&
+        pi_if.job.blk == hold_blk && pi_if.job.discard) begin
+      hold_dropped++;
+    end
   end
 
   function automatic logic [127:0] desc(input int t, input longint unsigned addr,
@@ -626,6 +644,86 @@ module tb_xfer_sgl;
         $error("ctx %0d: %0d jobs of a range list", i, job_blk[i]);
         errors++;
       end
+    end
+    check_idle();
+
+    // SGL FAILURE INSIDE A BLOCK AFTER AN EARLIER PI FAILURE
+    // Writes on an extended 4 KiB + 8 namespace of type 1. A data block
+    // holds blocks 0 to k - 1 and part of block k, and the segment behind it
+    // holds one invalid descriptor. The pipe fails the PI check of block
+    // k - 1 or k - 2, and staging grants nothing from the grant of block
+    // k - 1 until long after that failure, so block k is reserved after the
+    // stop and never read. Block k must be dropped unread, no block flagged,
+    // and the command must end with the PI status of the failing block.
+    ListLat = 4;
+    for (int unsigned v = 0; v < 6; v++) begin
+      automatic int unsigned c = 63;
+      automatic int unsigned k = 5 + v % 3;
+      automatic int unsigned nb = k + 3 + $urandom % 3;
+      automatic int unsigned bad = k - 1 - v / 3;
+      automatic bit last_ptr = v[0];
+      automatic longint unsigned data_at = alloc_page() + $urandom % 4096;
+      automatic longint unsigned len = k * 4104 + 1 + $urandom % 4103;
+      automatic longint unsigned seg_b = alloc_page() + 8 * ($urandom % 500);
+      automatic logic [127:0] bad_desc;
+      for (int i = 0; i < 3; i++) void'(alloc_page());
+      case ($urandom % 6)
+        0: bad_desc = desc(TKeyed, alloc_page(), 4096);
+        1: bad_desc = desc(5, alloc_page(), 4096);
+        2: bad_desc = desc(6, alloc_page(), 4096);
+        3: bad_desc = desc(15, alloc_page(), 4096);
+        4: bad_desc = desc(TData, alloc_page(), 4096, 1);
+        default: bad_desc = last_ptr ? desc(TSegment, alloc_page(), 16) : desc(TLast, 0, 0);
+      endcase
+      put_desc(seg_b, bad_desc);
+      l.delete();
+      l.push_back(desc(TData, data_at, len));
+      l.push_back(desc(last_ptr ? TLast : TSegment, seg_b, 16));
+      a = put_seg(alloc_page() + 8 * ($urandom % 500), l);
+      got_seg[c].delete();
+      expect_seg[c].delete();
+      cancel_seen[c] = 1'b0;
+      pipe_failed[c] = 1'b0;
+      sgl_cmd(c, 1'b1, 6, nb, desc(TSegment, a, 32));
+      if (want_blk[c] != k || want_status[c] == ST_SUCCESS) begin
+        $error("case %0d: the SGL fails at block %0d, not %0d", v, want_blk[c], k);
+        errors++;
+      end
+      pi_fail_blk[c] = bad;
+      pi_fail_st[c] = ST_GUARD_CHECK;
+      want_status[c] = ST_GUARD_CHECK;
+      want_blk[c] = bad;
+      want_flag[c] = -1;
+      want_cancel[c] = 1'b0;
+      want_prefix[c] = 1'b1;
+      hold_ctx = c;
+      hold_blk = k;
+      rsv_count = 0;
+      go(c);
+      fork
+        begin
+          wait (rsv_count == k);
+          @(negedge clk) stage_hold = 1'b1;
+          repeat (600) @(posedge clk);
+          @(negedge clk) stage_hold = 1'b0;
+          wait (ev_seen[c]);
+        end
+        begin
+          repeat (100000) @(posedge clk);
+          $error("case %0d: timeout", v);
+          errors++;
+        end
+      join_any
+      disable fork;
+      @(negedge clk) stage_hold = 1'b0;
+      repeat (50) @(posedge clk);
+      check_cmd(c);
+    end
+    ListLat = 40;
+    hold_ctx = NumIoCtx;
+    if (hold_dropped == 0) begin
+      $error("no partly described block was dropped unread");
+      errors++;
     end
     check_idle();
     report("tb_xfer_sgl");
