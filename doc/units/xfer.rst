@@ -701,6 +701,14 @@ an SGL channel. A stopped channel requests no step and no list read:
 - a channel whose SGL has failed after the first segment of its block stays
   in the pick until the filler segments of that block are cut.
 
+A write can meet an earlier failure while the engine still owes a failed
+block its fillers. When the reads of that block are under way, the engine
+cuts the fillers and the block goes to the pipe whole and flagged. When none
+of its reads has started, the stop holds, no read of the block is issued and
+its queued segments are popped at the end. The block is then a plain discard.
+``pln_xfer_walk_chk`` asserts that the fillers are cut in every other case
+but ``halt``.
+
 Both stops are also high while the channel is not busy, from the cycle after
 its release through the cycle of its next load. The engine relies on this,
 because a list read planned in the release cycle is still requested in the
@@ -864,7 +872,8 @@ event.
    * - SGL error after the block's first segment
      - the block being cut
      - the engine fills the block; a write sends it with ``flag`` = 1 and
-       nothing after it, a read delivers it and then cancels
+       nothing after it, a read delivers it and then cancels. After an
+       earlier write failure a block without reads is a plain ``discard``
    * - ``pi_if.res`` failure (write)
      - ``res.blk``
      - as for ``blk_err``, without the flag
@@ -954,11 +963,16 @@ Rules for verification
   once the failing block is whole in staging, and later blocks may have
   started their reads by then. They are sent as jobs and dropped by the pipe.
 - The job of the first block reported with ``blk_err`` has ``flag`` = 1, and
-  so does every ``nodata`` job. No other job of a write is flagged.
+  so do every ``nodata`` job, the staged block that an SGL error filled and
+  every staged block of a failed append. No other job of a write is flagged.
+  The pipe reads a flagged block whole from staging, so a ``discard`` job is
+  flagged only once its block is whole there, which ``pln_xfer_chan_chk``
+  asserts.
 - A list beat with ``lrsp_err`` loses both its qwords. Entries in later beats
   are not used, because the engine stops at the first missing page.
 - Blocks reserved after a write failure whose host reads never started are
-  sent as ``discard`` jobs once every earlier block has its job. Staging frees
+  sent as ``discard`` jobs once every earlier block has its job, also a block
+  that the SGL fails inside. Staging frees
   their pages without reading them and moves the channel's write cursor past
   them, and the pipe sends nothing for them.
 - A channel allows 16 host writes without ``wdone``; the write issue stage
@@ -1055,7 +1069,14 @@ Range lists run over SGL1 as one data block across a page and one longer
 than the list, as pieces in a chained segment, and with PSDT 10b and a bad
 MPTR descriptor that must not be read. Their errors are those of a write:
 a Bit Bucket, an SGL that ends after part of the list or at its start, a
-Keyed Data Block and a lost segment beat.
+Keyed Data Block and a lost segment beat. A last round runs six Writes of
+8 to 12 blocks on an extended 4 KiB + 8 namespace of type 1, whose SGL ends
+in one invalid descriptor inside block 5, 6 or 7. The pipe model fails the PI
+check of one of the two blocks before it, and the staging model grants
+nothing from the grant of the block before the failing one until long after
+that failure. The partly described block must then go as a plain discard,
+no block may be flagged, and the command must end with the PI status. The
+round fails if no such discard was sent.
 
 ``dv/unit/xfer_walk/tb_xfer_walk.sv`` drives ``pln_xfer_walk`` alone, with
 the walk checker instantiated on it, a behavioural list ring, list reads
