@@ -1000,7 +1000,9 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        Read gets its blocks granted one at a time. A fifth of the Reads with
        a PRP list lose one used list entry to SLVERR or DECERR, mostly from
        the second 64-byte group of entries on. Every command must complete
-       within 100,000 cycles of the last submission
+       within 20,000 cycles plus 4 cycles for every beat of host data that
+       the open commands hold at the last submission, because the slow
+       models keep the pipe well below a beat a cycle
    * - ``sgl_fail_later``
      - SGL Writes on an extended 4 KiB + 8 Type 1 namespace whose SGL goes
        bad inside block 5 to 7 of 8 to 12 blocks: SGL1 a Segment to a data

@@ -58,6 +58,8 @@ task automatic test_list_err_grant();
   int unsigned     keys     [$];
   longint unsigned windows  [int unsigned];
   int unsigned     done_keys[$];
+  int unsigned     beats    [int unsigned];
+  int unsigned     beats_left;
   longint unsigned lba      [2];
   int unsigned     count;
   int unsigned     inflight;
@@ -106,6 +108,7 @@ task automatic test_list_err_grant();
     grant_io(1 + i % 4, read ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE, nsid, lba[nsid-1],
              blocks, fail, key, window);
     keys.push_back(key);
+    beats[key] = blocks * ns_host_bytes(nsid) / 16;
     lba[nsid-1] += blocks;
     if (window != 0) begin
       windows[key] = window;
@@ -121,7 +124,11 @@ task automatic test_list_err_grant();
     end
   end
 
-  walk_wait_all(keys, 100000);
+  // The slow models hold the pipe well below a beat a cycle, so the drain
+  // limit grows with the data still to move.
+  beats_left = 0;
+  foreach (beats[k]) if (cmds.exists(k) && !cmds[k].done) beats_left += beats[k];
+  walk_wait_all(keys, 20000 + 4 * beats_left);
   if (tb_errors != 0) u_be.dump();
   $display(
       "measure: list_err_grant %0d commands, %0d with a failing list entry, %0d cancels, %0d credits after a cancel",
