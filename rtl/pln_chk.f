@@ -23,6 +23,7 @@ rtl/chk/pln_ram_1r1w_chk.sv
 rtl/chk/pln_ram_1rw_chk.sv
 rtl/chk/pln_rr_arb_chk.sv
 rtl/chk/pln_skid_chk.sv
+rtl/chk/pln_dma_slice_chk.sv
 rtl/chk/pln_stage_chk.sv
 rtl/chk/pln_xfer_chan_chk.sv
 rtl/chk/pln_xfer_chk.sv

@@ -35,7 +35,7 @@ module pln_dma_slice #(
       spare_valid <= 1'b0;
     end else begin
       if (!main_valid || out_ready) begin
-        main_valid  <= (spare_valid && !halt) || in_valid;
+        main_valid  <= spare_valid ? !halt : in_valid;
         spare_valid <= 1'b0;
       end else if (halt) begin
         spare_valid <= 1'b0;
