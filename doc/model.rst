@@ -285,7 +285,7 @@ Descriptors are read in 16-byte aligned reads of up to 64 bytes, so an error
 window within 48 bytes of a needed descriptor's beats, inside the segment
 rounded out to beats and inside the same 4 KiB page, may fail that
 descriptor too. The model then allows Data Transfer Error from that block on
-as the second status, as for PRP list groups. Reads of descriptors that the
+as the second status, as for PRP list reads. Reads of descriptors that the
 transfer never needs do not count.
 
 The host format of a block is data then metadata, with the metadata either in
@@ -367,8 +367,10 @@ sets ``pm_alt_status`` to the other status the controller may give, and it
 marks the affected bytes as don't care.
 
 - A list read fails for an entry the command needs only because the
-  controller reads whole 64-byte groups of entries (alternative Data Transfer
-  Error).
+  controller read that entry together with the failing one. A list read is
+  16-byte aligned and holds up to 64 bytes, from the beat of the first entry
+  of its list page to the end of the 64-byte group of the last one, so it
+  need not start on a 64-byte boundary (alternative Data Transfer Error).
 - An error window lies in the beat below the first host byte of a run, which
   a burst with an aligned start address would touch (alternative Data
   Transfer Error).

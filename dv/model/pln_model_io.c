@@ -25,12 +25,13 @@
 #define NO_LOSS PM_SGL_NO_LOSS
 #define BIT_BUCKET PM_BIT_BUCKET
 #define LIST_GROUP_BYTES 64
+#define LIST_READ_BYTES 64
 
 /* A command's host buffer as one address per byte, in stream order. The
  * stream loses its addresses from loss_exact on when a list read that the
- * command needs fails, and may lose them from loss_group on when the
- * controller reads list entries in 64-byte groups. An SGL fault loses them
- * with its own status. */
+ * command needs fails, and may lose them from loss_group on when a failed
+ * list read of up to 64 bytes also holds an earlier entry. An SGL fault
+ * loses them with its own status. */
 struct host_stream {
   uint64_t *addr;
   size_t len;
@@ -254,17 +255,49 @@ static void stream_fill(struct host_stream *stream, size_t *pos, uint64_t addr, 
     stream->addr[(*pos)++] = addr == BIT_BUCKET ? BIT_BUCKET : addr + i;
 }
 
-/* Record a list read at slot of bytes length, on which the stream depends
- * from position pos on. The read takes the rest of its last beat too. */
-static void stream_list_read(struct host_stream *stream, uint64_t slot, uint64_t bytes, size_t pos)
-{
-  uint64_t group = slot & ~(uint64_t)(LIST_GROUP_BYTES - 1);
-  uint64_t beat_end = (slot + bytes + 15) & ~(uint64_t)15;
+/* List slots of one list page that the walk needs, in order. */
+struct list_run {
+  uint64_t slot[PM_PAGE_BYTES / 8];
+  size_t pos[PM_PAGE_BYTES / 8];
+  int count;
+};
 
-  if (pm_window_hit(slot, beat_end - slot) && pos < stream->loss_exact)
-    stream->loss_exact = pos;
-  if (pm_window_hit(group, LIST_GROUP_BYTES) && pos < stream->loss_group)
-    stream->loss_group = pos;
+/* A list read takes whole 16-byte beats, so the beat that holds a slot
+ * decides exactly. The read that brings it may hold up to 64 bytes, from the
+ * beat of the page's first slot to the end of the 64-byte group of its last
+ * one, and need not start on a 64-byte boundary, so an error anywhere in
+ * that reach may also fail the slot. */
+static void list_run_loss(struct host_stream *stream, struct list_run *run)
+{
+  uint64_t reach = LIST_READ_BYTES - 16;
+  uint64_t run_low;
+  uint64_t run_high;
+  int i;
+
+  if (run->count == 0)
+    return;
+  run_low = run->slot[0] & ~(uint64_t)15;
+  run_high = (run->slot[run->count - 1] | (uint64_t)(LIST_GROUP_BYTES - 1)) + 1;
+
+  for (i = 0; i < run->count; i++) {
+    uint64_t beat = run->slot[i] & ~(uint64_t)15;
+    uint64_t low = beat >= run_low + reach ? beat - reach : run_low;
+    uint64_t high = beat + 16 + reach < run_high ? beat + 16 + reach : run_high;
+    size_t pos = run->pos[i];
+
+    if (pm_window_hit(beat, 16) && pos < stream->loss_exact)
+      stream->loss_exact = pos;
+    if (pm_window_hit(low, high - low) && pos < stream->loss_group)
+      stream->loss_group = pos;
+  }
+  run->count = 0;
+}
+
+static void list_run_add(struct list_run *run, uint64_t slot, size_t pos)
+{
+  run->slot[run->count] = slot;
+  run->pos[run->count] = pos;
+  run->count++;
 }
 
 static void stream_contiguous(struct host_stream *stream, uint64_t base)
@@ -277,6 +310,7 @@ static void stream_contiguous(struct host_stream *stream, uint64_t base)
 /* PRP WALK */
 static void prp_walk(const struct io_cmd *cmd, struct host_stream *stream)
 {
+  static struct list_run run;
   size_t pos = 0;
   size_t first = PM_PAGE_BYTES - (size_t)(cmd->dptr1 & 0xfff);
   size_t remaining;
@@ -292,22 +326,24 @@ static void prp_walk(const struct io_cmd *cmd, struct host_stream *stream)
     return;
   }
 
+  run.count = 0;
   slot = cmd->dptr2 & ~(uint64_t)7;
   while (pos < stream->len) {
     size_t pages = (stream->len - pos + PM_PAGE_BYTES - 1) / PM_PAGE_BYTES;
     uint64_t slot_offset = slot & 0xfff;
     int last_slot = slot_offset == PM_PAGE_BYTES - 8;
 
+    list_run_add(&run, slot, pos);
     if (last_slot && pages > 1) {
-      stream_list_read(stream, slot, 8, pos);
+      list_run_loss(stream, &run);
       slot = pm_host_get64(slot) & ~(uint64_t)0xfff;
       continue;
     }
 
-    stream_list_read(stream, slot, 8, pos);
     stream_fill(stream, &pos, pm_host_get64(slot) & ~(uint64_t)0xfff, PM_PAGE_BYTES);
     slot += 8;
   }
+  list_run_loss(stream, &run);
 }
 
 /* SGL WALK */

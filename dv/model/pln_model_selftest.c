@@ -785,6 +785,20 @@ static void test_transfer_errors(void)
   expect("list beat 1 block 3", pm_media_written(1, 63), 0);
   pm_host_err_window(LIST_BUF + 16, 8, 0);
   pm_media_clear_dontcare();
+
+  /* A list that starts at qword 5 may be read from qword 4 in one 64-byte
+     read, so an error on entry 4 may fail block 1 as well as block 4. */
+  for (int entry = 0; entry < 5; entry++)
+    host_write64(LIST_BUF + 0x28 + 8 * entry, DATA_BUF + 0x1000 * (entry + 1));
+  pm_host_err_window(LIST_BUF + 0x48, 8, 1);
+  sqe_rw(sqe, 0x01, 1, 70, 6, DATA_BUF, LIST_BUF + 0x28);
+  expect("list offset", io(sqe), 0x0004);
+  expect("list offset block", pm_last_fail_block(), 4);
+  expect("list offset block 0", pm_media_dontcare(1, 70, 0), 0);
+  expect("list offset block 1", pm_media_dontcare(1, 71, 0), 1);
+  expect("list offset block 4", pm_media_written(1, 74), 0);
+  pm_host_err_window(LIST_BUF + 0x48, 8, 0);
+  pm_media_clear_dontcare();
   sqe_rw(sqe, 0x01, 1, 50, 3, DATA_BUF, LIST_BUF);
 
   /* An error on an unused entry in the last 64-byte group may or may not be seen. */
