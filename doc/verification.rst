@@ -997,9 +997,11 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - 220 PRP Reads and Writes of up to 64 blocks of 512 bytes or 32 of
        4 KiB over four queues, 48 in flight (20 in the small build), with
        slow backend write data and media reads, so staging is busy and a
-       Read gets its blocks granted one at a time. A fifth of the Reads with
-       a PRP list lose one used list entry to SLVERR or DECERR, mostly from
-       the second 64-byte group of entries on. Every command must complete
+       Read gets its blocks granted one at a time. A fifth of the Reads and
+       a fifth of the Writes with a PRP list lose one used list entry to
+       SLVERR or DECERR, mostly from the second 64-byte group of entries on
+       (``+read_fail`` and ``+write_fail`` set the percentages, and
+       ``+inflight`` the number in flight). Every command must complete
        within 100,000 cycles of the last submission
    * - ``sgl_fail_later``
      - SGL Writes on an extended 4 KiB + 8 Type 1 namespace whose SGL goes

@@ -78,8 +78,8 @@ task automatic test_list_err_grant();
   lba[1] = 0;
   count = plusarg_int("commands", 220);
   read_fail = plusarg_int("read_fail", 20);
-  write_fail = plusarg_int("write_fail", 0);
-  inflight = (NumIoCtx >= 256) ? 48 : 20;
+  write_fail = plusarg_int("write_fail", 20);
+  inflight = plusarg_int("inflight", (NumIoCtx >= 256) ? 48 : 20);
   failing = 0;
 
   for (int unsigned i = 0; i < count; i++) begin
