@@ -997,9 +997,11 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
      - 220 PRP Reads and Writes of up to 64 blocks of 512 bytes or 32 of
        4 KiB over four queues, 48 in flight (20 in the small build), with
        slow backend write data and media reads, so staging is busy and a
-       Read gets its blocks granted one at a time. A fifth of the Reads with
-       a PRP list lose one used list entry to SLVERR or DECERR, mostly from
-       the second 64-byte group of entries on. Every command must complete
+       Read gets its blocks granted one at a time. A fifth of the Reads and
+       a fifth of the Writes with a PRP list lose one used list entry to
+       SLVERR or DECERR, mostly from the second 64-byte group of entries on
+       (``+read_fail`` and ``+write_fail`` set the percentages, and
+       ``+inflight`` the number in flight). Every command must complete
        within 20,000 cycles plus 4 cycles for every beat of host data that
        the open commands hold at the last submission, because the slow
        models keep the pipe well below a beat a cycle
