@@ -212,37 +212,40 @@ because a netlist of cells runs slower than the RTL on a shared machine.
 Figures
 -------
 
-The figures below are of the small build at commit ``76e6d8b``, the RTL with
-Zone Append, measured by ``make pnr`` in one run. Timing is the worst of the
-two corners. The large build was not laid out on this commit. Release 1.0
-(commit ``ed84a53``) gave 303.1 ps of setup slack, 14.0 ps of hold slack and
-1,248 hold buffers on 28,689 um2 of cells, and the RTL with Dataset
-Management (commit ``1db13f2``) gave 415.1 ps, 2.8 ps and 900 hold buffers
-on 31,033 um2.
+The figures below are of the small build at commit ``565f071``, the RTL with
+Zone Append and the port-level mends of the transfer unit, the DMA engine
+and the mailbox, measured by ``make pnr`` in one run from a new layout. Timing
+is the worst of the two corners. The large build was not laid out on this
+commit. Release 1.0 (commit ``ed84a53``) gave 303.1 ps of setup slack,
+14.0 ps of hold slack and 1,248 hold buffers on 28,689 um2 of cells, the RTL
+with Dataset Management (commit ``1db13f2``) gave 415.1 ps, 2.8 ps and 900
+hold buffers on 31,033 um2, and the RTL with Zone Append before the mends
+(commit ``76e6d8b``) gave 390.1 ps, 2.5 ps and 1,284 hold buffers on
+35,746 um2. No ECO or metal change has been made to any of these layouts.
 
-.. list-table:: Sign-off of the small build, ``make pnr``, commit ``76e6d8b``
+.. list-table:: Sign-off of the small build, ``make pnr``, commit ``565f071``
    :header-rows: 1
 
    * - Figure
      - Small
      - Pass when
    * - Worst setup slack (WC)
-     - 390.1 ps
+     - 390.6 ps
      - at least 0
    * - Worst hold slack (BC)
-     - 2.5 ps
+     - 5.6 ps
      - at least 0
    * - Hold buffers (after the clock tree, after global routing)
-     - 1,284 (248, 1,036)
+     - 1,536 (586, 950)
      -
    * - Core area
-     - 126,906 um2
+     - 127,271 um2
      -
    * - Utilization (fill excluded)
      - 41.7%
      -
    * - Standard-cell area
-     - 35,746 um2
+     - 35,978 um2
      -
    * - Macro area
      - 17,123 um2
@@ -266,11 +269,11 @@ on 31,033 um2.
      - passed, 14 commands in 82,841 cycles
      - pass
    * - Start from unknown values (``io_basic`` seed 6)
-     - passed, 36 commands in 78,993 cycles, no unknown control output
+     - passed, 36 commands in 78,993 cycles, none of the 31 checked outputs unknown
      - pass
 
-The run took 38 minutes on a host shared with other runs (synthesis 6.0,
-layout 19.2, equivalence 4.7, the two gate-level runs 7.7).
+The run took 10.2 minutes on a host shared with other runs (synthesis 1.4,
+layout 6.1, equivalence 1.6, the two gate-level runs 1.1).
 
 Hold repair
 ~~~~~~~~~~~

@@ -89,7 +89,8 @@ Figures
 -------
 
 The figures of this section were measured by ``make synth`` on commit
-``76e6d8b``, the RTL with Zone Append. The small build's run is the
+``565f071``, the RTL with Zone Append and the port-level mends of the
+transfer unit, the DMA engine and the mailbox. The small build's run is the
 synthesis step of ``make pnr`` on the same commit. The tables are filled from
 ``summary.txt`` of the two builds, and the worst path by the layout estimate
 from ``estimate.txt``. Release 1.0 (commit ``ed84a53``) gave a protection
@@ -97,9 +98,10 @@ engine of 422 um2 (1.6% of the small build), a small build of 27,053 um2 and
 a large build of 28,699 um2, with slacks of 6.2 and 7.1 ps (small) and 46.4
 and 92.4 ps (large) by the layout estimate and at an ideal clock. The RTL
 with Dataset Management alone (commit ``f172356``) gave 29,248 um2 (small)
-and 31,319 um2 (large).
+and 31,319 um2 (large), and the RTL with Zone Append before the mends
+(commit ``76e6d8b``) 33,705 um2 (small) and 33,433 um2 (large).
 
-.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``76e6d8b``
+.. list-table:: Standard-cell and macro area per unit in um2, ``make synth``, commit ``565f071``
    :header-rows: 1
 
    * - Unit
@@ -109,76 +111,76 @@ and 31,319 um2 (large).
      - Large cells
      - Large macros
    * - ``pln_xfer``
-     - 10,581
-     - 31.4%
+     - 10,673
+     - 31.5%
      - 871
-     - 10,641
+     - 10,735
      - 953
    * - ``pln_ctx``
-     - 4,409
+     - 4,416
      - 13.1%
      - 3,117
-     - 1,123
+     - 1,115
      - 18,779
    * - ``pln_dma``
-     - 3,609
-     - 10.7%
+     - 3,658
+     - 10.8%
      - 0
-     - 3,657
+     - 3,701
      - 0
    * - ``pln_err``
      - 2,311
-     - 6.9%
+     - 6.8%
      - 0
-     - 3,234
+     - 3,242
      - 0
    * - ``pln_stage``
-     - 2,192
+     - 2,190
      - 6.5%
      - 11,008
-     - 2,192
+     - 2,198
      - 11,008
    * - ``pln_queue``
-     - 2,139
+     - 2,144
      - 6.3%
      - 0
-     - 2,321
+     - 2,332
      - 1,483
    * - ``pln_mbox``
-     - 1,660
+     - 1,655
      - 4.9%
      - 0
-     - 2,060
+     - 2,067
      - 1,483
    * - ``pln_cpl``
-     - 1,294
+     - 1,285
      - 3.8%
      - 459
-     - 2,000
+     - 2,007
      - 3,520
    * - ``pln_decode``
-     - 1,263
-     - 3.7%
+     - 1,270
+     - 3.8%
      - 0
-     - 1,331
+     - 1,330
      - 0
    * - ``pln_intr``
-     - 801
+     - 800
      - 2.4%
      - 0
-     - 1,251
+     - 1,248
      - 742
    * - ``pln_pi`` without the engine
-     - 989
+     - 990
      - 2.9%
      - 0
-     - 1,054
+     - 1,050
      - 0
    * - ``pln_pi_engine``
-     - 1,374
-     - 4.1%
+     - 1,366
+     - 4.0%
      - 0
-     - 1,317
+     - 1,310
      - 0
    * - ``pln_be``
      - 479
@@ -190,19 +192,19 @@ and 31,319 um2 (large).
      - 348
      - 1.0%
      - 989
-     - 516
+     - 517
      - 989
    * - ``pln_bar``
      - 178
      - 0.5%
      - 0
-     - 179
+     - 178
      - 0
    * - ``pln_ctrl``
-     - 74
+     - 73
      - 0.2%
      - 0
-     - 73
+     - 74
      - 0
    * - ``pln_top`` itself
      - 4
@@ -211,7 +213,7 @@ and 31,319 um2 (large).
      - 6
      - 0
 
-.. list-table:: Totals and targets, ``make synth``, commit ``76e6d8b``
+.. list-table:: Totals and targets, ``make synth``, commit ``565f071``
    :header-rows: 1
 
    * - Figure
@@ -220,8 +222,8 @@ and 31,319 um2 (large).
      - Target
      - Result
    * - Standard-cell area
-     - 33,433 um2
-     - 33,705 um2
+     - 33,586 um2
+     - 33,840 um2
      -
      -
    * - Macro area
@@ -236,44 +238,45 @@ and 31,319 um2 (large).
      - met
    * - Engine share of the small build
      -
-     - 4.1%
+     - 4.0%
      - at most 10%
      - met
    * - ``pln_xfer`` cells in the small build
      -
-     - 10,581 um2
+     - 10,673 um2
      - at most 7,000 um2 (goal of the walk engine)
      - missed
 
-.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``76e6d8b``
+.. list-table:: Worst setup slack at 1,876 ps, ``make synth``, commit ``565f071``
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Slack by the layout estimate
-     - 14.6 ps (met)
-     - 2.8 ps (met)
+     - 3.2 ps (met)
+     - 4.1 ps (met)
    * - Worst path by the layout estimate
-     - ``s2_side`` of the engine to the output slice of ``pln_pi``
-     - ``init`` to a channel's ``srtag`` in ``pln_xfer``
+     - ``rd_chan`` of the walk engine to its ``c_page``
+     - ``rd_chan`` of the walk engine to its ``c_page``
    * - Slack at an ideal clock
-     - -61.0 ps (missed)
-     - 46.0 ps (met)
+     - -32.4 ps (missed)
+     - 10.5 ps (met)
    * - Worst path at an ideal clock, depth
-     - ``rst_n`` to ``sq_del_done`` of the queue flags, 11
-     - a channel's ``ctx`` to ``cur_page`` of ``pln_stage``, 25
+     - ``plan_chan`` to ``pl_page`` of the walk engine's list planner, 30
+     - ``rst_n`` to ``pl_left`` of the walk engine's list planner, 8
    * - Protection engine at an ideal clock
-     - 100.7 ps (``s1_side`` to the CRC-64 register)
-     - 197.0 ps (``s1_side`` to the CRC-64 register)
+     - 149.7 ps (``s1_side`` to the CRC-64 register)
+     - 108.4 ps (``s1_side`` to the CRC-64 register)
 
-The large build misses the ideal-clock view by 61.0 ps on ``rst_n`` into the
-deletion flags of ``pln_queue``, a path that Zone Append did not change, and
-by 15.5 ps on the head registers of ``pln_cpl`` behind its offer pick. The
-large build's ideal-clock view has failed on a different unchanged path
-after each of the last edits: -24.1 ps on the mailbox read data one commit
-earlier (now registered), -10.6 ps on the completion queue of the context
-state merge before that (now formed at the queue's output), and on commit
+The large build misses the ideal-clock view by 32.4 ps on the list planner
+of the walk engine, a path that the mends did not change. A run of the same
+sources one commit earlier, which differed in one line of the DMA slice, met
+that view by 25.1 ps. On commit ``76e6d8b`` the view missed by 61.0 ps on
+``rst_n`` into the deletion flags of ``pln_queue``, and before that it failed
+on a different unchanged path after each of the last edits: -24.1 ps on the
+mailbox read data (now registered), -10.6 ps on the completion queue of the
+context state merge (now formed at the queue's output), and on commit
 ``f172356`` -9.5 ps in the walk engine's write stage (now taken from the cut
 stage compares). The small build meets both views. Zone Append adds about
 4,450 um2 of cells to the small build: the allocation records and ALBA of
