@@ -143,95 +143,106 @@ endtask
 // cycles of write response latency) are open. The memory keeps returning
 // those responses after rst_n rises and raises m_axi_flush_ack 300 to 400
 // cycles later. The block must drop them and work after a new enable.
-task automatic test_rst_stale_resp();
-  int unsigned queues;
-  queues = 2;
-  bring_up();
-  set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
-  for (int unsigned q = 1; q <= queues; q++) create_pair(q, 32);
-  u_mem.stale_return = 1;
+// As a module task expanded in place, this body takes Verilator most of an
+// hour to convert in the large build, and as a static method under a
+// minute, so the test forwards to one.
+class stale_resp_calls;
 
-  for (int unsigned round = 0; round < 4; round++) begin
-    bit writes_open;
-    int unsigned key;
-    int unsigned value;
-    int unsigned waited;
-    int unsigned open;
-    int unsigned stale_before;
-    writes_open = round % 2;
-    if (writes_open) begin
-      u_mem.write_latency_min = 200;
-      u_mem.write_latency_max = 400;
-    end else begin
-      u_mem.read_latency_min = 200;
-      u_mem.read_latency_max = 400;
-    end
-    for (int unsigned i = 0; i < (writes_open ? 8 : 16); i++) begin
-      longint unsigned lba;
-      lba = 8192 * round + 32 * i;
-      if (writes_open) media_fill(1, lba, 32);
-      io_command(1 + i % queues, writes_open ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE, 1,
-                 lba, writes_open ? 32 : 16, key);
-    end
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-      open = writes_open ? u_mem.writes_pending() : u_mem.outstanding_reads;
-    end while (open < (writes_open ? 4 : 8) && waited < 50000);
-    if (open < (writes_open ? 4 : 8))
-      tb_fail($sformatf("round %0d: only %0d %s open", round, open, writes_open ? "writes" : "reads"
-              ));
-
-    // no BAR or firmware access may be in flight across the reset
-    u_bar.lock();
-    u_fw.lock();
-    u_be.abort_seen = 0;
-    u_bar.delay_percent = 0;
-    stale_before = u_mem.stale_beats;
-    @(posedge clk);
-    rst_n <= 1'b0;
-    wait_cycles(host_rng.range(2, 6));
-    rst_n <= 1'b1;
-    foreach (cq_live[q]) begin
-      cq_live[q] = 0;
-      sq_live[q] = 0;
-    end
-    u_bar.busy = 0;
-    u_fw.busy  = 0;
-    reg_read(RegCsts, value);
-    if (value != 0) tb_fail($sformatf("CSTS %h right after the reset", value));
-    u_bar.delay_percent = 30;
-    fw_write(MbIrqEnable, IrqReset);
-    $display("tb: round %0d: %0d %s open at the reset, %0d commands in flight", round, open,
-             writes_open ? "writes" : "reads", outstanding);
-    forget_outstanding();
-
-    // namespaces and the MSI-X table are lost with the block
-    pm_reset();
-    pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
+  static task automatic run();
+    int unsigned queues;
+    queues = 2;
+    bring_up();
     set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
-    foreach (u_msix.table_mask[v]) u_msix.table_mask[v] = 1;
-    msix_program(0);
-    controller_enable(16, 16);
-    if (!u_be.abort_seen) tb_fail("no backend abort after the reset");
-    if (u_mem.stale_beats == stale_before)
-      tb_fail($sformatf("round %0d: no response of an old transaction before the flush ack", round
-              ));
-    $display("tb: round %0d: %0d old responses taken before the flush ack", round,
-             u_mem.stale_beats - stale_before);
-    u_mem.read_latency_min  = 20;
-    u_mem.read_latency_max  = 120;
-    u_mem.write_latency_min = 4;
-    u_mem.write_latency_max = 40;
-    fork
-      cq_reaper(0);
-    join_none
     for (int unsigned q = 1; q <= queues; q++) create_pair(q, 32);
-  end
-  u_mem.stale_return = 0;
-  start_traffic(queues, 40, 1 << 19);
-  wait_idle();
+    u_mem.stale_return = 1;
+
+    for (int unsigned round = 0; round < 4; round++) begin
+      bit writes_open;
+      int unsigned key;
+      int unsigned value;
+      int unsigned waited;
+      int unsigned open;
+      int unsigned stale_before;
+      writes_open = round % 2;
+      if (writes_open) begin
+        u_mem.write_latency_min = 200;
+        u_mem.write_latency_max = 400;
+      end else begin
+        u_mem.read_latency_min = 200;
+        u_mem.read_latency_max = 400;
+      end
+      for (int unsigned i = 0; i < (writes_open ? 8 : 16); i++) begin
+        longint unsigned lba;
+        lba = 8192 * round + 32 * i;
+        if (writes_open) media_fill(1, lba, 32);
+        io_command(1 + i % queues, writes_open ? pln_pkg::OPC_NVM_READ : pln_pkg::OPC_NVM_WRITE, 1,
+                   lba, writes_open ? 32 : 16, key);
+      end
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        open = writes_open ? u_mem.writes_pending() : u_mem.outstanding_reads;
+      end while (open < (writes_open ? 4 : 8) && waited < 50000);
+      if (open < (writes_open ? 4 : 8))
+        tb_fail($sformatf("round %0d: only %0d %s open", round, open, writes_open ? "writes" : "reads"
+                ));
+
+      // no BAR or firmware access may be in flight across the reset
+      u_bar.lock();
+      u_fw.lock();
+      u_be.abort_seen = 0;
+      u_bar.delay_percent = 0;
+      stale_before = u_mem.stale_beats;
+      @(posedge clk);
+      rst_n <= 1'b0;
+      wait_cycles(host_rng.range(2, 6));
+      rst_n <= 1'b1;
+      foreach (cq_live[q]) begin
+        cq_live[q] = 0;
+        sq_live[q] = 0;
+      end
+      u_bar.busy = 0;
+      u_fw.busy  = 0;
+      reg_read(RegCsts, value);
+      if (value != 0) tb_fail($sformatf("CSTS %h right after the reset", value));
+      u_bar.delay_percent = 30;
+      fw_write(MbIrqEnable, IrqReset);
+      $display("tb: round %0d: %0d %s open at the reset, %0d commands in flight", round, open,
+               writes_open ? "writes" : "reads", outstanding);
+      forget_outstanding();
+
+      // namespaces and the MSI-X table are lost with the block
+      pm_reset();
+      pm_config(NumIoq, NumIoCtx, NumVec, NumNs);
+      set_namespace(1, 1 << 20, 0, 0, 0, 0, 0);
+      foreach (u_msix.table_mask[v]) u_msix.table_mask[v] = 1;
+      msix_program(0);
+      controller_enable(16, 16);
+      if (!u_be.abort_seen) tb_fail("no backend abort after the reset");
+      if (u_mem.stale_beats == stale_before)
+        tb_fail($sformatf("round %0d: no response of an old transaction before the flush ack", round
+                ));
+      $display("tb: round %0d: %0d old responses taken before the flush ack", round,
+               u_mem.stale_beats - stale_before);
+      u_mem.read_latency_min  = 20;
+      u_mem.read_latency_max  = 120;
+      u_mem.write_latency_min = 4;
+      u_mem.write_latency_max = 40;
+      fork
+        cq_reaper(0);
+      join_none
+      for (int unsigned q = 1; q <= queues; q++) create_pair(q, 32);
+    end
+    u_mem.stale_return = 0;
+    start_traffic(queues, 40, 1 << 19);
+    wait_idle();
+  endtask
+
+endclass
+
+task automatic test_rst_stale_resp();
+  stale_resp_calls::run();
 endtask
 
 // CONTROLLER RESET ENDS A FIRMWARE TRANSFER
