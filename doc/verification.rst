@@ -2879,67 +2879,67 @@ of the requirements.
      - 99.5%
      - at least 85% of 16 bytes a cycle
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_write``, 4 KiB writes without metadata
      - 90.1%
      - 90.2%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_read_pi``, Type 1 PI stripped
      - 99.1%
      - 99.1%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_write_pi``, PI checked and passed
      - 90.6%
      - 90.3%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_read_pi64``, 64-bit guard, Type 1, 16-byte PI stripped
      - 99.1%
      - 99.1%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_write_pi64``, 64-bit guard, 16 bytes checked and passed
      - 90.5%
      - 90.5%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_sgl_read``
      - 99.5%
      - 99.5%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_sgl_write``
      - 90.1%
      - 90.1%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_append``, 4 KiB Zone Append, Type 1, PIREMAP, 8 bytes remapped, answers after 0 to 200 cycles
      - 90.5%
      - 90.6%
      - at least 85%
      - ``make perf``
-     - ``76e6d8b``
+     - ``565f071``
    * - ``perf_short``, 800 one-block commands
      - 94.5%
      - 94.4%
      - at least 85%
      - ``make test``
-     - ``76e6d8b``
+     - ``0ae2c92``
    * - ``perf_latency``, doorbell to first backend descriptor
-     - 30 cycles beyond host latency
+     - 31 cycles beyond host latency
      - 31 cycles beyond host latency
      - at most 40
      - ``make test``
-     - ``76e6d8b``
+     - ``0ae2c92``
 
 Not covered
 -----------
