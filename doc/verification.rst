@@ -2814,9 +2814,9 @@ Figures
 
 The figures are kept here and nowhere else in the verification notes. Each
 names the make target that measured it and the commit it was measured on.
-Commit ``76e6d8b`` holds Dataset Management and Zone Append. Its regression,
-coverage, proof and mutant figures come from separate runs of the make
-targets, not from one clean-clone CI run. ``make coverage`` writes the
+Commit ``d135aec`` has the RTL of ``565f071``, with Dataset Management, Zone
+Append and the port-level mends. Its regression, coverage, proof and mutant
+figures come from one clean-clone CI run. ``make coverage`` writes the
 figures of each unit to ``build/cov/report.txt``.
 
 .. list-table::
@@ -2826,33 +2826,35 @@ figures of each unit to ``build/cov/report.txt``.
      - Value
      - Make target
      - Commit
-   * - Regression under Verilator with coverage, runs of ``dv/tests.list``
-       passed
-     - 379 of 404 finished, all passed (``unit_pi`` after a testbench fix in
-       ``0ae3446``); the other 25 did not finish in time
-     - ``make coverage``
-     - ``76e6d8b``
-   * - Model self-test
-     - 731 of 731 checks
+   * - Regression under the simulator, runs of ``dv/tests.list`` passed
+     - 419 of 419
      - ``make test``
-     - ``76e6d8b``
+     - ``d135aec``
+   * - Regression under Verilator with coverage, runs passed
+     - not ended when these figures were recorded
+     - ``make coverage``
+     - ``d135aec``
+   * - Model self-test
+     - 736 of 736 checks
+     - ``make test``
+     - ``d135aec``
    * - Line and branch coverage of the RTL, both builds and the unit
        testbenches merged
-     - not completed on this commit
+     - not completed when these figures were recorded
      - ``make coverage``
-     - ``76e6d8b``
+     - ``d135aec``
    * - Covergroup bins and cover properties hit
-     - not completed on this commit
+     - not completed when these figures were recorded
      - ``make coverage``
-     - ``76e6d8b``
+     - ``d135aec``
    * - Proofs passed
      - 25 of 25
      - ``make formal``
-     - ``76e6d8b``
+     - ``d135aec``
    * - Mutant rows killed, proved, waived and failed
      - 53, 4 (rows 9, 30, 46 and 73), 1 (row 59), 0 of 58
      - ``make mutants``
-     - ``76e6d8b``
+     - ``d135aec``
    * - Model check runs that ended as expected, and the states of the pass
        runs ``proto_reset``, ``proto_shared``, ``proto_two_fw`` and
        ``cpl_pipe``
