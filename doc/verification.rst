@@ -2831,7 +2831,7 @@ figures of each unit to ``build/cov/report.txt``.
      - ``make test``
      - ``d135aec``
    * - Regression under Verilator with coverage, runs passed
-     - not ended when these figures were recorded
+     - 305 of 419 finished, all passed, when these figures were recorded
      - ``make coverage``
      - ``d135aec``
    * - Model self-test
