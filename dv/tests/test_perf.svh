@@ -1,13 +1,20 @@
-// Doorbell to first backend descriptor on an idle controller: from the W
-// handshake of the tail doorbell to the descriptor's handshake, less the host
-// latency of the fetch from its AR handshake to its first R beat. The target
-// is 40 cycles.
+// Doorbell to first backend descriptor on an idle controller: from the later
+// of the AW and W handshakes of the tail doorbell to the descriptor's
+// handshake, less the host latency of the fetch from its AR handshake to its
+// first R beat. Every cycle is counted at the ports on the testbench's own
+// clock count. The target is 40 cycles.
+longint unsigned bar_aw_cycle;
 longint unsigned bar_w_cycle;
+longint unsigned desc_cycle;
 longint unsigned fetch_ar_cycle;
 longint unsigned fetch_r_cycle;
 bit              fetch_r_wait;
 
-always @(posedge clk) if (s_bar_wvalid && s_bar_wready) bar_w_cycle <= cycle;
+always @(posedge clk) begin
+  if (s_bar_awvalid && s_bar_awready) bar_aw_cycle <= cycle;
+  if (s_bar_wvalid && s_bar_wready) bar_w_cycle <= cycle;
+  if (be_desc_valid && be_desc_ready) desc_cycle <= cycle;
+end
 
 // SQ fetches are ID class 1
 always @(posedge clk) begin
@@ -35,6 +42,7 @@ task automatic perf_settings(int unsigned latency);
   u_msix.ready_percent = 100;
 endtask
 
+// One-block Reads and Writes of 512 and 4,096 bytes, each once at each latency.
 task automatic test_perf_latency();
   int unsigned key;
   int unsigned worst;
@@ -42,6 +50,7 @@ task automatic test_perf_latency();
   int unsigned lba;
   bring_up();
   set_namespace(1, 4096, 0, 0, 0, 0, 0);
+  set_namespace(2, 4096, 1, 0, 0, 0, 0);
   create_pair(1, 16);
   worst = 0;
   lba = 0;
@@ -49,21 +58,29 @@ task automatic test_perf_latency();
     perf_settings(settings[s]);
     for (int unsigned i = 0; i < 4; i++) begin
       longint unsigned desc_before;
+      longint unsigned doorbell;
       int unsigned     host;
       int unsigned     latency;
+      int unsigned     nsid;
+      bit              write;
+      nsid  = 1 + i / 2;
+      write = i[0];
       wait_idle();
       wait_cycles(100);
-      desc_before = u_be.last_desc_cycle;
-      media_fill(1, lba, 1);
-      io_command(1, pln_pkg::OPC_NVM_READ, 1, lba, 1, key);
+      desc_before = desc_cycle;
+      if (!write) media_fill(nsid, lba, 1);
+      io_command(1, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid, lba, 1, key);
       lba++;
-      while (u_be.last_desc_cycle == desc_before) @(posedge clk);
-      if (fetch_r_wait || (fetch_ar_cycle < bar_w_cycle) || (fetch_r_cycle < fetch_ar_cycle))
+      while (desc_cycle == desc_before) @(posedge clk);
+      doorbell = (bar_aw_cycle > bar_w_cycle) ? bar_aw_cycle : bar_w_cycle;
+      if (fetch_r_wait || (fetch_ar_cycle < doorbell) || (fetch_r_cycle < fetch_ar_cycle) ||
+          (desc_cycle < fetch_r_cycle))
         tb_fail("no fetch between the doorbell and the descriptor");
       host = fetch_r_cycle - fetch_ar_cycle;
-      latency = u_be.last_desc_cycle - bar_w_cycle - host;
-      $display("measure: %s host latency setting %0d, fetch AR to first R %0d, doorbell to descriptor %0d",
-               test_name, settings[s], host, latency);
+      latency = desc_cycle - doorbell - host;
+      $display("measure: %s host latency setting %0d, %s of %0d bytes, AW-W skew %0d, fetch AR to first R %0d, doorbell to descriptor %0d",
+               test_name, settings[s], write ? "Write" : "Read", ns_data_bytes(nsid),
+               int'(bar_aw_cycle) - int'(bar_w_cycle), host, latency);
       if (latency > worst) worst = latency;
     end
   end
