@@ -485,9 +485,11 @@ Shutdown
 
 When CC.SHN is written as 01b or 10b while CSTS.RDY is 1, CSTS.SHST becomes
 01b and fetching stops: no batch is claimed later than two cycles after the
-CC write is taken, and the at most two batches claimed before it are still
-read, once contexts are free, and run to completion. Commands that were
-already fetched run to completion,
+CC write is taken. The batches claimed before then are still read and run to
+completion. The reads of at most four of them are first presented on
+``m_axi`` after that cycle: up to two not yet issued, which are issued once
+contexts are free, and up to two issued but held behind other reads for the
+AR channel. Commands that were already fetched run to completion,
 except Asynchronous Event Requests, which stay outstanding. Armed aborts
 complete as not aborted. A Delete I/O SQ that is still waiting for its queue to
 drain completes with Command Sequence Error (0h/0Ch, DNR set) and leaves the
@@ -2390,9 +2392,9 @@ Performance targets
        descriptor
      - at least 85% of 16 bytes a cycle
    * - Doorbell to first backend descriptor
-     - idle controller, from the W handshake of the tail doorbell to the
-       descriptor's handshake, less the host latency from the fetch's AR
-       handshake to its first R beat
+     - idle controller, from the later of the AW and W handshakes of the
+       tail doorbell to the descriptor's handshake, less the host latency
+       from the fetch's AR handshake to its first R beat
      - at most 40 cycles beyond the host read latency
    * - Protection engine area
      - small build

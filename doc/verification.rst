@@ -832,10 +832,11 @@ testbench runs as ``unit_<unit>``. Every test below runs on both builds in
        PRP list of scattered pages in both directions, checked against host
        memory, and makes refused starts
    * - ``perf_latency``
-     - doorbell to first backend descriptor on an idle controller at 10, 50
-       and 300 cycles of host read latency, counted from the W handshake of
-       the tail doorbell to the descriptor's handshake, less the cycles from
-       the fetch's AR handshake to its first R beat
+     - doorbell to first backend descriptor on an idle controller, one-block
+       Reads and Writes of 512 and 4,096 bytes at 10, 50 and 300 cycles of
+       host read latency, counted at the ports from the later of the AW and
+       W handshakes of the tail doorbell to the descriptor's handshake, less
+       the cycles from the fetch's AR handshake to its first R beat
    * - ``perf_read``, ``perf_write``, ``perf_read_pi``, ``perf_write_pi``
      - 4 KiB commands, 32 in flight over 4 queues, 300 cycles of host
        latency; the PI variants strip Type 1 PI on reads and check and pass
@@ -2937,11 +2938,11 @@ of the requirements.
      - ``make test``
      - ``0ae2c92``
    * - ``perf_latency``, doorbell to first backend descriptor
-     - 31 cycles beyond host latency
-     - 31 cycles beyond host latency
+     - 39 cycles beyond host latency
+     - 39 cycles beyond host latency
      - at most 40
      - ``make test``
-     - ``0ae2c92``
+     - ``e207aad``
 
 Not covered
 -----------
