@@ -159,7 +159,6 @@ module tb_backend #(
 
   // OBSERVATION
   int unsigned desc_count[16];
-  longint unsigned last_desc_cycle;
   int unsigned read_blocks;
   int unsigned write_blocks;
   int unsigned errors;
@@ -834,7 +833,6 @@ module tb_backend #(
     tag = desc_tag;
     op  = op_e'(desc_op);
     desc_count[op]++;
-    last_desc_cycle = cycle;
     if (abort_req) fail($sformatf("descriptor tag %0h during abort", tag));
     if (op == OP_CANCEL) begin
       if (!cmds[tag].active) return;  // status already returned, ignored

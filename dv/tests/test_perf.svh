@@ -1,20 +1,14 @@
 // Doorbell to first backend descriptor on an idle controller: from the later
 // of the AW and W handshakes of the tail doorbell to the descriptor's
 // handshake, less the host latency of the fetch from its AR handshake to its
-// first R beat. Every cycle is counted at the ports on the testbench's own
-// clock count. The target is 40 cycles.
-longint unsigned bar_aw_cycle;
-longint unsigned bar_w_cycle;
+// first R beat. Every cycle is counted on the testbench's own clock count,
+// which the BAR master's also is. The target is 40 cycles.
 longint unsigned desc_cycle;
 longint unsigned fetch_ar_cycle;
 longint unsigned fetch_r_cycle;
 bit              fetch_r_wait;
 
-always @(posedge clk) begin
-  if (s_bar_awvalid && s_bar_awready) bar_aw_cycle <= cycle;
-  if (s_bar_wvalid && s_bar_wready) bar_w_cycle <= cycle;
-  if (be_desc_valid && be_desc_ready) desc_cycle <= cycle;
-end
+always @(posedge clk) if (be_desc_valid && be_desc_ready) desc_cycle <= cycle;
 
 // SQ fetches are ID class 1
 always @(posedge clk) begin
@@ -72,15 +66,15 @@ task automatic test_perf_latency();
       io_command(1, write ? pln_pkg::OPC_NVM_WRITE : pln_pkg::OPC_NVM_READ, nsid, lba, 1, key);
       lba++;
       while (desc_cycle == desc_before) @(posedge clk);
-      doorbell = (bar_aw_cycle > bar_w_cycle) ? bar_aw_cycle : bar_w_cycle;
+      doorbell = u_bar.w_accept_cycle;
       if (fetch_r_wait || (fetch_ar_cycle < doorbell) || (fetch_r_cycle < fetch_ar_cycle) ||
           (desc_cycle < fetch_r_cycle))
         tb_fail("no fetch between the doorbell and the descriptor");
       host = fetch_r_cycle - fetch_ar_cycle;
       latency = desc_cycle - doorbell - host;
-      $display("measure: %s host latency setting %0d, %s of %0d bytes, AW-W skew %0d, fetch AR to first R %0d, doorbell to descriptor %0d",
-               test_name, settings[s], write ? "Write" : "Read", ns_data_bytes(nsid),
-               int'(bar_aw_cycle) - int'(bar_w_cycle), host, latency);
+      $display("measure: %s host latency setting %0d, %s of %0d bytes, fetch AR to first R %0d, doorbell to descriptor %0d",
+               test_name, settings[s], write ? "Write" : "Read", ns_data_bytes(nsid), host,
+               latency);
       if (latency > worst) worst = latency;
     end
   end
